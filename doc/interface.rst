@@ -1,0 +1,486 @@
+Woodpecker-NoC interface specification
+======================================
+
+Woodpecker-NoC connects AXI4 initiators and subordinates at the nodes of a mesh.
+You attach initiators (compute tiles, the PCIe host, peripheral tiles) to its
+AXI4 subordinate ports and memories and devices (HBM controllers, tile memories,
+the host, peripherals) to its AXI4 manager ports. Every port runs on the clock
+of its own tile. The mesh and the register block run on the network clock. This
+page specifies what you can see at these ports and registers. The internal
+structure is described in the microarchitecture document.
+
+Top level
+---------
+
+The top module is ``wp_noc``.
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``MESH_X``, ``MESH_Y``
+     - 6, 6
+     - mesh columns and rows
+   * - ``NODE_TABLE``
+     - ``default_node_table(MESH_X, MESH_Y, 0)``
+     - kind of every node (``wp_pkg::node_kind_e``)
+   * - ``HOP_LIMIT``
+     - 4
+     - routers a flit may cross in one cycle (1 in the minimum build)
+   * - ``HAS_REGULATORS``
+     - 1
+     - token-bucket regulators present (0 in the minimum build)
+   * - ``HAS_CDC``
+     - 1
+     - asynchronous clock crossing at every port (0 in the minimum build)
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Clock
+   * - ``clk_noc``
+     - in
+     - logic
+     - network clock
+   * - ``rst_noc_n``
+     - in
+     - logic, asynchronous, active low
+     -
+   * - ``tile_clk``
+     - in
+     - ``logic [NUM_NODES-1:0]``
+     - one clock per node
+   * - ``tile_rst_n``
+     - in
+     - ``logic [NUM_NODES-1:0]``, asynchronous, active low
+     -
+   * - ``ini_wide_req``, ``ini_wide_rsp``
+     - in, out
+     - ``ini256_req_t``, ``ini256_rsp_t``, one per compute and host node
+     - tile
+   * - ``ini_narrow_req``, ``ini_narrow_rsp``
+     - in, out
+     - ``ini64_req_t``, ``ini64_rsp_t``, one per peripheral node
+     - tile
+   * - ``tgt_wide_req``, ``tgt_wide_rsp``
+     - out, in
+     - ``tgt256_req_t``, ``tgt256_rsp_t``, one per compute, HBM and host node
+     - tile
+   * - ``tgt_narrow_req``, ``tgt_narrow_rsp``
+     - out, in
+     - ``tgt64_req_t``, ``tgt64_rsp_t``, one per peripheral node
+     - tile
+   * - ``apb_req``, ``apb_rsp``
+     - in, out
+     - ``apb_req_t``, ``apb_rsp_t``
+     - network
+   * - ``irq_error``
+     - out
+     - logic, level
+     - network
+
+Each port array is numbered in node order over the nodes of its kinds
+(``wp_pkg::group_index``). In the 6x6 build the ``ini_wide`` array holds node 0
+(host) and then the compute nodes 1 to 4, 7 to 10, ..., 31 to 34, the
+``ini_narrow`` array holds nodes 5, 30 and 35, and the ``tgt_wide`` array holds
+every node except 5, 30 and 35. In the 2x2 build node 0 is the host, node 1 an
+HBM port, node 2 a compute tile and node 3 a peripheral tile.
+
+The AXI bundles are the ``wp_axi_pkg`` structures. The ``req`` bundle carries
+every signal driven by the AXI manager and the ``rsp`` bundle every signal driven
+by the subordinate. Initiator ports have 8-bit IDs and target ports 14-bit IDs.
+Addresses are 40 bits. AxREGION and the user signals are not carried. Wide ports
+have 256-bit data and narrow ports 64-bit data.
+
+In the minimum build (``HAS_CDC = 0``) every port runs on ``clk_noc`` and
+``tile_clk`` is ignored. ``tile_rst_n`` still resets each node's ports.
+
+Address map
+-----------
+
+The target of a transaction is decoded from its start address.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Range
+     - Target
+   * - ``0x00_0000_0000 + h * 0x2_0000_0000``, 8 GiB each
+     - HBM port ``h`` (HBM nodes in node order)
+   * - ``0x40_0000_0000 + c * 0x100_0000``, 16 MiB each
+     - compute tile ``c`` (compute nodes in node order)
+   * - ``0x50_0000_0000 + p * 0x100_0000``, 16 MiB each
+     - peripheral tile ``p`` (peripheral nodes in node order)
+   * - ``0x80_0000_0000`` to ``0xFF_FFFF_FFFF``
+     - PCIe host
+   * - every other address, including indexes beyond the nodes present
+     - decode error
+
+An AXI burst never crosses a 4 KiB boundary and every target range is a multiple
+of 4 KiB, so a whole burst has one target. The address presented at the target
+port is the full 40-bit address. The target subtracts its own base if it needs
+to.
+
+Transactions at initiator ports
+-------------------------------
+
+An initiator port accepts every AXI4 burst: INCR of 1 to 256 beats, WRAP of 2,
+4, 8 or 16 beats and FIXED of 1 to 16 beats, of any size up to the data width,
+aligned or unaligned, with any write strobes. Each port keeps up to 64 reads and
+32 writes outstanding. ARREADY stays high while the read table has a free entry
+and AWREADY while the write table has one, apart from the waits listed below. At
+most one AR and one AW are accepted per cycle. WREADY is given only to beats of
+a write whose AW has been accepted, and W beats follow AW order.
+
+A read returns exactly ``AxLEN + 1`` beats with RLAST on the last one. Beats of
+different transactions are never interleaved on R. Read data sits on the byte
+lanes of each beat's address, and lanes outside the beat are zero. A write
+returns exactly one B.
+
+The traffic class of a transaction is latency when AxQOS is at or above the
+port's class threshold register, and bulk otherwise. Both classes travel in
+separate virtual channels, so they do not share buffers in the mesh.
+
+Ordering
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - Reads with one ID, to one or several targets
+     - R returns them in AR order. Targets may answer in any order, and the
+       reorder buffer restores it.
+   * - Writes with one ID, to one or several targets
+     - B returns them in AW order.
+   * - Writes with one ID to one target
+     - the target sees them in AW order, so the later one wins on a shared byte
+   * - One ID used in both classes
+     - a transaction waits, before it leaves the port, until every live
+       transaction of that ID in the other class has finished. Order per ID
+       is kept. ARREADY or AWREADY may stay low while it waits.
+   * - Reads and writes with different IDs, or a read and a write with any IDs
+     - order is free, as in AXI4. Wait for B before reading data you wrote.
+   * - Two initiators writing one address
+     - order is free. Every byte ends with the value of one of the writes.
+   * - Writes with different IDs from one initiator to one address
+     - order is free
+   * - A firewall region changed while requests are in flight
+     - every packet is checked against the regions in force when it enters the
+       mesh. Packets that entered before the change complete normally. The drain
+       status bit of a node clears once every packet that it injected before the
+       last region write has completed. Wait for it before you give a region to
+       another tenant.
+
+Chunks
+~~~~~~
+
+A burst reaches its target as one or more AXI bursts, called chunks, of at most
+128 bytes. The target sees these rules:
+
+* An INCR burst is split at 128-byte aligned addresses. Each chunk keeps the
+  burst's size, starts at the address of its first beat (unaligned if the burst
+  was), and has as many beats as fall in its 128-byte window.
+* A WRAP burst of at most 128 bytes is one WRAP chunk. A longer WRAP burst is
+  split into INCR chunks at 128-byte boundaries, visited in wrap order from the
+  start address.
+* A FIXED burst is split into FIXED chunks of at most four beats.
+* An exclusive access (AxLOCK set) is never split. AXI limits it to 128 bytes.
+* Chunks of one burst reach the target in order, and the chunks of writes with
+  one ID reach one target in AW order.
+* AxCACHE and AxPROT pass unchanged. At the target, AxQOS bit 3 is set for the
+  latency class and cleared for the bulk class, and bits 2 to 0 are the
+  initiator's.
+* The target ID is the source node number (bits 13 to 8) joined to the
+  initiator's AXI ID (bits 7 to 0), so an exclusive read and its exclusive write
+  carry the same ID at the target.
+
+Subordinates must not interleave the read data of different transactions, and
+must return RLAST on the last beat of each chunk. A subordinate can serve higher
+AxQOS first. The isolation target assumes it does.
+
+Responses
+~~~~~~~~~
+
+Responses are merged per 4-byte word. Every word that a read chunk returns
+carries the most severe code of the beats that touched it, in the order DECERR,
+SLVERR, OKAY, EXOKAY (most severe first). A read beat at the initiator port
+carries the most severe code of the words it covers. An exclusive read therefore
+returns EXOKAY on every beat, or OKAY on every beat if any of its beats failed
+at the monitor. A write's B carries the most severe code of its chunks' B
+responses, in the same order. AxLOCK reaches the target unchanged and EXOKAY
+passes back unchanged.
+
+Errors
+~~~~~~
+
+No error reaches the mesh. Every failing burst still returns its full length.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Response
+   * - Decode error (start address unmapped)
+     - read: every beat DECERR with zero data. Write: W beats accepted and
+       discarded, one B DECERR. Logged once.
+   * - Firewall error on a read chunk
+     - that chunk's beats SLVERR with zero data. Other chunks of the read are
+       checked and answered on their own. Logged once per read.
+   * - Firewall error on a write chunk
+     - that chunk and every later chunk of the write are not sent. Their W beats
+       are accepted and discarded. Chunks sent before the failing one have been
+       written. One B with SLVERR (or DECERR if a chunk returned DECERR). Logged
+       once per write.
+   * - Target tile in reset, or target fenced
+     - every beat of a read SLVERR with zero data, every write B SLVERR. Writes
+       are discarded.
+   * - Target subordinate returns an error
+     - passed through as above
+
+Same-ID order holds across errors, because a failing transaction keeps its
+place in the reorder buffer.
+
+Firewall
+~~~~~~~~
+
+Each initiator port has a tenant number (0 to 7). The firewall has 16 regions,
+each with a base page, a limit page (both 4 KiB pages, the limit inclusive), an
+enable, and a read mask and a write mask over the eight tenants. A chunk passes
+when the firewall is disabled, or when an enabled region holds its 4 KiB page
+and the region's mask for the chunk's kind (read or write) has the tenant's bit
+set. A chunk lies within one page. The firewall comes out of reset enabled with
+every region disabled, so every access is refused until software has programmed
+it.
+
+Target fence
+~~~~~~~~~~~~
+
+A target interface counts the network cycles in which it has a request for its
+subordinate and the subordinate accepts no address or data beat and returns no
+response. When the count reaches the stall limit register, the target is fenced:
+it answers every outstanding and every new request with SLVERR, as for a tile in
+reset, so the mesh drains and other tenants keep their bandwidth. The fenced
+status bit is set and ``irq_error`` is raised if enabled. Writing 1 to the bit
+ends the fence. A stall limit of 0 disables the fence.
+
+Resets
+------
+
+Each domain has an active-low asynchronous reset that is released synchronously
+inside the block. No port accepts a transfer while the logic behind it is in
+reset: every READY and VALID driven by the block stays low while either the
+port's tile reset or the network reset is asserted, and until both releases have
+been synchronized.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Effect
+   * - ``rst_noc_n`` alone
+     - The mesh, the interfaces and the registers return to reset values. Every
+       tile port holds its READY and VALID outputs low until the reset ends.
+       Transactions in flight get no response, and a target interface drops
+       responses that match no live transaction. Reset the tiles with the
+       network, or reset the network only while the tiles are idle.
+   * - ``tile_rst_n[n]`` alone
+     - The node's clock-crossing FIFOs are emptied. The initiator interface
+       drops every request that has not taken a table entry, every write with
+       incomplete W data and its write buffer, marks its live transactions as
+       orphaned and discards their responses when they arrive. The target
+       interface answers every transaction outstanding at the tile, and every new
+       request until the tile leaves reset, with SLVERR. The node's ports
+       accept new transfers once the flush is done and the release is
+       synchronized.
+
+After either reset the first cycle in which a READY is high can carry a
+transfer.
+
+Flow-control guarantees
+-----------------------
+
+Every packet is delivered exactly once, with its flits contiguous per virtual
+channel. A response always sinks at its initiator, because space for it is
+reserved before the request leaves. A head flit that has a credit and a free
+output virtual channel wins its output within the head-of-line bound of its
+class, given in the router document, and counted in network cycles.
+
+Target figures
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Definition
+   * - Zero-load latency
+     - network cycles from the first setup cycle of a single-flit packet at the
+       source router to its write into the input buffer of the destination
+       router, from node (0,0) to node (5,5) on an empty mesh
+   * - Saturation throughput
+     - flits delivered per node per network cycle under uniform random traffic
+       at the injection rate beyond which delivered throughput stops rising
+   * - Hotspot share
+     - bytes delivered to each of the 24 compute initiators from one HBM port in
+       20,000 network cycles, divided by the total, against the share set by its
+       regulator
+   * - Isolation latency
+     - 99th-percentile latency of the victim's latency-class reads, from AR
+       handshake to last R beat at the victim's port, in network cycles, under
+       the aggressor scenario minus the same figure with the mesh otherwise idle
+
+Register map
+------------
+
+The register block is an APB4 subordinate on ``clk_noc`` with 16-bit byte
+addresses and 32-bit data. It answers every access in its first access cycle.
+PSTRB selects the bytes written. A read or write at an address not listed
+returns PSLVERR with zero data. A write to a read-only field is ignored. PREADY
+stays low while the network is in reset. The C header ``rtl/wp_regs.h`` gives
+every offset and field below.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields (reset value)
+   * - ``0x0000``
+     - ``ID``
+     - RO
+     - ``0x5750_0100``
+   * - ``0x0004``
+     - ``BUILD``
+     - RO
+     - [2:0] MESH_X, [5:3] MESH_Y, [8:6] HOP_LIMIT, [9] HAS_REGULATORS,
+       [10] HAS_CDC
+   * - ``0x0008``
+     - ``FW_CTRL``
+     - RW
+     - [0] ENABLE (1)
+   * - ``0x000C``
+     - ``AGING``
+     - RW
+     - [9:0] LATENCY threshold (32), [25:16] BULK threshold (128), in cycles
+   * - ``0x0010``
+     - ``STALL_LIMIT``
+     - RW
+     - [19:0] LIMIT in network cycles (4096), 0 disables the fence
+   * - ``0x0014``
+     - ``IRQ_ENABLE``
+     - RW
+     - [0] ERROR_LOG (1), [1] FENCE (1)
+   * - ``0x0020``, ``0x0024``
+     - ``DRAIN_LO``, ``DRAIN_HI``
+     - RO
+     - one bit per node, nodes 0 to 31 then 32 to 35: packets injected before
+       the last firewall write are still in flight (0)
+   * - ``0x0028``, ``0x002C``
+     - ``ERR_PENDING_LO``, ``ERR_PENDING_HI``
+     - RO
+     - one bit per node: the node's error log holds an error (0)
+   * - ``0x0030``, ``0x0034``
+     - ``FENCED_LO``, ``FENCED_HI``
+     - RW1C
+     - one bit per node: the target is fenced (0)
+
+.. list-table:: Firewall regions, ``0x0100 + r * 0x10`` for r = 0 to 15
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields (reset value)
+   * - ``+0x0``
+     - ``REGION_BASE``
+     - RW
+     - [27:0] first page, address bits 39 to 12 (0)
+   * - ``+0x4``
+     - ``REGION_LIMIT``
+     - RW
+     - [27:0] last page, inclusive (0)
+   * - ``+0x8``
+     - ``REGION_CTRL``
+     - RW
+     - [0] ENABLE (0)
+   * - ``+0xC``
+     - ``REGION_MASK``
+     - RW
+     - [7:0] READ tenants, [15:8] WRITE tenants (0)
+
+Every write to ``FW_CTRL`` or to a region register starts a drain period at
+every initiator port.
+
+.. list-table:: Node registers, ``0x1000 + n * 0x100`` for node n
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields (reset value)
+   * - ``+0x00``
+     - ``TENANT``
+     - RW
+     - [2:0] tenant (0)
+   * - ``+0x04``
+     - ``CLASS_THRESHOLD``
+     - RW
+     - [3:0] AxQOS at or above this is latency class (8)
+   * - ``+0x10``
+     - ``ERR_ADDR_LO``
+     - RO
+     - [31:0] address bits 31 to 0 of the first error (0)
+   * - ``+0x14``
+     - ``ERR_ADDR_HI``
+     - RO
+     - [7:0] address bits 39 to 32 (0)
+   * - ``+0x18``
+     - ``ERR_INFO``
+     - RO, W1C
+     - [7:0] AXI ID, [10:8] tenant, [14:12] kind, [30] OVERFLOW, [31] VALID
+       (0). Writing 1 to bit 31 clears the whole log.
+   * - ``+0x1C``
+     - ``ERR_COUNT``
+     - RO
+     - [15:0] errors since the log was cleared, saturating (0)
+   * - ``+0x20`` to ``+0x28``
+     - ``LAT_RATE``, ``LAT_DEPTH``, ``LAT_CTRL``
+     - RW
+     - latency-class regulator: [15:0] bytes per 16 cycles, [19:0] bucket depth
+       in bytes, [0] ENABLE, [1] SOFT mode, [27:16] escalation time (0)
+   * - ``+0x30`` to ``+0x38``
+     - ``BULK_RATE``, ``BULK_DEPTH``, ``BULK_CTRL``
+     - RW
+     - bulk-class regulator, same fields (0)
+   * - ``+0x40`` to ``+0x50``
+     - ``LAT_COMPLETED``, ``LAT_LATENCY_SUM_LO``, ``LAT_LATENCY_SUM_HI``,
+       ``LAT_LATENCY_MAX``, ``LAT_STALL``
+     - RO
+     - latency-class counters (0)
+   * - ``+0x60`` to ``+0x70``
+     - ``BULK_COMPLETED`` and the same four
+     - RO
+     - bulk-class counters (0)
+
+The error kind is 1 for a read decode error, 2 for a write decode error, 3 for a
+read firewall error and 4 for a write firewall error. The log keeps the first
+error after it was cleared. A later error increments the count and sets
+OVERFLOW. ``irq_error`` is high while any enabled log holds an error or any
+target is fenced, with the matching ``IRQ_ENABLE`` bit set.
+
+The counters of a class count transactions of that class completed at the
+node's initiator port, the sum and maximum of their latencies (network cycles
+from the AR or AW handshake to the last R beat or the B handshake inside the
+block), and the cycles in which a packet of the class was ready to enter the
+mesh and could not. The sum is 48 bits wide. Any write to ``*_COMPLETED``
+clears the four counters of that class. Registers of a node without an
+initiator port read as zero and ignore writes. Regulator registers read as zero
+when ``HAS_REGULATORS`` is 0.

@@ -1,0 +1,436 @@
+Woodpecker-NoC microarchitecture
+================================
+
+This page fixes the units of the block and what passes between them. It is
+binding for the RTL: where a unit and this page disagree, the page decides which
+one is fixed. What is visible at the top-level ports and registers is specified
+in the interface specification (Woodpecker-NoC interface specification), which
+takes precedence over this page.
+
+Types and widths come from the packages ``wp_pkg`` and ``wp_axi_pkg``. Every
+unit names them through its package, and no unit defines its own copy of a
+shared structure.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Role
+     - Clock
+   * - ``wp_noc``
+     - Top level: mesh, one ``wp_node`` per node, register block
+     - all
+   * - ``wp_mesh``
+     - Routers, links, credit and setup-request wiring
+     - network
+   * - ``wp_router``
+     - Five-port router: ``wp_router_input``, ``wp_router_alloc``,
+       ``wp_router_credit``, ``wp_router_xbar`` and, with a hop limit above
+       one, ``wp_router_bypass``
+     - network
+   * - ``wp_node``
+     - Node attachment: ejection split, injection arbiter, network
+       interfaces, width converter and clock crossing of its kind
+     - network and tile
+   * - ``wp_ni_init``
+     - Initiator network interface with the reorder buffer and firewall
+     - network
+   * - ``wp_ni_targ``
+     - Target network interface
+     - network
+   * - ``wp_axi_dwc``
+     - 256-bit to 64-bit width converter of peripheral nodes
+     - network
+   * - ``wp_axi_cdc``
+     - Clock crossing of one AXI4 port (five asynchronous FIFOs)
+     - network and tile
+   * - ``wp_async_fifo``, ``wp_sync``, ``wp_rst_sync``
+     - Gray-code FIFO, two-flop synchronizer wrapper, reset synchronizer
+     - any
+   * - ``wp_ram_1r1w``
+     - One-read one-write RAM wrapper (reorder buffer data array)
+     - network
+   * - ``wp_regs``
+     - APB4 register block
+     - network
+   * - ``wp_qos_reg``
+     - Token-bucket regulator of one initiator (not yet built)
+     - network
+
+Build options are top-level parameters of ``wp_noc``: ``HOP_LIMIT`` (4, or 1 in
+the minimum build), ``HAS_REGULATORS`` (1, or 0) and ``HAS_CDC`` (1, or 0). The
+Makefile selects the minimum build with ``BUILD=min``, which sets all three.
+Mesh size and the node table are the parameters ``MESH_X``, ``MESH_Y`` and
+``NODE_TABLE``. ``wp_pkg::default_node_table`` gives the 6x6, 3x3 and 2x2
+tables and the routers-only meshes.
+
+Node numbers and the port groups
+--------------------------------
+
+Node ``n`` is at column ``n % MESH_X`` and row ``n / MESH_X``. Row 0 is the
+south edge and column 0 the west edge, so north is increasing ``y`` and east is
+increasing ``x``. The 2x2 table holds the host at node 0, an HBM port at node
+1, a compute tile at node 2 and a peripheral tile at node 3. The 3x3 table is
+host, compute, peripheral in row 0, HBM, compute, HBM in row 1 and three compute
+tiles in row 2.
+
+The top-level AXI ports form four groups, each an array numbered in node order
+(``wp_pkg::group_index``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Kinds
+     - Types
+   * - ``GROUP_SUB_WIDE``
+     - compute, host (initiators attach)
+     - ``ini256_req_t``, ``ini256_rsp_t``
+   * - ``GROUP_SUB_NARROW``
+     - peripheral (initiators attach)
+     - ``ini64_req_t``, ``ini64_rsp_t``
+   * - ``GROUP_MGR_WIDE``
+     - compute, HBM, host (subordinates attach)
+     - ``tgt256_req_t``, ``tgt256_rsp_t``
+   * - ``GROUP_MGR_NARROW``
+     - peripheral (subordinates attach)
+     - ``tgt64_req_t``, ``tgt64_rsp_t``
+
+Per-node settings and status in the register block are indexed by node number.
+
+Links and credits
+-----------------
+
+A link carries one ``wp_pkg::link_t`` per cycle: a valid bit and a flit with its
+VC, head and tail bits and payload. Beside every link runs a credit return of
+``NUM_VCS`` bits in the opposite direction. A credit bit is a one-cycle pulse
+for one freed slot of that VC. It is driven from a flop, and the receiver may
+count it in the same cycle it arrives, so the allocator sees the credit in that
+cycle's setup.
+
+The sender keeps one counter per VC of the receiving input. Counters reset to
+the number of slots the receiver advertises: ``wp_pkg::mesh_credits(HOP_LIMIT)``
+on a mesh input (three with landing slots, four in the minimum build),
+``VC_DEPTH`` on a router's local input and ``EJECT_DEPTH`` on a node's ejection
+buffers. A sender never sends a flit without a credit, so a flit never arrives
+at a full buffer. A credit is spent when the setup decision that sends the flit
+is registered.
+
+The receiver returns the credit of a slot from its own registered setup grant
+of the flit that frees the slot, not from the buffer read in the traversal
+cycle. Counting from the setup cycle in which the upstream router spends the
+credit, the credit returns at the start of the fourth cycle, so three credits
+carry one flit per cycle on one VC (design review R3).
+
+Links on the mesh edge are tied off: inputs invalid, credit returns zero.
+
+Router pipeline
+---------------
+
+The router has two stages. A flit written into an input buffer at the end of a
+cycle can take part in setup in the next cycle.
+
+* Setup: route of each VC head is already known (lookahead), allocation picks at
+  most one flit per output and per input, and the grant is registered with every
+  reservation it implies: credit spent, output VC claimed by a head and released
+  after the tail, buffer head advanced (design review R1).
+* Traversal: the granted flit is read from its buffer (each VC keeps its head
+  flit in a register), crosses the crossbar and the link and is written into the
+  input buffer of the next router at the end of the cycle.
+
+With a hop limit of one a flit takes two cycles per hop, so a single-flit packet
+from (0,0) to (5,5) takes 20 cycles from its first setup cycle at the source
+router to the write into the input buffer of the destination router. Routing is
+XY: a flit moves in X until its column matches, then in Y, then leaves on the
+local port.
+
+``wp_router`` ports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk_noc``, ``rst_noc_n``
+     - in
+     - logic
+     - network clock and reset
+   * - ``regs_rtr_cfg``
+     - in
+     - ``rtr_cfg_t``
+     - aging threshold per class
+   * - ``link_rtr_flit``
+     - in
+     - ``link_t [NUM_PORTS-1:0]``
+     - arriving flit per input port (``port_e`` order)
+   * - ``rtr_link_credit``
+     - out
+     - ``logic [NUM_PORTS-1:0][NUM_VCS-1:0]``
+     - credit returns to the upstream sender of each input
+   * - ``rtr_link_flit``
+     - out
+     - ``link_t [NUM_PORTS-1:0]``
+     - leaving flit per output port
+   * - ``link_rtr_credit``
+     - in
+     - ``logic [NUM_PORTS-1:0][NUM_VCS-1:0]``
+     - credit returns from the receiver of each output
+
+Parameters: ``MESH_X``, ``MESH_Y``, ``NODE_ID`` and ``HOP_LIMIT``. The
+setup-request, landing-token and latency-hint ports join these when the bypass
+control is built.
+
+``wp_mesh`` has the same parameters plus ``NODE_TABLE`` and exposes, per node,
+the router's local port: ``node_rtr_flit``, ``rtr_node_credit``,
+``rtr_node_flit`` and ``node_rtr_credit``, with the types above indexed by node.
+
+Node attachment
+---------------
+
+``wp_node`` connects a router's local port to the interfaces of its node.
+
+* Ejection: the router's local output writes into four ejection FIFOs of
+  ``EJECT_DEPTH`` flits, one per VC. The router holds credits for them. The
+  request VCs (0, 2) go to the target interface and the response VCs (1, 3) to
+  the initiator interface as valid-ready streams. A FIFO returns a credit when a
+  flit is popped.
+* Injection: each interface offers one valid-ready flit stream per traffic
+  class. The node keeps a credit counter per VC of the router's local input and
+  picks, each cycle, one stream whose VC has a credit, by round robin over the
+  four VCs. The chosen flit is registered onto the local link. A stream without
+  a credit never blocks another, so a blocked request never holds back a
+  response.
+
+Flit streams between the node and an interface use index 0 for the latency
+class and index 1 for the bulk class. The sender keeps ``valid`` and the flit
+stable until ``ready``. ``ready`` may depend on ``valid``. The flits of one
+packet are sent in order on one stream, so they stay contiguous per VC.
+
+Packets
+-------
+
+A packet is a head flit followed by zero to four data flits. The tail bit marks
+the last flit, and a single-flit packet has head and tail set. The head payload
+is ``wp_pkg::head_t`` in the low bits, zero above. Its fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``dst``, ``src``
+     - destination and source node
+   * - ``mtype``
+     - read request, write request, read response, write response
+   * - ``tclass``
+     - traffic class, which also selects the VC with the message class
+   * - ``urgency``
+     - regulator urgency, used by local allocation (0 without regulators)
+   * - ``tenant``
+     - tenant of the initiator
+   * - ``tag``
+     - initiator's handle, returned unchanged in the response: the data slot of
+       a read chunk, the write-table entry of a write chunk
+   * - ``axi_id``
+     - initiator's AXI ID
+   * - ``addr``, ``len``, ``size``, ``burst``, ``lock``, ``cache``, ``prot``,
+       ``qos``
+     - AXI attributes of the chunk as the target issues it (address of its first
+       beat, beats minus one)
+   * - ``data_flits``
+     - number of data flits that follow, or that the response carries
+   * - ``inject_time``
+     - network cycle counter when the head was injected
+   * - ``side``
+     - write request: byte strobes indexed by (data flit, byte lane); read
+       response: a 2-bit response code per (data flit, 4-byte word); write
+       response: the code in bits 1:0
+
+The data flits of an INCR or WRAP chunk carry the 32-byte aligned windows that
+the chunk touches, in ascending address order: data flit ``k`` holds window
+``w0 + k``, where ``w0`` is the window of the start address for INCR and the
+window of the wrap container's base for WRAP. Narrow beats in one window share a
+flit, each on its own byte lanes. A FIXED chunk carries one data flit per beat,
+in beat order. So both interfaces map beat ``j`` to its data flit by address
+(INCR, WRAP) or by ``j`` (FIXED), and ``data_flits`` is the number of windows
+from ``w0`` to the last window touched, or the beat count of a FIXED chunk. A
+read request and a write response have no data flits. A read response has the
+data flits of its chunk. Byte strobes and response codes are indexed by the same
+data flit number.
+
+Chunking rules (initiator interface): a burst is split at 128-byte aligned
+boundaries into INCR chunks. An exclusive access is never split. A WRAP burst of
+at most 128 bytes travels whole as WRAP, and a longer one is split into INCR
+chunks in wrap order. A FIXED burst is split into chunks of at most four beats.
+A chunk of narrow beats keeps the burst's ``size``, so a target interface issues
+at most 128 bytes and at most 128 beats per chunk.
+
+Initiator network interface
+---------------------------
+
+``wp_ni_init`` runs on the network clock. It sees the tile's AXI port after the
+clock crossing (or directly in the minimum build).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+   * - ``clk_noc``, ``rst_noc_n``
+     - in
+     - logic
+   * - ``tile_rst_sync_n``
+     - in
+     - logic, tile reset synchronized to the network clock, low in reset
+   * - ``tile_ni_axi_req``, ``ni_tile_axi_rsp``
+     - in, out
+     - ``ini256_req_t``, ``ini256_rsp_t``
+   * - ``ni_node_req_valid``, ``ni_node_req_flit``, ``node_ni_req_ready``
+     - out, out, in
+     - ``logic [1:0]``, ``flit_t [1:0]``, ``logic [1:0]``
+   * - ``node_ni_rsp_valid``, ``node_ni_rsp_flit``, ``ni_node_rsp_ready``
+     - in, in, out
+     - ``logic [1:0]``, ``flit_t [1:0]``, ``logic [1:0]``
+   * - ``regs_ni_cfg``
+     - in
+     - ``ini_cfg_t`` (tenant, class threshold, regulator settings)
+   * - ``regs_ni_fw``, ``regs_ni_fw_written``
+     - in
+     - ``fw_cfg_t``, a pulse on every write to a firewall register
+   * - ``ni_regs_drain_busy``
+     - out
+     - logic
+   * - ``ni_regs_err``
+     - out
+     - ``err_event_t``, one cycle per logged error
+   * - ``ni_regs_stat``
+     - out
+     - ``ini_stat_t``, per class: a completion pulse with its latency, and a
+       stall pulse
+
+Parameters: ``MESH_X``, ``MESH_Y``, ``NODE_TABLE``, ``NODE_ID``,
+``HAS_REGULATORS``.
+
+The read table has 64 entries, one per accepted AR. The data array has 64 slots
+of 128 bytes in ``wp_ram_1r1w`` (256 words of 256 bits), one slot per read chunk,
+allocated before the chunk's request leaves and in AR acceptance order. The
+write table has 32 entries, one per accepted AW. A write chunk is built in the
+write buffer and injected only when complete. Completion for the statistics is
+the last R beat or the B handshake, and latency counts network cycles from the
+AR or AW handshake.
+
+Target network interface
+------------------------
+
+``wp_ni_targ`` runs on the network clock and drives the tile's subordinate port
+through the clock crossing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+   * - ``clk_noc``, ``rst_noc_n``
+     - in
+     - logic
+   * - ``tile_rst_sync_n``
+     - in
+     - logic, tile reset synchronized to the network clock, low in reset
+   * - ``ni_tile_axi_req``, ``tile_ni_axi_rsp``
+     - out, in
+     - ``tgt256_req_t``, ``tgt256_rsp_t``
+   * - ``node_ni_req_valid``, ``node_ni_req_flit``, ``ni_node_req_ready``
+     - in, in, out
+     - ``logic [1:0]``, ``flit_t [1:0]``, ``logic [1:0]``
+   * - ``ni_node_rsp_valid``, ``ni_node_rsp_flit``, ``node_ni_rsp_ready``
+     - out, out, in
+     - ``logic [1:0]``, ``flit_t [1:0]``, ``logic [1:0]``
+   * - ``regs_ni_cfg``
+     - in
+     - ``tgt_cfg_t`` (stall limit)
+   * - ``regs_ni_fence_clear``
+     - in
+     - logic, one-cycle pulse
+   * - ``ni_regs_fenced``
+     - out
+     - logic
+
+Parameters: ``MESH_X``, ``MESH_Y``, ``NODE_TABLE``, ``NODE_ID``, ``RD_ENTRIES``
+and ``WR_ENTRIES`` (64 and 32 at HBM ports, 16 and 16 elsewhere).
+
+The AXI ID at the subordinate is ``{src, axi_id}`` of the request head.
+
+Clock crossing and resets
+-------------------------
+
+``wp_axi_cdc`` is parameterized by the port's request and response bundle types
+and carries the five channels through ``wp_async_fifo`` instances. Its manager
+side faces the AXI manager (the tile for an initiator port, the network for a
+target port). It also synchronizes each side's reset into the other side and
+provides ``tile_rst_sync_n`` for the network-side units. Either reset clears
+both halves of every FIFO, and neither side accepts or presents a transfer until
+both halves have left reset.
+
+In the minimum build the tile port connects directly to the network side and
+the tile runs on the network clock. ``tile_rst_n`` still resets the tile side
+and passes through ``wp_rst_sync``.
+
+Register block
+--------------
+
+``wp_regs`` decodes APB4 on the network clock and drives the settings of every
+node, indexed by node number. Its outputs are registered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+   * - ``clk_noc``, ``rst_noc_n``
+     - in
+     - logic
+   * - ``apb_regs_req``, ``regs_apb_rsp``
+     - in, out
+     - ``apb_req_t``, ``apb_rsp_t``
+   * - ``regs_fw_cfg``, ``regs_fw_written``
+     - out
+     - ``fw_cfg_t``, logic pulse
+   * - ``regs_rtr_cfg``
+     - out
+     - ``rtr_cfg_t``
+   * - ``regs_ini_cfg``
+     - out
+     - ``ini_cfg_t [NUM_NODES-1:0]``
+   * - ``regs_tgt_cfg``
+     - out
+     - ``tgt_cfg_t``
+   * - ``regs_tgt_fence_clear``
+     - out
+     - ``logic [NUM_NODES-1:0]``
+   * - ``ni_regs_drain_busy``
+     - in
+     - ``logic [NUM_NODES-1:0]``
+   * - ``ni_regs_err``
+     - in
+     - ``err_event_t [NUM_NODES-1:0]``
+   * - ``ni_regs_stat``
+     - in
+     - ``ini_stat_t [NUM_NODES-1:0]``
+   * - ``tgt_regs_fenced``
+     - in
+     - ``logic [NUM_NODES-1:0]``
+   * - ``irq_error``
+     - out
+     - logic
+
+Parameters: ``MESH_X``, ``MESH_Y``, ``NODE_TABLE``, ``HOP_LIMIT``,
+``HAS_REGULATORS``, ``HAS_CDC``. Inputs of nodes without an initiator are tied
+to zero at the top.
