@@ -1,0 +1,1 @@
+rtl/top/wp_noc.sv
