@@ -1,1 +1,4 @@
+rtl/top/wp_node_inject.sv
+rtl/top/wp_node_eject.sv
+rtl/top/wp_node.sv
 rtl/top/wp_noc.sv
