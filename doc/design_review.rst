@@ -1,0 +1,176 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+the faults they could show. A second review of the plan found six more cases.
+Each row gives the failing case, its severity, the fix now in the design or the
+reason for none, and the test or run that covers it. A row whose test has not
+landed yet says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A router with one credit left grants flit A in one setup cycle and, since
+       the credit was spent only on arrival, flit B in the next, which lands in
+       a full buffer. Two heads can claim one output VC in consecutive cycles in
+       the same way, and two flits can take one landing slot.
+     - high
+     - Every reservation (credit, landing token, output VC, buffer head) is made
+       when the setup decision is registered. An unused reservation is handed
+       back by exactly one router.
+     - ``router_last_credit`` in ``make test``; the no-full-buffer assertion of
+       the router checker; the Murphi bypass model (``make model``)
+   * - R2
+     - A body flit is cut short at a router that its head bypassed. That router
+       holds no route for the packet, so the flit leaves on a stale route or
+       waits for ever.
+     - high
+     - A router that lets a head pass records the straight-through output as
+       the held route of that input VC. The tail clears it.
+     - Murphi bypass model. The router case waits for the bypass control, which
+       has not landed.
+   * - R3
+     - Three credits and a four-cycle credit loop cap one VC at 0.75 flits per
+       cycle, below an HBM port's read rate.
+     - high
+     - The credit is returned from the downstream router's registered setup
+       grant, closing the loop in three cycles. The local input advertises four
+       slots.
+     - ``chain_stream`` in ``make test`` (one flit per cycle through a row of
+       routers)
+   * - R4
+     - Bulk flits that win locally on every router of a latency flit's path cut
+       it short at each one, and bulk flits waiting for credits age and outrank
+       it, so the aggressor scenario misses its 16-cycle budget.
+     - high
+     - Latency hints keep non-aged bulk flits out of local allocation for one
+       cycle along a latency flit's path. Aging counts only cycles with a credit,
+       with a threshold per class.
+     - Aging rule: router checker. The hints come with the bypass control, which
+       has not landed. Aggressor figure: ``make test``.
+   * - R5
+     - A tile reset leaves a request without a table entry alive, so a stale
+       read or write is issued after reset and the tile's first new request
+       links behind it.
+     - high
+     - A tile reset flushes untagged requests, incomplete writes and the write
+       buffer, refunds their tokens and orphans tagged entries. The ports stay
+       not ready until the flush and the synchronized release are done.
+     - Initiator interface testbench and the top-level tile reset cases
+   * - R6
+     - A request accepted before a region change is checked only at
+       acceptance, so a tenant that stalls W or its token bucket writes or reads
+       a region that now belongs to another tenant.
+     - high
+     - Every packet is checked when it is injected. A failing chunk is answered
+       locally. A drain status bit tells software when older packets are done.
+     - Firewall cases of the initiator interface testbench and of the top level
+   * - R7
+     - A network reset alone clears only the network half of a clock-crossing
+       FIFO, so the tile half replays old entries.
+     - high
+     - Each domain's reset is synchronized into the other, and either reset
+       clears both halves of every FIFO through a handshake (see case 2 of the
+       second review).
+     - Asynchronous FIFO tests and the top-level reset cases
+   * - R8
+     - The reorder buffer counted packets, so reads split into two chunks
+       allowed only 32 outstanding reads.
+     - medium
+     - A 64-entry read table per AR and 64 data slots per chunk, allocated in
+       AR acceptance order, and a 32-entry write table.
+     - Initiator interface testbench (64 reads of 256 bytes, 32 split writes)
+   * - R9
+     - The four-link traversal path and the setup path are near or over the
+       2,222 ps cycle and were never timed with wires.
+     - high
+     - Head-flit registers, a buffered bypass write fan-out, a feedthrough
+       budget in the SDC, and a routers-only 1x5 row in the layout runs.
+     - Not run yet: the router synthesis and the layout runs have not landed.
+   * - R10
+     - A router is about 60,000 cells and the 6x6 routers about 2.1 million, too
+       many for flat synthesis, and a router block needs about 18 GB to lay
+       out.
+     - medium
+     - Each distinct module is synthesized once and the 6x6 top assembled from
+       them. Blocks are laid out one at a time.
+     - Not run yet: ``make synth`` and ``make pnr`` have not landed.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - Routers R0 to R3 in a row. R0's aged flit A plans to stop at R3. R1 must
+       stop A for a reason only R1 can see (its buffer for A's VC is not empty,
+       or it lacks A's landing token) and gives its east link to its local flit
+       B, which plans to turn at R2. R2 ranks A above B by the static order and
+       sets its bypass for A, so B is carried on to R3 with no slot reserved.
+     - high
+     - The bypass arbitration rule is fixed with the Murphi bypass model before
+       the bypass RTL is written and is recorded in the models document.
+     - Murphi bypass model. The router case waits for the bypass control.
+   * - S2
+     - A network reset alone clears the network-side pointers of an idle FIFO at
+       once. If the cleared pointer reaches the tile clock before the reset
+       does, the tile side sees a full FIFO and replays old entries. A reset
+       asserted asynchronously into the running domain can make it metastable.
+     - high
+     - Each reset resets only its own domain. The other domain learns of it
+       through a synchronizer, blocks its side, and the crossing pointers are
+       cleared only after both sides have blocked.
+     - Asynchronous FIFO reset tests (stale-pointer case)
+   * - S3
+     - A tenant whose target tile holds AWREADY low fills every buffer of one
+       VC on the path with its own writes, and another tenant's requests on the
+       same links never get a credit.
+     - high
+     - A target interface that makes no progress for the stall limit is fenced
+       and answers every request with SLVERR, so the mesh drains. The fence is
+       logged and cleared by software.
+     - Target interface testbench (fence case) and the top-level fence case
+   * - S4
+     - After a network reset alone the firewall came back disabled, so every
+       tenant could read every other tenant's memory until software
+       reprogrammed it.
+     - high
+     - The firewall resets enabled with every region disabled, so every access
+       is refused until software has programmed it.
+     - Register reset values in the register block tests, and the top-level
+       network reset case
+   * - S5
+     - Bulk reads queued at an HBM port ahead of a victim's latency-class read
+       add six network cycles each, and bulk responses blocked in the mesh stall
+       the shared R channel.
+     - high
+     - The target interface issues a read only with a response buffer reserved
+       for it, issues latency-class requests first, and marks them with AxQOS
+       bit 3 for a subordinate that serves higher AxQOS first.
+     - Aggressor figure in ``make test``
+   * - S6
+     - The four-link traversal path has no margin and is never timed at its real
+       length, because the 1x5 row holds only routers and the 3x3 mesh has at
+       most two links in line.
+     - high
+     - Open. The bypass and layout runs have not landed. The layout plan must
+       place the 1x5 row at the full node pitch.
+     - Not run yet
