@@ -1,0 +1,56 @@
+# Top-level harness: directed and random cases on the 2x2 build, target figures on the 6x6 build
+
+HARNESS_SRCS := $(sort $(wildcard dv/harness/*.cpp))
+HARNESS_SVA := $(sort $(wildcard dv/sva/*.sv))
+HARNESS_DEFINES = $(foreach param,$(TOP_PARAMS),-CFLAGS -DWP_$(param))
+HARNESS_CASES_2X2 := random_traffic decode_error_order firewall_write_midburst \
+  firewall_write_wstall firewall_read_held exclusive_pairs reset_noc_idle \
+  reset_noc_tiles_traffic reset_tile_initiator reset_tile_target target_fence registers
+HARNESS_CASES_6X6 := same_id_reverse_hbm figure_uniform figure_aggressor
+
+TEST_TARGETS += test-top
+.PHONY: test-top harness FORCE_HARNESS
+
+# Verilate one mesh size: $(1) folder, $(2) MESH_X, $(3) MESH_Y
+define harness_rule
+$(BUILD_DIR)/harness/$(1)/wp_harness: FORCE_HARNESS
+	@mkdir -p $(BUILD_DIR)/harness/$(1)
+	@echo "harness: building the $(1) mesh ($(BUILD) build)"
+	$(VERILATOR) $(VERILATOR_TB_FLAGS) --cc --exe --build --top-module wp_noc \
+	  -f $(RTL_F) $(HARNESS_SVA) -GMESH_X=$(2) -GMESH_Y=$(3) $(addprefix -G,$(TOP_PARAMS)) \
+	  -CFLAGS -DWP_MESH_X=$(2) -CFLAGS -DWP_MESH_Y=$(3) $(HARNESS_DEFINES) \
+	  -CFLAGS -I$(CURDIR)/dv/harness --Mdir $(BUILD_DIR)/harness/$(1) -o wp_harness \
+	  $(abspath $(HARNESS_SRCS)) > $(BUILD_DIR)/harness/$(1)/build.log 2>&1 \
+	  || { tail -n 30 $(BUILD_DIR)/harness/$(1)/build.log; exit 1; }
+endef
+$(eval $(call harness_rule,2x2,2,2))
+$(eval $(call harness_rule,6x6,6,6))
+
+# The binary the README runs is the default 6x6 build
+harness:
+	@$(MAKE) --no-print-directory BUILD=default build/default/harness/6x6/wp_harness
+	@cp build/default/harness/6x6/wp_harness build/wp_harness
+	@echo "harness: build/wp_harness ready"
+
+# Run cases in parallel, one log each, then print the verdicts in order
+test-top: $(BUILD_DIR)/harness/2x2/wp_harness $(BUILD_DIR)/harness/6x6/wp_harness
+	@if [ "$(BUILD)" = default ]; then cp $(BUILD_DIR)/harness/6x6/wp_harness build/wp_harness; fi
+	@rm -f $(BUILD_DIR)/harness/*.result
+	@echo "test-top: $(words $(HARNESS_CASES_2X2)) cases on 2x2, $(words $(HARNESS_CASES_6X6)) on 6x6, seed $(SEED)"
+	@( for c in $(HARNESS_CASES_2X2); do echo "2x2 $$c"; done; \
+	   for c in $(HARNESS_CASES_6X6); do echo "6x6 $$c"; done ) | \
+	  xargs -P $(JOBS) -L 1 sh -c 'log=$(BUILD_DIR)/harness/$$1.log; \
+	    echo "test-top: running $$1 on $$0"; \
+	    timeout 900 $(BUILD_DIR)/harness/$$0/wp_harness --test $$1 --seed $(SEED) $(SIM_ARGS) > $$log 2>&1; \
+	    echo $$? > $(BUILD_DIR)/harness/$$1.result; echo "test-top: $$1 finished"'
+	@status=0; \
+	for c in $(HARNESS_CASES_2X2) $(HARNESS_CASES_6X6); do \
+	  log=$(BUILD_DIR)/harness/$$c.log; \
+	  grep '^FIGURE ' $$log || true; \
+	  if [ "$$(cat $(BUILD_DIR)/harness/$$c.result 2>/dev/null)" = 0 ] && grep -q "^PASS $$c" $$log; then \
+	    echo "PASS top_$$c"; \
+	  else \
+	    echo "FAIL top_$$c"; status=1; \
+	    grep -m 5 -E '^(MISMATCH|%Error|%Warning)' $$log | sed 's/^/    /'; \
+	  fi; \
+	done; exit $$status

@@ -1,0 +1,1051 @@
+// Woodpecker-NoC top-level tests
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstring>
+#include <numeric>
+
+#include "wp_harness.h"
+
+namespace wp {
+namespace {
+
+constexpr uint16_t kRegId = 0x0000;
+constexpr uint16_t kRegBuild = 0x0004;
+constexpr uint16_t kRegFwCtrl = 0x0008;
+constexpr uint16_t kRegAging = 0x000C;
+constexpr uint16_t kRegStallLimit = 0x0010;
+constexpr uint16_t kRegIrqEnable = 0x0014;
+constexpr uint16_t kRegDrainLo = 0x0020;
+constexpr uint16_t kRegErrPendingLo = 0x0028;
+constexpr uint16_t kRegFencedLo = 0x0030;
+
+uint16_t node_reg(int node, uint16_t offset) { return static_cast<uint16_t>(0x1000 + node * 0x100 + offset); }
+constexpr uint16_t kNodeTenant = 0x00;
+constexpr uint16_t kNodeThreshold = 0x04;
+constexpr uint16_t kNodeErrAddrLo = 0x10;
+constexpr uint16_t kNodeErrAddrHi = 0x14;
+constexpr uint16_t kNodeErrInfo = 0x18;
+constexpr uint16_t kNodeErrCount = 0x1C;
+constexpr uint16_t kNodeLatRate = 0x20;
+constexpr uint16_t kNodeLatCompleted = 0x40;
+constexpr uint16_t kNodeBulkCompleted = 0x60;
+
+std::string hex(uint64_t value) {
+  char text[32];
+  std::snprintf(text, sizeof(text), "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+// Traffic profiles
+struct Traffic {
+  double rate = 0.3;  // offered flits per node per network cycle
+  bool aligned = false;
+  std::string pattern = "uniform";
+  size_t max_queue = 16;
+  double read_share = 0.5;
+  uint32_t qos_lo = 0;
+  uint32_t qos_hi = 15;
+  uint32_t id_pool = 4;
+  double decode_errors = 0.0;
+  double error_pages = 0.0;
+  int fixed_target = -1;
+  bool on = true;
+};
+
+int pattern_target(const Topology& topo, int node, const Traffic& traffic, Rng& rng) {
+  if (traffic.fixed_target >= 0) return traffic.fixed_target;
+  int x = node % topo.mesh_x;
+  int y = node / topo.mesh_x;
+  if (traffic.pattern == "bit-complement") return (topo.mesh_y - 1 - y) * topo.mesh_x + (topo.mesh_x - 1 - x);
+  if (traffic.pattern == "transpose" && topo.mesh_x == topo.mesh_y) return x * topo.mesh_x + y;
+  if (traffic.pattern == "hotspot") return topo.kind_node(kHbm, 0);
+  int target;
+  do {
+    target = static_cast<int>(rng.range(0, topo.nodes() - 1));
+  } while (topo.kind[target] == kNone);
+  return target;
+}
+
+uint64_t decode_error_addr(const Topology& topo, Rng& rng) {
+  switch (rng.range(0, 2)) {
+    case 0: return 0x6000000000ull + rng.range(0, 0xFFFF) * 64;
+    case 1: return (static_cast<uint64_t>(topo.kind_count(kHbm)) << 33) + rng.range(0, 0xFFF) * 64;
+    default:
+      return 0x4000000000ull + (static_cast<uint64_t>(topo.kind_count(kCompute) + 1) << 24) +
+             rng.range(0, 0xFFF) * 64;
+  }
+}
+
+// One random burst: INCR, WRAP or FIXED, narrow or full width, aligned or not
+TxnP random_txn(Harness& h, int node, const Traffic& traffic, Rng& rng) {
+  const Topology& topo = h.topo;
+  bool write = !rng.chance(traffic.read_share);
+  uint32_t qos = static_cast<uint32_t>(rng.range(traffic.qos_lo, traffic.qos_hi));
+  uint32_t id = static_cast<uint32_t>(rng.chance(0.9) ? rng.range(0, traffic.id_pool - 1) : rng.range(0, 255));
+  int target = pattern_target(topo, node, traffic, rng);
+  uint64_t base = topo.target_base(target);
+  uint32_t max_size = topo.is_narrow(node) ? 3 : 5;
+  if (traffic.aligned) {
+    uint64_t addr = base + rng.range(0, 15) * 4096 + rng.range(0, 31) * 128;
+    return h.make(node, write, addr, 3, 5, kIncr, id, qos, rng);
+  }
+  uint64_t page = rng.range(0, 3);
+  if (rng.chance(traffic.error_pages)) page = 4;
+  uint64_t addr = base + page * 4096;
+  if (rng.chance(traffic.decode_errors)) addr = decode_error_addr(topo, rng) & ~0xFFFull;
+  uint32_t size = static_cast<uint32_t>(rng.range(0, max_size));
+  uint32_t bytes = 1u << size;
+  uint32_t kind = static_cast<uint32_t>(rng.range(0, 9));
+  uint32_t burst = kind < 6 ? kIncr : (kind < 8 ? kWrap : kFixed);
+  uint32_t len = 0;
+  uint64_t offset = rng.range(0, 4095) & ~static_cast<uint64_t>(bytes - 1);
+  if (burst == kIncr) {
+    uint32_t pick = static_cast<uint32_t>(rng.range(0, 99));
+    len = pick < 70 ? rng.range(0, 7) : (pick < 95 ? rng.range(8, 31) : rng.range(32, 255));
+    uint32_t max_beats = static_cast<uint32_t>((4096 - offset) / bytes);
+    len = std::min(len, max_beats - 1);
+    if (rng.chance(0.3)) offset += rng.range(0, bytes - 1);
+  } else if (burst == kWrap) {
+    static const uint32_t wrap_len[] = {1, 3, 7, 15};
+    len = wrap_len[rng.range(0, 3)];
+  } else {
+    len = static_cast<uint32_t>(rng.range(0, 15));
+    if (rng.chance(0.2)) offset += rng.range(0, bytes - 1);
+  }
+  TxnP txn = h.make(node, write, addr + offset, len, size, burst, id, qos, rng);
+  if (write && rng.chance(0.2)) {
+    for (auto& beat : txn->w) beat.strb &= static_cast<uint32_t>(rng.next());
+  }
+  return txn;
+}
+
+// Offer traffic at a rate in flits per node per network cycle
+void start_traffic(Harness& h, int node, std::shared_ptr<Traffic> traffic) {
+  Manager& manager = *h.managers[node];
+  double tile_cycle = h.topo.has_cdc ? 1.5 : 1.0;
+  auto average = std::make_shared<double>(traffic->aligned ? 6.0 : 5.0);
+  manager.generator = [&h, traffic, tile_cycle, average](Manager& m) {
+    if (!traffic->on || m.queued() >= traffic->max_queue) return;
+    double p = traffic->rate * tile_cycle / *average;
+    while (p > 0 && m.queued() < traffic->max_queue) {
+      if (!m.rng().chance(std::min(p, 1.0))) break;
+      TxnP txn = random_txn(h, m.node(), *traffic, m.rng());
+      double flits = static_cast<double>(std::max<uint64_t>(h.model->flits_of(txn), 2));
+      *average = 0.99 * *average + 0.01 * flits;
+      m.push(txn);
+      p -= 1.0;
+    }
+  };
+}
+
+void stop_traffic(Harness& h) {
+  for (auto& manager : h.managers) {
+    if (manager) manager->generator = nullptr;
+  }
+}
+
+void backpressure(Harness& h, double level) {
+  for (auto& manager : h.managers) {
+    if (!manager) continue;
+    manager->p_valid = 1.0 - level;
+    manager->p_r_ready = 1.0 - level;
+    manager->p_b_ready = 1.0 - level;
+  }
+  for (auto& sub : h.subordinates) {
+    if (!sub) continue;
+    sub->p_ready = 1.0 - level;
+    sub->p_valid = 1.0 - level;
+  }
+}
+
+int default_tenant(const Topology& topo, int node) {
+  int ordinal = 0;
+  for (int n = 0; n < node; ++n) ordinal += topo.has_initiator(n);
+  return ordinal % 8;
+}
+
+void configure(Harness& h, bool open) {
+  for (int node = 0; node < h.topo.nodes(); ++node) {
+    if (h.topo.has_initiator(node)) h.set_tenant(node, default_tenant(h.topo, node));
+  }
+  if (open) h.fw_region(0, 0, 0xFFFFFFF, 0xFF, 0xFF);
+}
+
+// Reset, release, check identity and build, program tenants and the firewall
+void bring_up(Harness& h, bool open = true) {
+  h.run(10);
+  for (int node = 0; node < h.topo.nodes(); ++node) h.set_tile_reset(node, false);
+  h.set_noc_reset(false);
+  uint32_t id = h.reg_read(kRegId);
+  h.check(id == 0x57500100, "ID register reads " + hex(id));
+  uint32_t build = h.reg_read(kRegBuild);
+  uint32_t expected = (h.topo.mesh_x & 7) | ((h.topo.mesh_y & 7) << 3) | ((h.topo.hop_limit & 7) << 6) |
+                      (h.topo.has_regulators << 9) | (h.topo.has_cdc << 10);
+  h.check((build & 0x7FF) == expected, "BUILD register reads " + hex(build) + ", expected " + hex(expected));
+  configure(h, open);
+}
+
+void report(Harness& h, uint64_t from, uint64_t to) {
+  std::vector<uint64_t> flits(h.topo.nodes(), 0);
+  std::vector<std::vector<uint64_t>> latency(2);
+  uint64_t total = 0;
+  for (const DoneRecord& record : h.done_log) {
+    if (record.noc_done < from || record.noc_done >= to) continue;
+    flits[record.node] += record.flits;
+    total += record.flits;
+    latency[record.tclass].push_back(record.latency);
+  }
+  std::printf("delivered flits per node (request and response packets of completed transactions):\n");
+  for (int node = 0; node < h.topo.nodes(); ++node) {
+    std::printf("  node %2d: %8llu%s", node, static_cast<unsigned long long>(flits[node]),
+                node % 6 == 5 || node + 1 == h.topo.nodes() ? "\n" : "");
+  }
+  double cycles = static_cast<double>(std::max<uint64_t>(to - from, 1));
+  std::printf("throughput: %.3f flits per node per cycle over %llu cycles\n",
+              total / cycles / h.topo.nodes(), static_cast<unsigned long long>(to - from));
+  static const char* names[] = {"latency", "bulk"};
+  for (int tclass = 0; tclass < 2; ++tclass) {
+    auto& list = latency[tclass];
+    if (list.empty()) {
+      std::printf("class %-7s: no transactions\n", names[tclass]);
+      continue;
+    }
+    std::sort(list.begin(), list.end());
+    double mean = std::accumulate(list.begin(), list.end(), 0.0) / list.size();
+    uint64_t p99 = list[std::min(list.size() - 1, static_cast<size_t>(std::ceil(0.99 * list.size())) - 1)];
+    std::printf("class %-7s: %zu transactions, mean latency %.1f, 99th percentile %llu cycles\n",
+                names[tclass], list.size(), mean, static_cast<unsigned long long>(p99));
+  }
+}
+
+double throughput(Harness& h, uint64_t from, uint64_t to) {
+  uint64_t total = 0;
+  for (const DoneRecord& record : h.done_log) {
+    if (record.noc_done >= from && record.noc_done < to) total += record.flits;
+  }
+  return static_cast<double>(total) / static_cast<double>(to - from) / h.topo.nodes();
+}
+
+uint64_t p99_of(std::vector<uint64_t> list) {
+  if (list.empty()) return 0;
+  std::sort(list.begin(), list.end());
+  return list[std::min(list.size() - 1, static_cast<size_t>(std::ceil(0.99 * list.size())) - 1)];
+}
+
+int first_compute(const Topology& topo) { return topo.kind_node(kCompute, 0); }
+
+// Error log of one node
+struct ErrLog {
+  uint64_t addr;
+  uint32_t info;
+  uint32_t count;
+  bool valid() const { return info >> 31; }
+  uint32_t kind() const { return (info >> 12) & 7; }
+  uint32_t tenant() const { return (info >> 8) & 7; }
+  uint32_t id() const { return info & 0xFF; }
+  bool overflow() const { return (info >> 30) & 1; }
+};
+
+ErrLog read_log(Harness& h, int node) {
+  ErrLog log;
+  log.addr = h.reg_read(node_reg(node, kNodeErrAddrLo)) |
+             (static_cast<uint64_t>(h.reg_read(node_reg(node, kNodeErrAddrHi)) & 0xFF) << 32);
+  log.info = h.reg_read(node_reg(node, kNodeErrInfo));
+  log.count = h.reg_read(node_reg(node, kNodeErrCount)) & 0xFFFF;
+  return log;
+}
+
+void clear_log(Harness& h, int node) { h.reg_write(node_reg(node, kNodeErrInfo), 0x80000000u); }
+
+void expect_log(Harness& h, int node, uint32_t kind, uint32_t id, uint32_t count,
+                const std::vector<uint64_t>& addrs) {
+  ErrLog log = read_log(h, node);
+  std::string where = "error log of node " + std::to_string(node) + ": ";
+  h.check(log.valid(), where + "VALID not set");
+  h.check(log.kind() == kind, where + "kind " + std::to_string(log.kind()) + ", expected " + std::to_string(kind));
+  h.check(log.id() == id, where + "ID " + hex(log.id()) + ", expected " + hex(id));
+  h.check(log.tenant() == static_cast<uint32_t>(h.model->tenant(node)), where + "tenant " + std::to_string(log.tenant()));
+  h.check(log.count == count, where + "count " + std::to_string(log.count) + ", expected " + std::to_string(count));
+  h.check(log.overflow() == (count > 1), where + "OVERFLOW " + std::to_string(log.overflow()));
+  h.check(std::find(addrs.begin(), addrs.end(), log.addr) != addrs.end(), where + "address " + hex(log.addr));
+  uint32_t pending = h.reg_read(kRegErrPendingLo);
+  h.check((pending >> node) & 1, where + "ERR_PENDING bit not set");
+}
+
+void check_resp(Harness& h, const TxnP& txn, uint8_t resp, const std::string& what) {
+  if (txn->write) {
+    h.check(txn->b.resp == resp, what + ": B " + resp_name(txn->b.resp) + ", expected " + resp_name(resp));
+    return;
+  }
+  for (size_t beat = 0; beat < txn->r.size(); ++beat) {
+    if (txn->r[beat].resp != resp) {
+      h.check(false, what + ": beat " + std::to_string(beat) + " " + resp_name(txn->r[beat].resp) +
+                         ", expected " + resp_name(resp));
+      return;
+    }
+  }
+}
+
+// Directed and random cases
+
+void test_random_traffic(Harness& h) {
+  bring_up(h);
+  for (int node = 0; node < h.topo.nodes(); ++node) {
+    if (!h.subordinates[node]) continue;
+    uint64_t page = (h.topo.target_base(node) >> 12) + 4;
+    h.subordinates[node]->error_pages.insert(page);
+    h.model->set_error_page(page);
+    h.subordinates[node]->lat_min = 0;
+    h.subordinates[node]->lat_max = 30;
+  }
+  backpressure(h, 0.3);
+  auto traffic = std::make_shared<Traffic>();
+  traffic->rate = 0.4;
+  traffic->decode_errors = 0.03;
+  traffic->error_pages = 0.03;
+  for (int node = 0; node < h.topo.nodes(); ++node) {
+    if (h.managers[node]) start_traffic(h, node, traffic);
+  }
+  uint64_t start = h.noc_cycle;
+  uint64_t cycles = std::min<uint64_t>(h.opt.cycles, 8000);
+  for (uint64_t done = 0; done < cycles; done += 2000) {
+    h.run(2000);
+    std::printf("random_traffic: cycle %llu, %zu transactions completed\n",
+                static_cast<unsigned long long>(h.noc_cycle), h.done_log.size());
+  }
+  stop_traffic(h);
+  h.wait_idle(20000);
+  report(h, start, h.noc_cycle);
+  h.check(h.done_log.size() > 200, "random_traffic completed only " + std::to_string(h.done_log.size()));
+}
+
+void test_decode_error_order(Harness& h) {
+  bring_up(h);
+  int node = first_compute(h.topo);
+  int hbm = h.topo.kind_node(kHbm, 0);
+  Rng rng(h.opt.seed);
+  h.subordinates[hbm]->latency_of = [](const Ax&) { return 150u; };
+  uint64_t hbm_base = h.topo.target_base(hbm);
+  uint64_t bad = 0x6000001000ull;
+  std::vector<TxnP> reads = {
+      h.make(node, false, hbm_base + 0x1000, 3, 5, kIncr, 5, 0, rng),
+      h.make(node, false, bad, 7, 5, kIncr, 5, 0, rng),
+      h.make(node, false, hbm_base + 0x1100, 1, 5, kIncr, 5, 0, rng),
+      h.make(node, false, bad + 0x40, 15, 2, kIncr, 5, 0, rng),
+      h.make(node, false, hbm_base + 0x1200, 0, 5, kIncr, 5, 0, rng),
+  };
+  for (auto& txn : reads) h.send(txn);
+  h.wait_done(reads, 5000, "same-ID reads with decode errors");
+  for (size_t i = 1; i < reads.size(); ++i) {
+    h.check(reads[i]->t_r_first > reads[i - 1]->t_done,
+            "read " + std::to_string(i) + " returned before read " + std::to_string(i - 1) + " of the same ID");
+  }
+  check_resp(h, reads[1], kDecErr, "decode-error read");
+  check_resp(h, reads[3], kDecErr, "narrow decode-error read");
+  std::vector<TxnP> writes = {
+      h.make(node, true, hbm_base + 0x1000, 3, 5, kIncr, 5, 0, rng),
+      h.make(node, true, bad + 0x80, 5, 5, kIncr, 5, 0, rng),
+      h.make(node, true, hbm_base + 0x1080, 0, 5, kIncr, 5, 0, rng),
+  };
+  for (auto& txn : writes) h.send(txn);
+  h.wait_done(writes, 5000, "same-ID writes with a decode error");
+  for (size_t i = 1; i < writes.size(); ++i) {
+    h.check(writes[i]->t_done > writes[i - 1]->t_done, "B " + std::to_string(i) + " overtook its predecessor");
+  }
+  check_resp(h, writes[1], kDecErr, "decode-error write");
+  expect_log(h, node, 1, 5, 3, {bad});
+  h.check(h.irq(), "irq_error low with an error logged");
+  clear_log(h, node);
+  ErrLog log = read_log(h, node);
+  h.check(!log.valid() && log.count == 0, "error log not cleared by writing VALID");
+  h.run(5);
+  h.check(!h.irq(), "irq_error high after the log was cleared");
+}
+
+void test_firewall_write_midburst(Harness& h) {
+  bring_up(h, false);
+  int node = first_compute(h.topo);
+  int hbm = h.topo.kind_node(kHbm, 0);
+  uint64_t base = h.topo.target_base(hbm);
+  Rng rng(h.opt.seed);
+  h.fw_region(0, base >> 12, (base >> 12) + 0xFF, 0xFF, 0xFF);
+  TxnP write = h.make(node, true, base + 0x2000, 7, 5, kIncr, 0x21, 0, rng);
+  write->w_hold_beat = 4;
+  h.send(write);
+  h.run_until([&] { return write->w_sent == 4; }, 2000, "first chunk of W beats");
+  h.run(300);
+  h.fw_mask(0, 0xFF, 0x00);
+  h.managers[node]->release_w();
+  h.wait_done({write}, 3000, "write revoked between chunks");
+  check_resp(h, write, kSlvErr, "write revoked between chunks");
+  h.fw_mask(0, 0xFF, 0xFF);
+  TxnP read = h.make(node, false, base + 0x2000, 7, 5, kIncr, 0x22, 0, rng);
+  h.send(read);
+  h.wait_done({read}, 3000, "read back");
+  for (uint32_t beat = 0; beat < 8 && read->r.size() == 8; ++beat) {
+    for (uint32_t lane = 0; lane < 32; ++lane) {
+      uint8_t expected = beat < 4 ? write->w[beat].data[lane] : Model::initial_byte(base + 0x2000 + beat * 32 + lane);
+      if (read->r[beat].data[lane] != expected) {
+        h.check(false, "byte " + std::to_string(beat * 32 + lane) + " after the revoked write: " +
+                           (beat < 4 ? "first chunk not written" : "second chunk written"));
+        beat = 8;
+        break;
+      }
+    }
+  }
+  expect_log(h, node, 4, 0x21, 1, {base + 0x2000, base + 0x2080});
+}
+
+void test_firewall_write_wstall(Harness& h) {
+  bring_up(h, false);
+  int node = first_compute(h.topo);
+  int hbm = h.topo.kind_node(kHbm, 0);
+  uint64_t base = h.topo.target_base(hbm);
+  Rng rng(h.opt.seed);
+  h.fw_region(0, base >> 12, (base >> 12) + 0xFF, 0xFF, 0xFF);
+  TxnP write = h.make(node, true, base + 0x3000, 3, 5, kIncr, 0x31, 0, rng);
+  write->w_hold_beat = 0;
+  h.send(write);
+  h.run_until([&] { return write->t_issue != kNever; }, 2000, "AW of the stalled write");
+  h.run(100);
+  h.fw_mask(0, 0xFF, 0x00);
+  h.managers[node]->release_w();
+  h.wait_done({write}, 3000, "write revoked while W stalled");
+  check_resp(h, write, kSlvErr, "write revoked while W stalled");
+  h.fw_mask(0, 0xFF, 0xFF);
+  TxnP read = h.make(node, false, base + 0x3000, 3, 5, kIncr, 0x32, 0, rng);
+  h.send(read);
+  h.wait_done({read}, 3000, "read back");
+  expect_log(h, node, 4, 0x31, 1, {base + 0x3000});
+}
+
+void test_firewall_read_held(Harness& h) {
+  bring_up(h, false);
+  int node = first_compute(h.topo);
+  int hbm = h.topo.kind_node(kHbm, 0);
+  uint64_t base = h.topo.target_base(hbm);
+  Rng rng(h.opt.seed);
+  h.fw_region(0, base >> 12, (base >> 12) + 0xFF, 0xFF, 0xFF);
+
+  // Drain bit follows a packet in flight across a region write
+  h.subordinates[hbm]->latency_of = [base](const Ax& ax) { return (ax.addr >> 12) == (base >> 12) + 5 ? 300u : 2u; };
+  TxnP slow = h.make(node, false, base + 0x5000, 0, 5, kIncr, 0x40, 0, rng);
+  h.send(slow);
+  h.run_until([&] { return slow->t_issue != kNever; }, 2000, "AR of the slow read");
+  h.run(30);
+  h.fw_region(3, 0, 0, 0, 0, false);
+  uint32_t drain = h.reg_read(kRegDrainLo);
+  h.check((drain >> node) & 1, "DRAIN bit clear with a read in flight across a region write");
+  h.check(!slow->done, "slow read finished before the drain check");
+  h.wait_done({slow}, 3000, "slow read");
+  h.run(50);
+  drain = h.reg_read(kRegDrainLo);
+  h.check(((drain >> node) & 1) == 0, "DRAIN bit still set after the read completed");
+
+  // A latency-class read waits behind a bulk write of its ID, then meets the new regions
+  TxnP write = h.make(node, true, base + 0x6000, 0, 5, kIncr, 0x47, 0, rng);
+  write->w_hold_beat = 0;
+  h.send(write);
+  h.run_until([&] { return write->t_issue != kNever; }, 2000, "AW of the held write");
+  TxnP read = h.make(node, false, base + 0x7000, 1, 5, kIncr, 0x47, 15, rng);
+  h.send(read);
+  h.run(100);
+  h.check(!read->done, "latency read finished while a bulk write of its ID was live");
+  h.fw_mask(0, 0x00, 0xFF);
+  h.managers[node]->release_w();
+  h.wait_done({write, read}, 3000, "held read after the region change");
+  check_resp(h, write, kOkay, "bulk write");
+  check_resp(h, read, kSlvErr, "read held across the region change");
+  expect_log(h, node, 3, 0x47, 1, {base + 0x7000});
+}
+
+void test_exclusive_pairs(Harness& h) {
+  bring_up(h);
+  Rng rng(h.opt.seed);
+  int node = first_compute(h.topo);
+  int host = h.topo.kind_node(kHost, 0);
+  int periph = h.topo.kind_node(kPeriph, 0);
+  uint64_t hbm = h.topo.target_base(h.topo.kind_node(kHbm, 0));
+  auto exclusive = [&](int from, bool write, uint64_t addr, uint32_t len, uint32_t size, uint32_t id) {
+    TxnP txn = h.make(from, write, addr, len, size, kIncr, id, 0, rng);
+    txn->ax.lock = true;
+    h.send(txn);
+    h.wait_done({txn}, 3000, "exclusive access");
+    return txn;
+  };
+
+  // Pair that succeeds
+  TxnP read = exclusive(node, false, hbm + 0x8000, 1, 5, 3);
+  check_resp(h, read, kExOkay, "exclusive read");
+  TxnP write = exclusive(node, true, hbm + 0x8000, 1, 5, 3);
+  check_resp(h, write, kExOkay, "exclusive write after its read");
+
+  // Pair broken by another initiator's write
+  read = exclusive(node, false, hbm + 0x8000, 1, 5, 3);
+  TxnP other = h.make(host, true, hbm + 0x8000, 0, 5, kIncr, 3, 0, rng);
+  h.send(other);
+  h.wait_done({other}, 3000, "intervening write");
+  write = exclusive(node, true, hbm + 0x8000, 1, 5, 3);
+  check_resp(h, write, kOkay, "exclusive write after another write");
+  TxnP check = h.make(node, false, hbm + 0x8000, 1, 5, kIncr, 4, 0, rng);
+  h.send(check);
+  h.wait_done({check}, 3000, "read back");
+
+  // Narrow initiator and narrow target
+  read = exclusive(periph, false, hbm + 0x9000, 3, 3, 6);
+  write = exclusive(periph, true, hbm + 0x9000, 3, 3, 6);
+  check_resp(h, write, kExOkay, "narrow initiator exclusive write");
+  uint64_t narrow = h.topo.target_base(periph);
+  read = exclusive(node, false, narrow + 0x100, 0, 5, 7);
+  check_resp(h, read, kExOkay, "exclusive read of a narrow target");
+  write = exclusive(node, true, narrow + 0x100, 0, 5, 7);
+  check_resp(h, write, kExOkay, "exclusive write of a narrow target");
+}
+
+// Reads queued during reset are presented in the first cycle the port is out of reset
+std::vector<TxnP> first_cycle_accesses(Harness& h, Rng& rng) {
+  std::vector<TxnP> txns;
+  for (int node = 0; node < h.topo.nodes(); ++node) {
+    if (!h.managers[node]) continue;
+    uint64_t addr = h.topo.target_base(h.topo.kind_node(kHbm, 0)) + 0xA000 + node * 0x100;
+    TxnP read = h.make(node, false, addr, 1, h.topo.is_narrow(node) ? 3 : 5, kIncr, 1, 0, rng);
+    h.managers[node]->p_valid = 1.0;
+    h.send(read);
+    txns.push_back(read);
+  }
+  return txns;
+}
+
+void run_traffic(Harness& h, uint64_t cycles, double rate) {
+  auto traffic = std::make_shared<Traffic>();
+  traffic->rate = rate;
+  for (int node = 0; node < h.topo.nodes(); ++node) {
+    if (h.managers[node]) start_traffic(h, node, traffic);
+  }
+  h.run(cycles);
+  stop_traffic(h);
+}
+
+void test_reset_noc_idle(Harness& h) {
+  bring_up(h);
+  Rng rng(h.opt.seed);
+  run_traffic(h, 1000, 0.2);
+  h.wait_idle(20000);
+  h.set_noc_reset(true);
+  h.run(20);
+  std::vector<TxnP> first = first_cycle_accesses(h, rng);
+  h.run(5);
+  h.set_noc_reset(false);
+  h.wait_done(first, 5000, "first accesses after the network reset");
+  for (auto& txn : first) check_resp(h, txn, kSlvErr, "access before the firewall was programmed");
+  h.check(h.reg_read(kRegFwCtrl) == 1, "FW_CTRL not back to its reset value");
+  configure(h, true);
+  backpressure(h, 0.2);
+  run_traffic(h, 2000, 0.3);
+  h.wait_idle(20000);
+}
+
+void test_reset_noc_tiles_traffic(Harness& h) {
+  bring_up(h);
+  Rng rng(h.opt.seed);
+  backpressure(h, 0.2);
+  run_traffic(h, 1500, 0.4);
+  h.set_noc_reset(true);
+  for (int node = 0; node < h.topo.nodes(); ++node) h.set_tile_reset(node, true);
+  h.run(20);
+  std::vector<TxnP> first = first_cycle_accesses(h, rng);
+  for (int node = 0; node < h.topo.nodes(); ++node) h.set_tile_reset(node, false);
+  h.set_noc_reset(false);
+  h.wait_done(first, 5000, "first accesses after the resets");
+  for (auto& txn : first) check_resp(h, txn, kSlvErr, "access before the firewall was programmed");
+  configure(h, true);
+  run_traffic(h, 2000, 0.4);
+  h.wait_idle(20000);
+}
+
+void test_reset_tile_initiator(Harness& h) {
+  bring_up(h);
+  Rng rng(h.opt.seed);
+  int node = first_compute(h.topo);
+  backpressure(h, 0.2);
+  auto traffic = std::make_shared<Traffic>();
+  traffic->rate = 0.4;
+  for (int n = 0; n < h.topo.nodes(); ++n) {
+    if (h.managers[n]) start_traffic(h, n, traffic);
+  }
+  h.run(1500);
+  h.check(h.managers[node]->outstanding() > 0, "no request outstanding at the reset initiator");
+  h.managers[node]->generator = nullptr;
+  h.set_tile_reset(node, true);
+  h.run(20);
+  uint64_t hbm = h.topo.target_base(h.topo.kind_node(kHbm, 0));
+  std::vector<TxnP> first;
+  for (uint32_t id = 0; id < 4; ++id) {
+    first.push_back(h.make(node, false, hbm + 0x100 * id, 3, 5, kIncr, id, 0, rng));
+    first.push_back(h.make(node, true, hbm + 0xB000 + 0x100 * id, 1, 5, kIncr, id, 0, rng));
+  }
+  h.managers[node]->p_valid = 1.0;
+  for (auto& txn : first) h.send(txn);
+  h.set_tile_reset(node, false);
+  h.wait_done(first, 5000, "first accesses after the initiator reset");
+  for (auto& txn : first) check_resp(h, txn, kOkay, "access after the initiator reset");
+  start_traffic(h, node, traffic);
+  h.run(1500);
+  stop_traffic(h);
+  h.wait_idle(20000);
+}
+
+void test_reset_tile_target(Harness& h) {
+  bring_up(h);
+  Rng rng(h.opt.seed);
+  int hbm = h.topo.kind_node(kHbm, 0);
+  h.subordinates[hbm]->lat_min = 20;
+  h.subordinates[hbm]->lat_max = 80;
+  auto traffic = std::make_shared<Traffic>();
+  traffic->rate = 0.4;
+  traffic->fixed_target = hbm;
+  for (int n = 0; n < h.topo.nodes(); ++n) {
+    if (h.managers[n]) start_traffic(h, n, traffic);
+  }
+  h.run(1500);
+  h.set_tile_reset(hbm, true);
+  h.run(30);
+  std::vector<TxnP> during;
+  int node = first_compute(h.topo);
+  during.push_back(h.make(node, false, h.topo.target_base(hbm) + 0xC000, 1, 5, kIncr, 0x60, 0, rng));
+  h.send(during.back());
+  h.wait_done(during, 3000, "read to a target in reset");
+  check_resp(h, during.back(), kSlvErr, "read to a target in reset");
+  h.set_tile_reset(hbm, false);
+  h.run(1500);
+  stop_traffic(h);
+  h.wait_idle(20000);
+  h.subordinates[hbm]->lat_min = 0;
+  h.subordinates[hbm]->lat_max = 4;
+  TxnP after = h.make(node, false, h.topo.target_base(hbm) + 0xC000, 1, 5, kIncr, 0x61, 0, rng);
+  h.send(after);
+  h.wait_done({after}, 3000, "read after the target reset");
+  check_resp(h, after, kOkay, "read after the target reset");
+}
+
+void test_target_fence(Harness& h) {
+  bring_up(h);
+  h.reg_write(kRegStallLimit, 300);
+  int hbm = h.topo.kind_node(kHbm, 0);
+  int periph = h.topo.kind_node(kPeriph, 0);
+  int host = h.topo.kind_node(kHost, 0);
+  auto victim = std::make_shared<Traffic>();
+  victim->rate = 0.2;
+  victim->fixed_target = hbm;
+  auto other = std::make_shared<Traffic>();
+  other->rate = 0.2;
+  other->fixed_target = periph;
+  start_traffic(h, periph, victim);
+  start_traffic(h, host, other);
+  h.run(1000);
+
+  // Stop the subordinate and wait for the fence
+  h.subordinates[hbm]->stopped = true;
+  h.model->disrupt_begin(hbm, h.tick);
+  uint64_t stop_cycle = h.noc_cycle;
+  bool fenced = h.run_until(
+      [&] {
+        if (h.noc_cycle % 50) return false;
+        return ((h.reg_read(kRegFencedLo) >> hbm) & 1) != 0;
+      },
+      5000, "fence of the stopped target");
+  std::printf("target_fence: fenced %llu cycles after the subordinate stopped\n",
+              static_cast<unsigned long long>(h.noc_cycle - stop_cycle));
+  h.check(fenced && h.irq(), "irq_error low while a target is fenced");
+  size_t before = h.done_log.size();
+  uint64_t from = h.noc_cycle;
+  h.run(2000);
+  uint64_t host_done = 0;
+  uint64_t fenced_done = 0;
+  for (size_t i = before; i < h.done_log.size(); ++i) {
+    host_done += h.done_log[i].node == host;
+    fenced_done += h.done_log[i].node == periph;
+  }
+  std::printf("target_fence: %llu host and %llu fenced-target transactions completed in %llu cycles\n",
+              static_cast<unsigned long long>(host_done), static_cast<unsigned long long>(fenced_done),
+              static_cast<unsigned long long>(h.noc_cycle - from));
+  h.check(host_done > 20, "other tenant's traffic stalled during the fence");
+  h.check(fenced_done > 5, "requests to the fenced target not answered");
+
+  // Recover: reset the subordinate, clear the fence
+  h.managers[periph]->generator = nullptr;
+  h.wait_node_idle(periph, 5000);
+  h.set_tile_reset(hbm, true);
+  h.run(10);
+  h.subordinates[hbm]->stopped = false;
+  h.set_tile_reset(hbm, false);
+  h.run(20);
+  h.reg_write(kRegFencedLo, 1u << hbm);
+  h.model->disrupt_end(hbm, h.tick);
+  h.check(((h.reg_read(kRegFencedLo) >> hbm) & 1) == 0, "FENCED bit not cleared by writing 1");
+  h.run(5);
+  h.check(!h.irq(), "irq_error high after the fence was cleared");
+  start_traffic(h, periph, victim);
+  h.run(1500);
+  stop_traffic(h);
+  h.wait_idle(20000);
+}
+
+void test_registers(Harness& h) {
+  bring_up(h);
+  bool err = false;
+  h.check(h.reg_read(kRegAging) == (32u | (128u << 16)), "AGING reset value");
+  h.check(h.reg_read(kRegStallLimit) == 4096, "STALL_LIMIT reset value");
+  h.check(h.reg_read(kRegIrqEnable) == 3, "IRQ_ENABLE reset value");
+  h.check(h.reg_read(kRegFwCtrl) == 1, "FW_CTRL reset value");
+  uint32_t value = h.reg_read(0x0040, &err);
+  h.check(err && value == 0, "unlisted address not answered with PSLVERR and zero data");
+  h.reg_write(0x0044, 0x1234, 0xF, &err);
+  h.check(err, "write to an unlisted address not answered with PSLVERR");
+  h.reg_write(kRegId, 0);
+  h.check(h.reg_read(kRegId) == 0x57500100, "write to ID changed it");
+  h.reg_write(kRegAging, 0xFFFFFFFF, 0x1);
+  value = h.reg_read(kRegAging);
+  h.check(value == (0xFFu | (128u << 16)), "PSTRB byte write of AGING gives " + hex(value));
+  h.reg_write(kRegAging, 32u | (128u << 16));
+  for (int node = 0; node < h.topo.nodes(); ++node) {
+    if (h.topo.has_initiator(node)) {
+      h.check(h.reg_read(node_reg(node, kNodeThreshold)) == 8, "CLASS_THRESHOLD reset value of node " + std::to_string(node));
+      if (!h.topo.has_regulators) {
+        h.reg_write(node_reg(node, kNodeLatRate), 0x100);
+        h.check(h.reg_read(node_reg(node, kNodeLatRate)) == 0, "regulator register not zero without regulators");
+      }
+    } else {
+      h.reg_write(node_reg(node, kNodeTenant), 5);
+      h.check(h.reg_read(node_reg(node, kNodeTenant)) == 0, "node without initiator keeps a TENANT write");
+    }
+  }
+
+  // Traffic with decode errors, then counters against the model
+  backpressure(h, 0.2);
+  auto traffic = std::make_shared<Traffic>();
+  traffic->rate = 0.3;
+  traffic->decode_errors = 0.05;
+  for (int node = 0; node < h.topo.nodes(); ++node) {
+    if (h.managers[node]) start_traffic(h, node, traffic);
+  }
+  h.run(3000);
+  stop_traffic(h);
+  h.wait_idle(20000);
+  bool any_error = false;
+  for (int node = 0; node < h.topo.nodes(); ++node) {
+    if (!h.managers[node]) continue;
+    std::string name = "node " + std::to_string(node) + " ";
+    for (int tclass = 0; tclass < 2; ++tclass) {
+      uint16_t base = tclass == 0 ? kNodeLatCompleted : kNodeBulkCompleted;
+      uint32_t completed = h.reg_read(node_reg(node, base));
+      uint64_t sum = h.reg_read(node_reg(node, base + 4)) |
+                     (static_cast<uint64_t>(h.reg_read(node_reg(node, base + 8)) & 0xFFFF) << 32);
+      uint32_t max = h.reg_read(node_reg(node, base + 12));
+      uint64_t expected = h.model->completed(node, tclass);
+      h.check(completed == expected, name + (tclass ? "BULK" : "LAT") + "_COMPLETED " + std::to_string(completed) +
+                                         ", model " + std::to_string(expected));
+      uint64_t port_sum = 0;
+      uint64_t port_max = 0;
+      for (const DoneRecord& record : h.done_log) {
+        if (record.node != node || record.tclass != tclass) continue;
+        port_sum += record.latency;
+        port_max = std::max(port_max, record.latency);
+      }
+      // The block counts inside the clock crossing, so allow a few cycles per transaction
+      if (expected) {
+        h.check(sum <= port_sum + 4 * expected && sum + 12 * expected >= port_sum,
+                name + "latency sum " + std::to_string(sum) + " against " + std::to_string(port_sum) + " at the port");
+        h.check(max <= port_max + 4 && max + 12 >= port_max,
+                name + "latency max " + std::to_string(max) + " against " + std::to_string(port_max) + " at the port");
+      }
+    }
+    uint32_t count = h.reg_read(node_reg(node, kNodeErrCount)) & 0xFFFF;
+    uint64_t expected = std::min<uint64_t>(h.model->errors_logged(node), 0xFFFF);
+    h.check(count == expected, name + "ERR_COUNT " + std::to_string(count) + ", model " + std::to_string(expected));
+    any_error |= expected > 0;
+  }
+  h.check(h.irq() == any_error, "irq_error does not follow the error logs");
+  h.reg_write(kRegIrqEnable, 0x2);
+  h.run(3);
+  h.check(!h.irq(), "irq_error high with ERROR_LOG interrupts disabled");
+  h.reg_write(kRegIrqEnable, 0x3);
+  for (int node = 0; node < h.topo.nodes(); ++node) {
+    if (!h.managers[node]) continue;
+    clear_log(h, node);
+    h.reg_write(node_reg(node, kNodeLatCompleted), 0);
+    h.check(h.reg_read(node_reg(node, kNodeLatCompleted)) == 0, "LAT_COMPLETED not cleared by a write");
+    h.check(h.reg_read(node_reg(node, kNodeLatCompleted + 12)) == 0, "LAT_LATENCY_MAX not cleared with the count");
+  }
+  h.check(h.reg_read(kRegErrPendingLo) == 0, "ERR_PENDING set after every log was cleared");
+  h.run(3);
+  h.check(!h.irq(), "irq_error high after every log was cleared");
+}
+
+void test_same_id_reverse(Harness& h) {
+  bring_up(h);
+  Rng rng(h.opt.seed);
+  if (h.topo.kind_count(kHbm) < 2) {
+    h.check(false, "same_id_reverse_hbm needs two HBM ports");
+    return;
+  }
+  int hbm0 = h.topo.kind_node(kHbm, 0);
+  int hbm1 = h.topo.kind_node(kHbm, 1);
+  int node = first_compute(h.topo);
+  h.subordinates[hbm0]->latency_of = [](const Ax&) { return 300u; };
+  h.subordinates[hbm1]->latency_of = [](const Ax&) { return 1u; };
+  uint64_t base0 = h.topo.target_base(hbm0);
+  uint64_t base1 = h.topo.target_base(hbm1);
+  std::vector<TxnP> reads = {
+      h.make(node, false, base0 + 0x1000, 3, 5, kIncr, 9, 0, rng),
+      h.make(node, false, base1 + 0x1000, 3, 5, kIncr, 9, 0, rng),
+      h.make(node, false, base0 + 0x1040, 7, 5, kIncr, 9, 0, rng),
+      h.make(node, false, base1 + 0x1F00, 15, 4, kIncr, 9, 0, rng),
+  };
+  std::vector<TxnP> writes = {
+      h.make(node, true, base0 + 0x3000, 3, 5, kIncr, 9, 0, rng),
+      h.make(node, true, base1 + 0x3000, 3, 5, kIncr, 9, 0, rng),
+  };
+  for (auto& txn : reads) h.send(txn);
+  for (auto& txn : writes) h.send(txn);
+  h.wait_done(reads, 10000, "same-ID reads across two HBM ports");
+  h.wait_done(writes, 10000, "same-ID writes across two HBM ports");
+  for (size_t i = 1; i < reads.size(); ++i) {
+    h.check(reads[i]->t_r_first > reads[i - 1]->t_done, "read " + std::to_string(i) + " returned before read " +
+                                                            std::to_string(i - 1) + " of the same ID");
+  }
+  h.check(writes[1]->t_done > writes[0]->t_done, "B of the fast port overtook the slow port's B");
+  h.check(h.subordinates[hbm1]->reads_served >= 2 && h.subordinates[hbm0]->reads_served >= 2,
+          "subordinates did not serve both reads");
+}
+
+// Synthetic traffic of the command line and the saturation figure
+void run_pattern(Harness& h, double rate, uint64_t warmup, uint64_t cycles, const std::string& pattern) {
+  bring_up(h);
+  for (auto& sub : h.subordinates) {
+    if (!sub) continue;
+    sub->lat_min = 0;
+    sub->lat_max = 4;
+    sub->p_ready = 1.0;
+    sub->p_valid = 1.0;
+  }
+  for (auto& manager : h.managers) {
+    if (!manager) continue;
+    manager->p_valid = 1.0;
+    manager->p_r_ready = 1.0;
+    manager->p_b_ready = 1.0;
+  }
+  auto traffic = std::make_shared<Traffic>();
+  traffic->rate = rate;
+  traffic->aligned = true;
+  traffic->pattern = pattern;
+  traffic->id_pool = 16;
+  traffic->max_queue = 64;
+  for (int node = 0; node < h.topo.nodes(); ++node) {
+    if (h.managers[node]) start_traffic(h, node, traffic);
+  }
+  h.run(warmup);
+  uint64_t from = h.noc_cycle;
+  for (uint64_t done = 0; done < cycles; done += 1000) {
+    h.run(std::min<uint64_t>(1000, cycles - done));
+    std::printf("traffic: cycle %llu, %zu transactions completed\n", static_cast<unsigned long long>(h.noc_cycle),
+                h.done_log.size());
+  }
+  uint64_t to = h.noc_cycle;
+  stop_traffic(h);
+  h.wait_idle(50000);
+  report(h, from, to);
+  std::printf("saturation: %.3f flits per node per cycle\n", throughput(h, from, to));
+}
+
+void test_figure_uniform(Harness& h) {
+  uint64_t warmup = 500;
+  uint64_t cycles = std::min<uint64_t>(h.opt.cycles, 3000);
+  bring_up(h);
+  for (auto& sub : h.subordinates) {
+    if (!sub) continue;
+    sub->lat_min = 0;
+    sub->lat_max = 4;
+    sub->p_ready = 1.0;
+    sub->p_valid = 1.0;
+  }
+  auto traffic = std::make_shared<Traffic>();
+  traffic->rate = 1.0;
+  traffic->aligned = true;
+  traffic->id_pool = 16;
+  traffic->max_queue = 64;
+  for (int node = 0; node < h.topo.nodes(); ++node) {
+    if (h.managers[node]) start_traffic(h, node, traffic);
+  }
+  h.run(warmup);
+  uint64_t from = h.noc_cycle;
+  for (uint64_t done = 0; done < cycles; done += 500) {
+    h.run(500);
+    std::printf("figure_uniform: cycle %llu, %zu transactions completed\n",
+                static_cast<unsigned long long>(h.noc_cycle), h.done_log.size());
+  }
+  uint64_t to = h.noc_cycle;
+  stop_traffic(h);
+  h.wait_idle(50000);
+  report(h, from, to);
+  double figure = throughput(h, from, to);
+  std::printf("FIGURE uniform_saturation_throughput: %.3f flits/node/cycle (target at least 0.35)\n", figure);
+  h.check(figure >= 0.35, "uniform saturation throughput below 0.35");
+}
+
+// Aggressor: one tenant saturates bulk traffic to an HBM port, another reads in the latency class
+void test_figure_aggressor(Harness& h) {
+  bring_up(h, false);
+  const Topology& topo = h.topo;
+  int hbm = topo.kind_node(kHbm, 0);
+  int victim = -1;
+  for (int node = 0; node < topo.nodes() && victim < 0; ++node) {
+    if (topo.kind[node] == kCompute && node / topo.mesh_x == hbm / topo.mesh_x && node % topo.mesh_x >= 2) victim = node;
+  }
+  if (victim < 0) victim = first_compute(topo);
+  for (int node = 0; node < topo.nodes(); ++node) {
+    if (topo.has_initiator(node)) h.set_tenant(node, node == victim ? 2 : 1);
+  }
+  h.fw_region(0, 0, 0xFFFFFFF, 0x06, 0x06);
+  for (auto& sub : h.subordinates) {
+    if (!sub) continue;
+    sub->lat_min = 2;
+    sub->lat_max = 2;
+    sub->p_ready = 1.0;
+    sub->p_valid = 1.0;
+  }
+  Rng rng(h.opt.seed);
+  uint64_t base = topo.target_base(hbm);
+  std::vector<uint64_t> latencies;
+  Manager& manager = *h.managers[victim];
+  manager.p_valid = 1.0;
+  manager.p_r_ready = 1.0;
+  auto victim_phase = [&](uint64_t count) {
+    latencies.clear();
+    for (uint64_t i = 0; i < count; ++i) {
+      TxnP read = h.make(victim, false, base + 0x10000 + (i % 64) * 64, 1, 5, kIncr, i % 4, 15, rng);
+      h.send(read);
+      if (!h.wait_done({read}, 5000, "victim read")) return;
+      latencies.push_back(read->noc_done - read->noc_issue);
+      h.run(rng.range(5, 20));
+    }
+  };
+  victim_phase(200);
+  uint64_t unloaded = p99_of(latencies);
+  auto aggressor = std::make_shared<Traffic>();
+  aggressor->rate = 1.0;
+  aggressor->aligned = true;
+  aggressor->qos_lo = 0;
+  aggressor->qos_hi = 3;
+  aggressor->id_pool = 16;
+  aggressor->max_queue = 64;
+  aggressor->fixed_target = hbm;
+  for (int node = 0; node < topo.nodes(); ++node) {
+    if (h.managers[node] && node != victim && topo.kind[node] == kCompute) start_traffic(h, node, aggressor);
+  }
+  h.run(500);
+  victim_phase(200);
+  uint64_t loaded = p99_of(latencies);
+  stop_traffic(h);
+  h.wait_idle(100000);
+  std::printf("aggressor: victim node %d, HBM node %d, unloaded p99 %llu, loaded p99 %llu cycles\n", victim, hbm,
+              static_cast<unsigned long long>(unloaded), static_cast<unsigned long long>(loaded));
+  report(h, 0, h.noc_cycle);
+  int64_t delta = static_cast<int64_t>(loaded) - static_cast<int64_t>(unloaded);
+  std::printf("FIGURE isolation_p99_delta: %lld cycles (target at most 16)\n", static_cast<long long>(delta));
+  h.check(delta <= 16, "victim 99th percentile rose by more than 16 cycles");
+}
+
+struct Case {
+  const char* name;
+  void (*run)(Harness&);
+};
+
+const Case kCases[] = {
+    {"random_traffic", test_random_traffic},
+    {"decode_error_order", test_decode_error_order},
+    {"firewall_write_midburst", test_firewall_write_midburst},
+    {"firewall_write_wstall", test_firewall_write_wstall},
+    {"firewall_read_held", test_firewall_read_held},
+    {"exclusive_pairs", test_exclusive_pairs},
+    {"reset_noc_idle", test_reset_noc_idle},
+    {"reset_noc_tiles_traffic", test_reset_noc_tiles_traffic},
+    {"reset_tile_initiator", test_reset_tile_initiator},
+    {"reset_tile_target", test_reset_tile_target},
+    {"target_fence", test_target_fence},
+    {"registers", test_registers},
+    {"same_id_reverse_hbm", test_same_id_reverse},
+    {"figure_uniform", test_figure_uniform},
+    {"figure_aggressor", test_figure_aggressor},
+};
+
+}  // namespace
+}  // namespace wp
+
+int main(int argc, char** argv) {
+  wp::Options opt;
+  std::string size;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    auto value = [&]() -> std::string { return i + 1 < argc ? argv[++i] : ""; };
+    if (arg == "--test") opt.test = value();
+    else if (arg == "--pattern") opt.pattern = value();
+    else if (arg == "--rate") opt.rate = std::atof(value().c_str());
+    else if (arg == "--cycles") opt.cycles = std::strtoull(value().c_str(), nullptr, 0);
+    else if (arg == "--seed") opt.seed = std::strtoull(value().c_str(), nullptr, 0);
+    else if (arg == "--scenario") opt.scenario = value();
+    else if (arg == "--victim-class") opt.victim_class = value();
+    else if (arg == "--build-size") size = value();
+    else if (arg == "--verbose") opt.verbose = 1;
+    else if (arg == "--list") {
+      for (const auto& c : wp::kCases) std::printf("%s\n", c.name);
+      return 0;
+    } else if (arg.rfind("+", 0) != 0) {
+      std::printf("usage: wp_harness [--test NAME | --pattern uniform|bit-complement|transpose|hotspot "
+                  "--rate R --cycles N | --scenario aggressor --victim-class latency] [--seed N] "
+                  "[--build-size XxY] [--list]\n");
+      return 2;
+    }
+  }
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg.rfind("+verilator+seed+", 0) == 0 && opt.seed == 1) opt.seed = std::strtoull(arg.c_str() + 16, nullptr, 0);
+  }
+
+  wp::Harness h(opt, argc, argv);
+  std::string expected_size = std::to_string(h.topo.mesh_x) + "x" + std::to_string(h.topo.mesh_y);
+  if (!size.empty() && size != expected_size) {
+    std::printf("this binary is the %s build, not %s\n", expected_size.c_str(), size.c_str());
+    return 2;
+  }
+  std::string name;
+  if (!opt.test.empty()) {
+    name = opt.test;
+    const wp::Case* found = nullptr;
+    for (const auto& c : wp::kCases) {
+      if (name == c.name) found = &c;
+    }
+    if (!found) {
+      std::printf("unknown test %s\n", name.c_str());
+      return 2;
+    }
+    std::printf("%s: %s build, seed %llu\n", name.c_str(), expected_size.c_str(),
+                static_cast<unsigned long long>(opt.seed));
+    found->run(h);
+  } else if (opt.scenario == "aggressor") {
+    name = "aggressor";
+    if (opt.victim_class != "latency") {
+      std::printf("only the latency victim class is defined\n");
+      return 2;
+    }
+    wp::test_figure_aggressor(h);
+  } else {
+    name = "pattern_" + opt.pattern;
+    wp::run_pattern(h, opt.rate, 500, opt.cycles, opt.pattern);
+  }
+  int fails = h.fails();
+  std::printf("%d scoreboard mismatches, %llu cycles\n", fails, static_cast<unsigned long long>(h.noc_cycle));
+  std::printf("%s %s\n", fails ? "FAIL" : "PASS", name.c_str());
+  return fails ? 1 : 0;
+}
