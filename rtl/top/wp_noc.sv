@@ -67,9 +67,9 @@ module wp_noc #(
 
   // Release the network reset on the network clock
   wp_rst_sync u_rst_sync (
-      .clk       (clk_noc),
-      .rst_n     (rst_noc_n),
-      .rst_sync_n(rst_noc_sync_n)
+      .clk        (clk_noc),
+      .rst_async_n(rst_noc_n),
+      .rst_sync_n (rst_noc_sync_n)
   );
 
   wp_mesh #(

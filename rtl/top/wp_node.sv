@@ -226,9 +226,9 @@ module wp_node #(
     logic unused_tile_clk;
 
     wp_rst_sync u_tile_rst_sync (
-        .clk       (clk_noc),
-        .rst_n     (tile_rst_n),
-        .rst_sync_n(direct_tile_rst_sync_n)
+        .clk        (clk_noc),
+        .rst_async_n(tile_rst_n),
+        .rst_sync_n (direct_tile_rst_sync_n)
     );
 
     // Hold every handshake low while either side is in reset
@@ -239,20 +239,22 @@ module wp_node #(
   // Wide initiator port
   if (HAS_INITIATOR && !IS_NARROW) begin : g_ini_wide
     if (HAS_CDC) begin : g_cdc
+      logic unused_peer_rst_n;
+
       wp_axi_cdc #(
           .req_t(wp_axi_pkg::ini256_req_t),
-          .rsp_t(wp_axi_pkg::ini256_rsp_t),
-          .TILE_IS_MGR(1'b1)
+          .rsp_t(wp_axi_pkg::ini256_rsp_t)
       ) u_cdc (
-          .clk_mgr        (tile_clk),
-          .rst_mgr_n      (tile_rst_n),
-          .mgr_req        (ini_wide_req),
-          .mgr_rsp        (ini_wide_rsp),
-          .clk_sub        (clk_noc),
-          .rst_sub_n      (rst_noc_n),
-          .sub_req        (tile_ni_ini_req),
-          .sub_rsp        (ni_tile_ini_rsp),
-          .tile_rst_sync_n(ini_tile_rst_sync_n)
+          .mgr_clk       (tile_clk),
+          .mgr_rst_n     (tile_rst_n),
+          .mgr_req       (ini_wide_req),
+          .mgr_rsp       (ini_wide_rsp),
+          .sub_clk       (clk_noc),
+          .sub_rst_n     (rst_noc_n),
+          .sub_req       (tile_ni_ini_req),
+          .sub_rsp       (ni_tile_ini_rsp),
+          .mgr_peer_rst_n(unused_peer_rst_n),
+          .sub_peer_rst_n(ini_tile_rst_sync_n)
       );
     end else begin : g_direct
       always_comb begin
@@ -282,20 +284,22 @@ module wp_node #(
   // Narrow initiator port
   if (HAS_INITIATOR && IS_NARROW) begin : g_ini_narrow
     if (HAS_CDC) begin : g_cdc
+      logic unused_peer_rst_n;
+
       wp_axi_cdc #(
           .req_t(wp_axi_pkg::ini64_req_t),
-          .rsp_t(wp_axi_pkg::ini64_rsp_t),
-          .TILE_IS_MGR(1'b1)
+          .rsp_t(wp_axi_pkg::ini64_rsp_t)
       ) u_cdc (
-          .clk_mgr        (tile_clk),
-          .rst_mgr_n      (tile_rst_n),
-          .mgr_req        (ini_narrow_req),
-          .mgr_rsp        (ini_narrow_rsp),
-          .clk_sub        (clk_noc),
-          .rst_sub_n      (rst_noc_n),
-          .sub_req        (tile_dwc_ini_req),
-          .sub_rsp        (dwc_tile_ini_rsp),
-          .tile_rst_sync_n(ini_tile_rst_sync_n)
+          .mgr_clk       (tile_clk),
+          .mgr_rst_n     (tile_rst_n),
+          .mgr_req       (ini_narrow_req),
+          .mgr_rsp       (ini_narrow_rsp),
+          .sub_clk       (clk_noc),
+          .sub_rst_n     (rst_noc_n),
+          .sub_req       (tile_dwc_ini_req),
+          .sub_rsp       (dwc_tile_ini_rsp),
+          .mgr_peer_rst_n(unused_peer_rst_n),
+          .sub_peer_rst_n(ini_tile_rst_sync_n)
       );
     end else begin : g_direct
       always_comb begin
@@ -327,20 +331,22 @@ module wp_node #(
   // Wide target port
   if (HAS_TARGET && !IS_NARROW) begin : g_tgt_wide
     if (HAS_CDC) begin : g_cdc
+      logic unused_peer_rst_n;
+
       wp_axi_cdc #(
           .req_t(wp_axi_pkg::tgt256_req_t),
-          .rsp_t(wp_axi_pkg::tgt256_rsp_t),
-          .TILE_IS_MGR(1'b0)
+          .rsp_t(wp_axi_pkg::tgt256_rsp_t)
       ) u_cdc (
-          .clk_mgr        (clk_noc),
-          .rst_mgr_n      (rst_noc_n),
-          .mgr_req        (ni_tile_tgt_req),
-          .mgr_rsp        (tile_ni_tgt_rsp),
-          .clk_sub        (tile_clk),
-          .rst_sub_n      (tile_rst_n),
-          .sub_req        (tgt_wide_req),
-          .sub_rsp        (tgt_wide_rsp),
-          .tile_rst_sync_n(tgt_tile_rst_sync_n)
+          .mgr_clk       (clk_noc),
+          .mgr_rst_n     (rst_noc_n),
+          .mgr_req       (ni_tile_tgt_req),
+          .mgr_rsp       (tile_ni_tgt_rsp),
+          .sub_clk       (tile_clk),
+          .sub_rst_n     (tile_rst_n),
+          .sub_req       (tgt_wide_req),
+          .sub_rsp       (tgt_wide_rsp),
+          .mgr_peer_rst_n(tgt_tile_rst_sync_n),
+          .sub_peer_rst_n(unused_peer_rst_n)
       );
     end else begin : g_direct
       always_comb begin
@@ -370,20 +376,22 @@ module wp_node #(
   // Narrow target port
   if (HAS_TARGET && IS_NARROW) begin : g_tgt_narrow
     if (HAS_CDC) begin : g_cdc
+      logic unused_peer_rst_n;
+
       wp_axi_cdc #(
           .req_t(wp_axi_pkg::tgt64_req_t),
-          .rsp_t(wp_axi_pkg::tgt64_rsp_t),
-          .TILE_IS_MGR(1'b0)
+          .rsp_t(wp_axi_pkg::tgt64_rsp_t)
       ) u_cdc (
-          .clk_mgr        (clk_noc),
-          .rst_mgr_n      (rst_noc_n),
-          .mgr_req        (dwc_tile_tgt_req),
-          .mgr_rsp        (tile_dwc_tgt_rsp),
-          .clk_sub        (tile_clk),
-          .rst_sub_n      (tile_rst_n),
-          .sub_req        (tgt_narrow_req),
-          .sub_rsp        (tgt_narrow_rsp),
-          .tile_rst_sync_n(tgt_tile_rst_sync_n)
+          .mgr_clk       (clk_noc),
+          .mgr_rst_n     (rst_noc_n),
+          .mgr_req       (dwc_tile_tgt_req),
+          .mgr_rsp       (tile_dwc_tgt_rsp),
+          .sub_clk       (tile_clk),
+          .sub_rst_n     (tile_rst_n),
+          .sub_req       (tgt_narrow_req),
+          .sub_rsp       (tgt_narrow_rsp),
+          .mgr_peer_rst_n(tgt_tile_rst_sync_n),
+          .sub_peer_rst_n(unused_peer_rst_n)
       );
     end else begin : g_direct
       always_comb begin
