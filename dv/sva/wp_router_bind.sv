@@ -1,0 +1,20 @@
+// Router checker binding
+
+bind wp_router wp_router_checker #(
+    .HOP_LIMIT(HOP_LIMIT)
+) u_router_checker (
+    .clk_noc                 (clk_noc),
+    .rst_noc_n               (rst_noc_n),
+    .regs_rtr_cfg            (regs_rtr_cfg),
+    .link_rtr_flit           (link_rtr_flit),
+    .rtr_link_credit         (rtr_link_credit),
+    .rtr_link_flit           (rtr_link_flit),
+    .link_rtr_credit         (link_rtr_credit),
+    .input_alloc_valid_setup (input_alloc_valid_setup),
+    .input_alloc_head_setup  (input_alloc_head_setup),
+    .input_alloc_route_setup (input_alloc_route_setup),
+    .alloc_credit_spend_setup(alloc_credit_spend_setup),
+    .alloc_input_grant_q     (alloc_input_grant_q),
+    .alloc_xbar_select_q     (alloc_xbar_select_q),
+    .credit_count_q          (u_credit.credit_count_q)
+);

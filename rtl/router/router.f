@@ -1,0 +1,7 @@
+rtl/router/wp_router_prio_arb.sv
+rtl/router/wp_router_input.sv
+rtl/router/wp_router_alloc.sv
+rtl/router/wp_router_credit.sv
+rtl/router/wp_router_xbar.sv
+rtl/router/wp_router.sv
+rtl/router/wp_mesh.sv
