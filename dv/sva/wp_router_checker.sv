@@ -134,7 +134,7 @@ module wp_router_checker
             wait_threshold_q[port][vc] <= regs_rtr_cfg.aging_threshold[vc[1]];
           end else begin
             lost_count_q[port][vc] <= lost_count_q[port][vc] + 1'b1;
-            if (threshold > wait_threshold_q[port][vc]) begin
+            if (regs_rtr_cfg.aging_threshold[vc[1]] > wait_threshold_q[port][vc]) begin
               wait_threshold_q[port][vc] <= regs_rtr_cfg.aging_threshold[vc[1]];
             end
           end
@@ -175,7 +175,7 @@ module wp_router_checker
       // No flit arrives at a full buffer
       assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
           arrive[port][vc] |->
-          (input_occupancy_q[port][vc] - count_t'(rtr_link_credit[port][vc])) < VC_DEPTH)
+          (input_occupancy_q[port][vc] - count_t'(rtr_link_credit[port][vc])) < count_t'(VC_DEPTH))
       else $error("input %0d VC %0d written while full", port, vc);
 
       assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
