@@ -1,0 +1,260 @@
+Initiator network interface
+===========================
+
+``wp_ni_init`` turns the AXI4 transactions of one initiator port into request
+packets and restores AXI order for their responses. It runs on the network
+clock, accepts one AR and one AW per cycle and keeps 64 reads and 32 writes
+outstanding. Ports and packet format are given in the microarchitecture
+document (Initiator network interface, Packets).
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``wp_ni_rob_rd_table``
+     - AR queue (2 entries), address decode, traffic class, 64-entry read
+       table with ID links, selection of the next transaction for R
+   * - ``wp_ni_rob_rd_chunk``
+     - queue of accepted reads in acceptance order (64 entries), chunk walk,
+       slot allocation, one 2-entry chunk queue per class
+   * - ``wp_ni_rob_slots``
+     - state of the 64 data slots: free, filled, in flight, orphaned, drain
+       mark, chunk beat plan, link to the next slot, per-word response codes
+   * - ``wp_ni_rob_rpath``
+     - R beat sequencer, data RAM read, lane masking, response merge, 4-entry
+       R queue
+   * - ``wp_ni_rob_rsp``
+     - intake of response flits from both classes, RAM writes, slot fills and
+       write responses
+   * - ``wp_ni_rob_wr_table``
+     - AW queue (2 entries), decode, class, 32-entry write table with ID
+       links, chunk counters, response merge, B register
+   * - ``wp_ni_init_wbuf``
+     - queue of accepted writes in AW order, W beat placement, two chunk
+       buffers of four flits with strobes
+   * - ``wp_ni_init_inject``
+     - one per class: choice between read and write chunks, firewall check,
+       head build, output register
+   * - ``wp_ni_init_decode``, ``wp_ni_init_fw``
+     - address decode from per-kind node lists built at elaboration, and the
+       16-region firewall check
+   * - ``wp_ni_init_stat``
+     - completion queue and stall pulse of one class
+   * - ``wp_ram_1r1w``
+     - data array, 256 words of 256 bits, read data registered one cycle
+       after the address
+
+Package ``wp_ni_init_pkg`` holds the internal types and the chunk and beat
+functions shared by the read and write paths. It must be compiled after
+``wp_pkg`` and ``wp_axi_pkg``.
+
+Tables and storage
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Size
+     - Allocated
+     - Freed
+   * - Read table
+     - 64 entries
+     - at AR acceptance, lowest free entry
+     - when the last beat of the read is issued toward R
+   * - Data slots
+     - 64 of 128 bytes (four RAM words each)
+     - per read chunk, lowest free slot, in AR acceptance order
+     - when the last beat of the chunk is issued toward R, or when the
+       response to an orphaned slot arrives
+   * - Write table
+     - 32 entries
+     - at AW acceptance, lowest free entry
+     - at the B handshake, or when an orphaned entry has no chunk in flight
+   * - Write buffer
+     - 2 chunks of 4 flits with 128 strobes
+     - when the first beat of a chunk arrives
+     - when the tail flit enters the output register, or when the chunk is
+       dropped
+
+A response packet carries the slot (reads) or the write-table entry (writes)
+in its ``tag``. Every slot is allocated before its request is offered, so
+response flits are always accepted. ``ni_node_rsp_ready`` is low only in a
+cycle in which the other class delivers a flit, because the RAM has one write
+port.
+
+Pipeline
+--------
+
+Reads pass through these stages:
+
+1. The AR is written into the 2-entry AR queue. ARREADY is high while the
+   queue has room, so it depends on no table state.
+2. At the queue head the start address is decoded, AxQOS is compared with the
+   class threshold, and a free entry and the youngest live entry of the same
+   ID are found. The entry is written and the request is queued for chunking.
+3. The chunker takes one chunk per cycle from the oldest request, allocates
+   the lowest free slot, records the chunk's beat plan in the slot, links the
+   slot to the previous chunk of the read and queues the chunk for its class.
+4. The injection stage of the class checks the firewall and either loads the
+   head flit into its output register or answers the chunk locally.
+5. Response data flits are written into the slot's RAM words. The slot is
+   filled when the tail flit is written.
+6. The R sequencer walks the slots of a selected read, one beat per cycle,
+   reads the RAM and places the beat on its lanes in the next cycle.
+
+Writes use the same first two stages. The W beats of the oldest write are
+placed into the free chunk buffer by address, and a complete chunk is offered
+to the injection stage of its class. Head, then data flits, leave one per
+cycle.
+
+Ordering and allocation rules
+-----------------------------
+
+* A new read entry links to the youngest live entry of its ID, found by
+  comparing the 64 ID fields with the ID at the queue head. It becomes
+  eligible for R only after its predecessor has issued its last beat. Writes
+  do the same over 32 entries for B.
+* A read becomes eligible for R when all of its chunks hold slots, its first
+  chunk is filled and it has no live predecessor. One read at a time is
+  sequenced and its beats are never interleaved with another read's. A read
+  of up to 4 KiB needs at most 32 slots, so a read that waits for slots only
+  waits on reads that are older and fully allocated, and the slots cannot
+  deadlock.
+* Among eligible reads (or writes for B) the next one is chosen by round
+  robin over the table entries.
+* When the live entries of an ID belong to the other traffic class, the
+  request stays at the head of its queue until they have finished, and
+  ARREADY or AWREADY drops once the queue is full.
+* Each class queue offers read and write chunks alternately when both are
+  waiting.
+
+Chunks
+------
+
+Bursts are split as the interface specification states (Chunks). A WRAP burst
+of more than 128 bytes is walked window by window in wrap order from its start
+address, so its first and last chunks lie in the same window. An exclusive
+access within the AXI limits always fits one 128-byte window and therefore
+travels as one chunk. An exclusive FIXED burst of more than four beats is
+split like any FIXED burst. The head carries AxQOS with bit 3 set for the
+latency class, and ``inject_time`` is the network cycle in which the head was
+loaded into the output register. Urgency is 0.
+
+Errors and the firewall
+-----------------------
+
+* A read with an unmapped start address takes an entry and slots like any
+  other read. Its chunks are answered with DECERR at the injection stage and
+  one decode error event is logged at acceptance. A write with an unmapped
+  address has its W beats assembled and dropped, and gets one B with DECERR.
+* The firewall checks a chunk in the cycle it is loaded into the output
+  register, against the regions in force in that cycle. The check is final:
+  the flit stays valid until the node takes it.
+* A refused read chunk is answered with SLVERR beats and zero data. The first
+  refused chunk of a read logs one firewall event.
+* A refused write chunk is dropped with every later chunk of the write. Their
+  W beats are still accepted. The write gets one B with the most severe code
+  of the responses received and SLVERR. One event is logged per write.
+* ``ni_regs_drain_busy`` rises two cycles after a ``regs_ni_fw_written``
+  pulse if any packet was in flight or offered in the pulse cycle or the cycle
+  after it, and falls when the responses to all of them have arrived. A packet
+  offered before the region write counts as injected before it.
+* Error events from the four sources (read decode, write decode, one per
+  injection stage) are held one per source and leave one per cycle.
+
+Tile reset
+----------
+
+When ``tile_rst_sync_n`` falls, every AXI ready and valid drops and every
+stage stops. Packets already offered on a stream, and the data flits of a
+write whose head has been offered, are sent. Then a one-cycle flush clears the
+AR and AW queues, the chunk queues, the write buffer and the R queue, frees
+every read entry and every slot not in flight, marks the slots in flight as
+orphaned and marks every live write entry as orphaned with its count of chunks
+in flight. Responses to orphaned slots and entries are discarded and free
+them. The ports open in the first cycle in which ``tile_rst_sync_n`` is high
+after the flush. A network reset clears everything.
+
+Statistics
+----------
+
+Each class has a completion queue of eight latencies, because a read and a
+write can finish in the same cycle. A read's last beat and a B are only
+started while the queue of their class holds at most one entry. The stall
+pulse of a class is high in each cycle in which its stream is valid and not
+ready.
+
+Checkers
+--------
+
+``wp_ni_init_checker`` is bound into every ``wp_ni_init`` and asserts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``ar_stable``, ``aw_stable``, ``w_stable``, ``r_stable``, ``b_stable``
+     - valid held until ready with stable payload on all five AXI channels
+   * - ``closed_in_reset``
+     - no AXI ready or valid while the tile is in reset
+   * - ``wlast_position``
+     - WLAST on the last beat of each write
+   * - ``r_last``, ``r_known``, ``r_interleave``
+     - RLAST on exactly the (AxLEN+1)-th beat of each read, no R beat without
+       an accepted AR, no interleaving on R
+   * - ``stream_stable``, ``stream_head_first``, ``stream_vc``
+     - flit held until taken, flits of a packet contiguous on each stream, VC
+       of the class
+   * - ``rsp_sinks``, ``rsp_ready_only_with_valid``
+     - a waiting response flit is taken every cycle by one of the streams
+   * - ``in_flight_not_free``, ``no_rsp_to_free_slot``,
+       ``no_codes_to_free_slot``, ``alloc_only_free``, ``read_only_filled``,
+       ``no_rsp_to_free_write``, ``read_count``
+     - slot and table invariants: no response or RAM read for a free or
+       unfilled slot, allocation only of a free slot, no write response for a
+       free entry
+
+Testbench
+---------
+
+``dv/ni_init`` drives the interface with a reference model written from the
+interface specification. A target model answers request packets in random
+order after random delays, holds the memory and checks every head (source,
+destination, tenant, class, chunk window, data flit count). Expected R data,
+codes and order and B codes come from the model. Run it with
+``make test-ni_init`` (``SEED`` selects the seed).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+   * - ``random``
+     - 1,500 random reads and writes over six IDs and four targets, all burst
+       types, narrow and unaligned, exclusive, 3% decode errors, random
+       backpressure everywhere, then memory and statistics checks
+   * - ``same_id_reverse``
+     - two reads with one ID to two targets, answered newest first
+   * - ``tables_full``
+     - 64 reads of 256 bytes and 32 split writes with responses held. AR and
+       AW must stay ready until both tables are full, and no further read is
+       taken
+   * - ``bursts``
+     - directed narrow, unaligned, WRAP, FIXED and exclusive reads and writes
+   * - ``decode_err``
+     - same-ID reads and writes with 30% decode errors, and the logged count
+   * - ``fw_write``
+     - a four-chunk write whose region is revoked after the first chunk while
+       W is stalled, with the drain status and the written bytes
+   * - ``fw_read_held``
+     - two reads held at injection across a region change
+   * - ``tile_reset``
+     - tile reset in mid-traffic with a read waiting before its table entry
+       and a write without W data, then an access in the first cycle after
+       the release

@@ -1,0 +1,33 @@
+# Initiator network interface and reorder buffer unit test
+
+TEST_TARGETS += test-ni_init
+BUILD_INDEPENDENT_TARGETS += test-ni_init
+
+NI_INIT_DIR := $(BUILD_DIR)/ni_init
+NI_INIT_CASES := random same_id_reverse tables_full bursts decode_err fw_write fw_read_held \
+  tile_reset
+NI_INIT_SRCS := rtl/wp_pkg.sv rtl/wp_axi_pkg.sv rtl/ni/wp_ni_init_pkg.sv rtl/common/wp_fifo.sv \
+  rtl/common/wp_rr_arbiter.sv -f rtl/ni/ni_init.f dv/sva/wp_ni_init_checker.sv \
+  dv/sva/wp_ni_init_bind.sv dv/ni_init/tb_ni_init.sv
+
+.PHONY: test-ni_init
+test-ni_init:
+	@mkdir -p $(NI_INIT_DIR)
+	@echo "ni_init: building testbench"
+	@$(VERILATOR) $(VERILATOR_TB_FLAGS) --binary -Mdir $(NI_INIT_DIR) --top-module tb_ni_init \
+	  -o tb_ni_init $(NI_INIT_SRCS) >$(NI_INIT_DIR)/build.log 2>&1 || \
+	  { tail -n 30 $(NI_INIT_DIR)/build.log; echo "FAIL ni_init_build"; exit 1; }
+	@status=0; \
+	for name in $(NI_INIT_CASES); do \
+	  echo "ni_init: running $$name"; \
+	  timeout 300 $(NI_INIT_DIR)/tb_ni_init +case=$$name $(SIM_ARGS) \
+	    >$(NI_INIT_DIR)/$$name.log 2>&1; \
+	  code=$$?; \
+	  grep -E '^(ERROR|FIGURE|%Error|%Warning)' $(NI_INIT_DIR)/$$name.log | head -n 20; \
+	  if [ $$code -eq 0 ] && grep -qx "PASS ni_init_$$name" $(NI_INIT_DIR)/$$name.log; then \
+	    echo "PASS ni_init_$$name"; \
+	  else \
+	    echo "FAIL ni_init_$$name"; status=1; \
+	  fi; \
+	done; \
+	exit $$status

@@ -1,0 +1,30 @@
+// Initiator interface checker binding
+
+bind wp_ni_init wp_ni_init_checker ni_init_checker_i (
+    .clk_noc          (clk_noc),
+    .rst_noc_n        (rst_noc_n),
+    .tile_rst_sync_n  (tile_rst_sync_n),
+    .tile_ni_axi_req  (tile_ni_axi_req),
+    .ni_tile_axi_rsp  (ni_tile_axi_rsp),
+    .ni_node_req_valid(ni_node_req_valid),
+    .ni_node_req_flit (ni_node_req_flit),
+    .node_ni_req_ready(node_ni_req_ready),
+    .node_ni_rsp_valid(node_ni_rsp_valid),
+    .ni_node_rsp_ready(ni_node_rsp_ready),
+    .slot_free        (slots_i.free_q),
+    .slot_in_flight   (slots_i.in_flight_q),
+    .slot_filled      (slots_i.filled_q),
+    .rsp_fill_valid   (rsp_fill_valid),
+    .rsp_fill_slot    (rsp_fill_slot),
+    .rsp_codes_valid  (rsp_codes_valid),
+    .rsp_codes_slot   (rsp_codes_slot),
+    .alloc_valid      (alloc_valid),
+    .alloc_ready      (alloc_ready),
+    .ram_read         (ram_read),
+    .state_slot       (state_slot),
+    .rd_valid         (rd_table_i.valid_q),
+    .wr_valid         (wr_table_i.valid_q),
+    .rsp_wr_valid     (rsp_wr_valid),
+    .rsp_wr_entry     (rsp_wr_entry),
+    .w_last_expected  (wbuf_i.last_chunk_q && (wbuf_i.beats_left_q == 8'd1))
+);

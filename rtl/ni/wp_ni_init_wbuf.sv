@@ -1,0 +1,210 @@
+// Write data assembly and write buffer
+
+module wp_ni_init_wbuf
+  import wp_pkg::*;
+  import wp_ni_init_pkg::*;
+(
+    input logic clk_noc,
+    input logic rst_noc_n,
+    input logic flush,
+    input logic halt,
+
+    // Accepted writes in AW order
+    input  logic    req_valid,
+    input  req_t    req,
+    input  wr_idx_t req_entry,
+    output logic    req_ready,
+
+    // W channel
+    input  logic              w_valid,
+    input  wp_axi_pkg::w256_t w,
+    output logic              w_ready,
+
+    // Complete chunk at the head of the buffer
+    output logic                                            chunk_valid,
+    output wr_chunk_t                                       chunk,
+    output logic      [MAX_DATA_FLITS-1:0][FLIT_DATA_W-1:0] chunk_data,
+    output logic      [        SIDE_W-1:0]                  chunk_strb,
+    input  logic                                            chunk_ready
+);
+
+  localparam int unsigned NUM_BUFFERS = 2;
+
+  typedef struct packed {
+    req_t req;
+    wr_idx_t entry;
+  } pending_t;
+
+  // Writes waiting for their W data, in AW order
+  logic pending_valid;
+  logic [WR_IDX_W:0] unused_count;
+  logic pending_pop;
+  pending_t pending_head;
+  pending_t pending_push;
+
+  assign pending_push = '{req: req, entry: req_entry};
+
+  wp_fifo #(
+      .data_t(pending_t),
+      .DEPTH (WR_ENTRIES)
+  ) pending_fifo_i (
+      .clk       (clk_noc),
+      .rst_n     (rst_noc_n),
+      .flush     (flush),
+      .push_valid(req_valid),
+      .push_ready(req_ready),
+      .push_data (pending_push),
+      .pop_valid (pending_valid),
+      .pop_ready (pending_pop),
+      .pop_data  (pending_head),
+      .count     (unused_count)
+  );
+
+  // Chunk being assembled
+  logic cur_valid_q;
+  pending_t cur_q;
+  wr_chunk_t cur_chunk_q;
+  beat_plan_t plan_q;
+  offset_t offset_q;
+  logic [CHUNK_BEATS_W-1:0] beats_left_q;
+  flit_idx_t beat_q;
+  logic last_chunk_q;
+  burst_walk_t walk_q;
+
+  // Write buffers
+  logic [NUM_BUFFERS-1:0] buf_full_q;
+  wr_chunk_t buf_chunk_q[NUM_BUFFERS];
+  logic [MAX_DATA_FLITS-1:0][FLIT_DATA_W-1:0] buf_data_q[NUM_BUFFERS];
+  logic [SIDE_W-1:0] buf_strb_q[NUM_BUFFERS];
+  logic fill_sel_q;
+  logic drain_sel_q;
+
+  // Next chunk, from the current burst or the next write
+  logic w_fire;
+  logic chunk_end;
+  logic next_from_walk;
+  logic next_available;
+  logic load_next;
+  pending_t next_owner;
+  chunk_t next_chunk;
+  wr_chunk_t next_desc;
+
+  assign w_ready = cur_valid_q && !buf_full_q[fill_sel_q] && !halt;
+  assign w_fire = w_valid && w_ready;
+  assign chunk_end = w_fire && (beats_left_q == 8'd1);
+  assign next_from_walk = cur_valid_q && !last_chunk_q;
+  assign next_available = next_from_walk || pending_valid;
+  assign load_next = (!cur_valid_q || chunk_end) && next_available && !halt;
+  assign pending_pop = load_next && !next_from_walk;
+  assign next_owner = next_from_walk ? cur_q : pending_head;
+  assign next_chunk = chunk_of(next_from_walk ? walk_q : burst_walk_init(pending_head.req.ax));
+
+  always_comb begin
+    next_desc = '0;
+    next_desc.entry = next_owner.entry;
+    next_desc.tclass = next_owner.req.tclass;
+    next_desc.decode_err = next_owner.req.decode_err;
+    next_desc.dst = next_owner.req.dst;
+    next_desc.ax = next_owner.req.ax;
+    next_desc.ax.addr = next_chunk.addr;
+    next_desc.ax.len = next_chunk.len;
+    next_desc.ax.burst = next_chunk.burst;
+    next_desc.data_flits = next_chunk.data_flits;
+  end
+
+  // Walk the beats of the chunk
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
+      cur_valid_q  <= 1'b0;
+      beats_left_q <= '0;
+    end else if (flush) begin
+      cur_valid_q  <= 1'b0;
+      beats_left_q <= '0;
+    end else if (load_next) begin
+      cur_valid_q  <= 1'b1;
+      beats_left_q <= next_chunk.plan.beats;
+    end else if (chunk_end) begin
+      cur_valid_q  <= 1'b0;
+      beats_left_q <= '0;
+    end else if (w_fire) begin
+      beats_left_q <= beats_left_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_noc) begin
+    if (load_next) begin
+      cur_q <= next_owner;
+      cur_chunk_q <= next_desc;
+      plan_q <= next_chunk.plan;
+      offset_q <= next_chunk.plan.start;
+      beat_q <= '0;
+      last_chunk_q <= next_chunk.last;
+      walk_q <= next_chunk.next;
+    end else if (w_fire) begin
+      offset_q <= beat_next(plan_q, offset_q);
+      beat_q   <= beat_q + 1'b1;
+    end
+  end
+
+  // Place each beat on its flit and lanes
+  flit_idx_t beat_flit_index;
+  logic [FLIT_BYTES-1:0] beat_strb;
+
+  assign beat_flit_index = beat_flit(plan_q, offset_q, beat_q);
+  assign beat_strb = w.strb & beat_lanes(plan_q.size, offset_q);
+
+  // WLAST is implied by the beat count
+  logic unused_w_last;
+  assign unused_w_last = w.last;
+
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
+      buf_full_q  <= '0;
+      fill_sel_q  <= 1'b0;
+      drain_sel_q <= 1'b0;
+      for (int i = 0; i < NUM_BUFFERS; i++) begin
+        buf_strb_q[i] <= '0;
+      end
+    end else if (flush) begin
+      buf_full_q  <= '0;
+      fill_sel_q  <= 1'b0;
+      drain_sel_q <= 1'b0;
+      for (int i = 0; i < NUM_BUFFERS; i++) begin
+        buf_strb_q[i] <= '0;
+      end
+    end else begin
+      if (w_fire) begin
+        buf_strb_q[fill_sel_q][beat_flit_index*FLIT_BYTES+:FLIT_BYTES] <=
+            buf_strb_q[fill_sel_q][beat_flit_index*FLIT_BYTES+:FLIT_BYTES] | beat_strb;
+      end
+      if (chunk_end) begin
+        buf_full_q[fill_sel_q] <= 1'b1;
+        fill_sel_q <= !fill_sel_q;
+      end
+      if (chunk_ready) begin
+        buf_full_q[drain_sel_q] <= 1'b0;
+        buf_strb_q[drain_sel_q] <= '0;
+        drain_sel_q <= !drain_sel_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_noc) begin
+    if (w_fire) begin
+      for (int lane = 0; lane < FLIT_BYTES; lane++) begin
+        if (beat_strb[lane]) begin
+          buf_data_q[fill_sel_q][beat_flit_index][lane*8+:8] <= w.data[lane*8+:8];
+        end
+      end
+    end
+    if (chunk_end) begin
+      buf_chunk_q[fill_sel_q] <= cur_chunk_q;
+    end
+  end
+
+  assign chunk_valid = buf_full_q[drain_sel_q];
+  assign chunk = buf_chunk_q[drain_sel_q];
+  assign chunk_data = buf_data_q[drain_sel_q];
+  assign chunk_strb = buf_strb_q[drain_sel_q];
+
+endmodule
