@@ -84,6 +84,8 @@ module tb_async_fifo;
   int unsigned errors = 0;
   int unsigned case_errors = 0;
   int unsigned push_rises = 0;
+  int unsigned pop_resets = 0;
+  int unsigned item_pop_resets[MAX_ITEMS];
   int unsigned push_rises_at_pop_fall = 0;
   bit push_raw_prev = 1'b1;
   bit pop_raw_prev = 1'b1;
@@ -103,6 +105,11 @@ module tb_async_fifo;
 
   always @(negedge push_running) push_falls++;
   always @(posedge push_running) push_rises++;
+  // Count a pop reset after the edges of its own time step, which may still pop
+  always @(negedge pop_rst_raw_n) begin
+    #1;
+    pop_resets++;
+  end
 
   // An item pushed while the pop side is blocked, by a push side that has not
   // been through the handshake since, is cleared before the pop side runs again
@@ -127,6 +134,7 @@ module tb_async_fifo;
     if (push_valid && push_ready) begin
       item_push_falls[next_seq%MAX_ITEMS] = push_falls;
       item_pop_falls[next_seq%MAX_ITEMS] = pop_falls;
+      item_pop_resets[next_seq%MAX_ITEMS] = pop_resets;
       item_doomed[next_seq%MAX_ITEMS] = !pop_running && (push_rises == push_rises_at_pop_fall);
       if (watch_first && pushed_count == 0) first_seq_after_reset = next_seq;
       next_seq++;
@@ -161,6 +169,9 @@ module tb_async_fifo;
       end else begin
         if (item_pop_falls[slot] != pop_falls) begin
           report_error($sformatf("stale item %0d after the pop side left RUN", seq));
+        end
+        if (item_pop_resets[slot] != pop_resets) begin
+          report_error($sformatf("stale item %0d pushed before a pop-side reset", seq));
         end
         if (item_doomed[slot]) begin
           report_error($sformatf("stale item %0d pushed into a clearing FIFO", seq));

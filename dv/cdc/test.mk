@@ -14,3 +14,7 @@ test-cdc:
 	$(VERILATOR) $(VERILATOR_TB_FLAGS) --binary --Mdir $(CDC_BUILD)/fifo -o tb_async_fifo \
 	  --top-module tb_async_fifo $(CDC_SOURCES) dv/cdc/tb_async_fifo.sv >$(CDC_BUILD)/fifo_build.log 2>&1
 	$(CDC_BUILD)/fifo/tb_async_fifo $(SIM_ARGS)
+	@echo "test-cdc: building the AXI port crossing testbench"
+	$(VERILATOR) $(VERILATOR_TB_FLAGS) --binary --Mdir $(CDC_BUILD)/axi -o tb_axi_cdc \
+	  --top-module tb_axi_cdc $(CDC_SOURCES) dv/cdc/tb_axi_cdc.sv >$(CDC_BUILD)/axi_build.log 2>&1
+	$(CDC_BUILD)/axi/tb_axi_cdc $(SIM_ARGS)
