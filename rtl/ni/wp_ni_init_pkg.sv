@@ -121,23 +121,24 @@ package wp_ni_init_pkg;
   endfunction
 
   // First chunk walk of a burst
-  function automatic burst_walk_t burst_walk_init(wp_axi_pkg::ini_ax_t ax);
+  function automatic burst_walk_t burst_walk_init(logic [ADDR_W-1:0] addr, logic [7:0] len,
+                                                  logic [2:0] size, logic [1:0] burst);
     burst_walk_t walk;
     logic [13:0] total;
-    total = (14'(ax.len) + 14'd1) << ax.size;
-    walk.addr = ax.addr;
-    walk.remaining = 9'(ax.len) + 9'd1;
-    walk.size = ax.size;
+    total = (14'(len) + 14'd1) << size;
+    walk.addr = addr;
+    walk.remaining = 9'(len) + 9'd1;
+    walk.size = size;
     walk.window_mask = '1;
     walk.wrap_mask = '0;
-    if (ax.burst == wp_axi_pkg::BURST_FIXED) begin
+    if (burst == wp_axi_pkg::BURST_FIXED) begin
       walk.mode = MODE_FIXED;
-    end else if (ax.burst == wp_axi_pkg::BURST_WRAP && total <= 14'd128) begin
+    end else if (burst == wp_axi_pkg::BURST_WRAP && total <= 14'd128) begin
       walk.mode = MODE_WRAP;
       walk.wrap_mask = offset_t'(total - 14'd1);
     end else begin
       walk.mode = MODE_INCR;
-      if (ax.burst == wp_axi_pkg::BURST_WRAP) begin
+      if (burst == wp_axi_pkg::BURST_WRAP) begin
         walk.window_mask = PAGE_WINDOWS_W'((total >> WINDOW_W) - 14'd1);
       end
     end
@@ -145,21 +146,21 @@ package wp_ni_init_pkg;
   endfunction
 
   // Number of chunks of a burst
-  function automatic logic [CHUNKS_W-1:0] burst_chunks(wp_axi_pkg::ini_ax_t ax);
+  function automatic logic [CHUNKS_W-1:0] burst_chunks(
+      logic [PAGE_SHIFT-1:0] offset, logic [7:0] len, logic [2:0] size, logic [1:0] burst);
     logic [13:0] total;
-    logic [12:0] last_byte;
-    logic [PAGE_SHIFT-1:0] aligned;
-    total = (14'(ax.len) + 14'd1) << ax.size;
-    aligned = ax.addr[PAGE_SHIFT-1:0] & ~PAGE_SHIFT'(size_mask(ax.size));
-    last_byte = 13'(aligned) + 13'(total) - 13'd1;
-    if (ax.burst == wp_axi_pkg::BURST_FIXED) begin
-      return CHUNKS_W'(ax.len[7:2]) + CHUNKS_W'(1);
-    end else if (ax.burst == wp_axi_pkg::BURST_WRAP) begin
+    logic [12:0] aligned;
+    logic [CHUNKS_W-1:0] last_window;
+    total = (14'(len) + 14'd1) << size;
+    aligned = {1'b0, offset & ~PAGE_SHIFT'(size_mask(size))};
+    last_window = CHUNKS_W'((aligned + 13'(total) - 13'd1) >> WINDOW_W);
+    if (burst == wp_axi_pkg::BURST_FIXED) begin
+      return CHUNKS_W'(len[7:2]) + CHUNKS_W'(1);
+    end else if (burst == wp_axi_pkg::BURST_WRAP) begin
       if (total <= 14'd128) return CHUNKS_W'(1);
-      return CHUNKS_W'(total >> WINDOW_W) + CHUNKS_W'(ax.addr[WINDOW_W-1:0] != '0);
+      return CHUNKS_W'(total >> WINDOW_W) + CHUNKS_W'(offset[WINDOW_W-1:0] != '0);
     end
-    return CHUNKS_W'(last_byte[12:WINDOW_W]) - CHUNKS_W'(ax.addr[PAGE_SHIFT-1:WINDOW_W]) +
-        CHUNKS_W'(1);
+    return last_window - CHUNKS_W'(offset[PAGE_SHIFT-1:WINDOW_W]) + CHUNKS_W'(1);
   endfunction
 
   // Next chunk of a burst walk
@@ -168,7 +169,7 @@ package wp_ni_init_pkg;
     offset_t start;
     offset_t aligned;
     logic [7:0] room;
-    logic [7:0] end_byte;
+    flit_idx_t end_window;
     logic [CHUNK_BEATS_W-1:0] beats;
     logic [PAGE_WINDOWS_W-1:0] window;
     logic [PAGE_WINDOWS_W-1:0] window_next;
@@ -198,9 +199,9 @@ package wp_ni_init_pkg;
       end
       default: begin
         beats = (walk.remaining > 9'(room)) ? room : 8'(walk.remaining);
-        end_byte = 8'(aligned) + 8'(beats << walk.size) - 8'd1;
+        end_window = flit_idx_t'((8'(aligned) + 8'(beats << walk.size) - 8'd1) >> LANE_W);
         chunk.burst = wp_axi_pkg::BURST_INCR;
-        chunk.data_flits = DATA_FLITS_W'(end_byte[6:5] - start[6:5]) + DATA_FLITS_W'(1);
+        chunk.data_flits = DATA_FLITS_W'(end_window - start[6:5]) + DATA_FLITS_W'(1);
         chunk.plan.first_window = start[6:5];
         chunk.next.addr = {walk.addr[ADDR_W-1:PAGE_SHIFT], window_next, offset_t'(0)};
       end
@@ -213,28 +214,28 @@ package wp_ni_init_pkg;
   endfunction
 
   // Offset of the beat after the one at offset
-  function automatic offset_t beat_next(beat_plan_t plan, offset_t offset);
+  function automatic offset_t beat_next(logic [2:0] size, chunk_mode_e mode, offset_t wrap_mask,
+                                        offset_t offset);
     offset_t step;
-    step = (offset & ~size_mask(plan.size)) + size_mask(plan.size) + 1'b1;
-    case (plan.mode)
+    step = (offset & ~size_mask(size)) + size_mask(size) + 1'b1;
+    case (mode)
       MODE_FIXED: return offset;
-      MODE_WRAP: return (offset & ~plan.wrap_mask) | (step & plan.wrap_mask);
+      MODE_WRAP: return (offset & ~wrap_mask) | (step & wrap_mask);
       default: return step;
     endcase
   endfunction
 
   // Data flit that holds a beat
-  function automatic flit_idx_t beat_flit(beat_plan_t plan, offset_t offset, flit_idx_t beat);
-    if (plan.mode == MODE_FIXED) return beat;
-    return offset[6:5] - plan.first_window;
+  function automatic flit_idx_t beat_flit(chunk_mode_e mode, flit_idx_t first_window,
+                                          flit_idx_t window, flit_idx_t beat);
+    if (mode == MODE_FIXED) return beat;
+    return window - first_window;
   endfunction
 
   // Byte lanes of a beat
-  function automatic logic [FLIT_BYTES-1:0] beat_lanes(logic [2:0] size, offset_t offset);
-    logic [LANE_W-1:0] low;
+  function automatic logic [FLIT_BYTES-1:0] beat_lanes(logic [2:0] size, logic [LANE_W-1:0] low);
     logic [LANE_W-1:0] high;
-    low  = offset[LANE_W-1:0];
-    high = offset[LANE_W-1:0] | LANE_W'(size_mask(size));
+    high = low | LANE_W'(size_mask(size));
     return ({FLIT_BYTES{1'b1}} << low) & ({FLIT_BYTES{1'b1}} >> (LANE_W'(FLIT_BYTES - 1) - high));
   endfunction
 

@@ -97,7 +97,13 @@ module wp_ni_init_wbuf
   assign load_next = (!cur_valid_q || chunk_end) && next_available && !halt;
   assign pending_pop = load_next && !next_from_walk;
   assign next_owner = next_from_walk ? cur_q : pending_head;
-  assign next_chunk = chunk_of(next_from_walk ? walk_q : burst_walk_init(pending_head.req.ax));
+  assign next_chunk = chunk_of(
+      next_from_walk ? walk_q : burst_walk_init(
+          pending_head.req.ax.addr,
+          pending_head.req.ax.len,
+          pending_head.req.ax.size,
+          pending_head.req.ax.burst)
+  );
 
   always_comb begin
     next_desc = '0;
@@ -141,7 +147,7 @@ module wp_ni_init_wbuf
       last_chunk_q <= next_chunk.last;
       walk_q <= next_chunk.next;
     end else if (w_fire) begin
-      offset_q <= beat_next(plan_q, offset_q);
+      offset_q <= beat_next(plan_q.size, plan_q.mode, plan_q.wrap_mask, offset_q);
       beat_q   <= beat_q + 1'b1;
     end
   end
@@ -150,12 +156,12 @@ module wp_ni_init_wbuf
   flit_idx_t beat_flit_index;
   logic [FLIT_BYTES-1:0] beat_strb;
 
-  assign beat_flit_index = beat_flit(plan_q, offset_q, beat_q);
-  assign beat_strb = w.strb & beat_lanes(plan_q.size, offset_q);
+  assign beat_flit_index = beat_flit(plan_q.mode, plan_q.first_window, offset_q[6:5], beat_q);
+  assign beat_strb = w.strb & beat_lanes(plan_q.size, offset_q[LANE_W-1:0]);
 
-  // WLAST is implied by the beat count
+  // WLAST is implied by the beat count, and the plan's start and length live in other registers
   logic unused_w_last;
-  assign unused_w_last = w.last;
+  assign unused_w_last = ^{w.last, plan_q.start, plan_q.beats};
 
   always_ff @(posedge clk_noc or negedge rst_noc_n) begin
     if (!rst_noc_n) begin

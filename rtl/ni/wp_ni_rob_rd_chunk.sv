@@ -78,7 +78,12 @@ module wp_ni_rob_rd_chunk
   logic queue_ready;
   logic step;
 
-  assign walk = walk_active_q ? walk_q : burst_walk_init(pending_head.req.ax);
+  assign walk = walk_active_q ? walk_q : burst_walk_init(
+      pending_head.req.ax.addr,
+      pending_head.req.ax.len,
+      pending_head.req.ax.size,
+      pending_head.req.ax.burst
+  );
   assign next_chunk = chunk_of(walk);
   assign chunk_class = pending_head.req.tclass;
 

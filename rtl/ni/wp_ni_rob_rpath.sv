@@ -106,7 +106,7 @@ module wp_ni_rob_rpath
   assign space = (32'(queue_count) + 32'(read_valid_q)) < R_DEPTH;
   assign issue = (state_q == R_BEATS) && !halt && state_filled && space &&
       (!txn_last_beat || stat_ready[class_q]);
-  assign issue_flit = beat_flit(desc_q.plan, offset_q, beat_q);
+  assign issue_flit = beat_flit(desc_q.plan.mode, desc_q.plan.first_window, offset_q[6:5], beat_q);
 
   assign state_slot = slot_q;
   assign desc_slot = (state_q == R_LOAD) ? slot_q : desc_q.next;
@@ -168,7 +168,7 @@ module wp_ni_rob_rpath
       beat_q   <= '0;
       if (state_q != R_LOAD) slot_q <= desc_q.next;
     end else if (issue) begin
-      offset_q <= beat_next(desc_q.plan, offset_q);
+      offset_q <= beat_next(desc_q.plan.size, desc_q.plan.mode, desc_q.plan.wrap_mask, offset_q);
       beat_q   <= beat_q + 1'b1;
     end
   end
@@ -186,7 +186,7 @@ module wp_ni_rob_rpath
 
   always_ff @(posedge clk_noc) begin
     if (issue) begin
-      read_lanes_q <= beat_lanes(desc_q.plan.size, offset_q);
+      read_lanes_q <= beat_lanes(desc_q.plan.size, offset_q[LANE_W-1:0]);
       read_last_q <= txn_last_beat;
       read_local_q <= state_local;
       read_local_resp_q <= state_local_resp;

@@ -305,7 +305,9 @@ module wp_ni_rob_wr_table
           drain_q[e] <= drain_q[e] - 1'b1;
         end
         if (accept && new_entry == wr_idx_t'(e)) begin
-          chunks_left_q[e] <= burst_chunks(aw_head.ax);
+          chunks_left_q[e] <= burst_chunks(
+              aw_head.ax.addr[PAGE_SHIFT-1:0], aw_head.ax.len, aw_head.ax.size, aw_head.ax.burst
+          );
           in_flight_q[e] <= '0;
           rank_q[e] <= '0;
         end else begin
