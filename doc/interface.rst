@@ -275,9 +275,14 @@ Resets
 
 Each domain has an active-low asynchronous reset that is released synchronously
 inside the block. No port accepts a transfer while the logic behind it is in
-reset: every READY and VALID driven by the block stays low while either the
-port's tile reset or the network reset is asserted, and until both releases have
-been synchronized.
+reset. Every READY and VALID that the block drives at a port falls at once when
+the port's own domain enters reset, and within five cycles of the port clock
+when the other domain of its clock crossing does. A transfer accepted in those
+five cycles is discarded with the rest of the crossing's contents. The outputs
+stay low until both releases have been synchronized and the two halves of every
+crossing FIFO have been cleared together, about 15 cycles of the slower clock
+after the later release. Both clocks must run from a reset's release until then.
+Neither needs to run while a reset is asserted.
 
 .. list-table::
    :header-rows: 1
@@ -476,11 +481,19 @@ error after it was cleared. A later error increments the count and sets
 OVERFLOW. ``irq_error`` is high while any enabled log holds an error or any
 target is fenced, with the matching ``IRQ_ENABLE`` bit set.
 
+``ERR_COUNT`` includes the first error, so it reads 1 after one error. An
+error or counter event in the same cycle as a clear is counted after the clear.
+``FENCED`` bits are set when a target becomes fenced, not while it stays fenced,
+and writing 1 to a bit pulses the fence clear even when the bit reads 0. Status
+inputs are registered, so an event is visible to a read two cycles later. Node
+blocks of nodes beyond the mesh and unaligned addresses return PSLVERR.
+
 The counters of a class count transactions of that class completed at the
 node's initiator port, the sum and maximum of their latencies (network cycles
 from the AR or AW handshake to the last R beat or the B handshake inside the
 block), and the cycles in which a packet of the class was ready to enter the
-mesh and could not. The sum is 48 bits wide. Any write to ``*_COMPLETED``
+mesh and could not. The completed and stall counters are 32 bits wide and the
+sum is 48 bits wide. All three wrap. Any write to ``*_COMPLETED``
 clears the four counters of that class. Registers of a node without an
 initiator port read as zero and ignore writes. Regulator registers read as zero
 when ``HAS_REGULATORS`` is 0.
