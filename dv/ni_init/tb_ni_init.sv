@@ -932,6 +932,8 @@ module tb_ni_init;
     #2;
     if (axi_rsp.ar_ready && axi_req.ar_valid) seen++;
     if (seen == 0) fail("AR not accepted in the first cycle after reset");
+    if (!(axi_rsp.aw_ready && axi_req.aw_valid))
+      fail("AW not accepted in the first cycle after reset");
     wait_idle(50000);
     if (axi_active_in_reset != 0)
       fail($sformatf("AXI ready or valid high in %0d reset cycles", axi_active_in_reset));
