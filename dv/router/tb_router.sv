@@ -1,0 +1,773 @@
+// Router testbench
+
+module tb_router;
+  import wp_pkg::*;
+
+  parameter int unsigned HOP_LIMIT = MAX_HOP_LIMIT;
+
+  // Router placed at (2,2) of a 6x6 mesh, so every input has legal traffic
+  localparam int unsigned MESH_X = 6;
+  localparam int unsigned MESH_Y = 6;
+  localparam int unsigned NODE_ID = 14;
+  localparam int unsigned MY_X = NODE_ID % MESH_X;
+  localparam int unsigned MY_Y = NODE_ID / MESH_X;
+
+  // Flit serial numbers ride in the head's side field, which the router never reads
+  localparam int unsigned SERIAL_LSB = 216;
+  localparam int unsigned SERIAL_W = 32;
+
+  localparam int unsigned STARVE_LIMIT = 1000;
+  localparam int unsigned HOTSPOT_CYCLES = 1500;
+  localparam int unsigned DRAIN_LIMIT = 5000;
+  localparam int unsigned MAX_ERRORS_SHOWN = 20;
+
+  typedef struct packed {
+    logic [31:0] serial;
+    logic [31:0] packet;
+    logic [31:0] inject_cycle;
+    logic [PORT_W-1:0] in_port;
+    logic [PORT_W-1:0] out_port;
+    flit_t flit;
+  } flit_rec_t;
+
+  logic clk_noc;
+  logic rst_noc_n;
+  rtr_cfg_t regs_rtr_cfg;
+  link_t [NUM_PORTS-1:0] link_rtr_flit;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] rtr_link_credit;
+  link_t [NUM_PORTS-1:0] rtr_link_flit;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] link_rtr_credit;
+
+  wp_router #(
+      .MESH_X(MESH_X),
+      .MESH_Y(MESH_Y),
+      .NODE_ID(NODE_ID),
+      .HOP_LIMIT(HOP_LIMIT)
+  ) u_router (
+      .clk_noc(clk_noc),
+      .rst_noc_n(rst_noc_n),
+      .regs_rtr_cfg(regs_rtr_cfg),
+      .link_rtr_flit(link_rtr_flit),
+      .rtr_link_credit(rtr_link_credit),
+      .rtr_link_flit(rtr_link_flit),
+      .link_rtr_credit(link_rtr_credit)
+  );
+
+  // Clock
+  initial clk_noc = 1'b0;
+  always #5 clk_noc = ~clk_noc;
+
+  // Scoreboard state
+  int unsigned cycle;
+  int unsigned error_count;
+  int unsigned serial_count;
+  int unsigned packet_count;
+  int unsigned delivered_count;
+  string case_name;
+
+  flit_rec_t outstanding[int unsigned];
+  flit_rec_t pending_q[NUM_PORTS][NUM_VCS][$];
+  int unsigned order_q[NUM_PORTS][NUM_VCS][$];
+  int unsigned front_since[NUM_PORTS][NUM_VCS];
+  bit starve_reported[NUM_PORTS][NUM_VCS];
+
+  // Upstream side: credits the testbench holds for each router input
+  int unsigned up_credit[NUM_PORTS][NUM_VCS];
+  int unsigned send_rate[NUM_PORTS];
+
+  // Downstream side: the testbench's buffer behind each router output
+  int unsigned occupancy[NUM_PORTS][NUM_VCS];
+  int unsigned release_q[NUM_PORTS][NUM_VCS][$];
+  int unsigned last_release[NUM_PORTS][NUM_VCS];
+  int unsigned release_delay_max[NUM_PORTS];
+  bit hold_credit[NUM_PORTS][NUM_VCS];
+  int unsigned hold_allowance[NUM_PORTS][NUM_VCS];
+  int unsigned received[NUM_PORTS][NUM_VCS];
+  int open_packet[NUM_PORTS][NUM_VCS];
+
+  function automatic int unsigned advertised_in(int unsigned port);
+    return (port == PORT_LOCAL) ? VC_DEPTH : mesh_credits(HOP_LIMIT);
+  endfunction
+
+  function automatic int unsigned advertised_out(int unsigned port);
+    return (port == PORT_LOCAL) ? EJECT_DEPTH : mesh_credits(HOP_LIMIT);
+  endfunction
+
+  function automatic string port_name(int unsigned port);
+    case (port)
+      PORT_NORTH: return "north";
+      PORT_EAST: return "east";
+      PORT_SOUTH: return "south";
+      PORT_WEST: return "west";
+      PORT_LOCAL: return "local";
+      default: return "?";
+    endcase
+  endfunction
+
+  function automatic void fail(string message);
+    error_count++;
+    if (error_count <= MAX_ERRORS_SHOWN) begin
+      $display("ERROR cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  // Reference XY route: X first, then Y, local at the destination
+  function automatic int unsigned xy_port(int unsigned here, int unsigned dst);
+    int unsigned here_x = here % MESH_X;
+    int unsigned here_y = here / MESH_X;
+    int unsigned dst_x = dst % MESH_X;
+    int unsigned dst_y = dst / MESH_X;
+    if (dst_x > here_x) return PORT_EAST;
+    if (dst_x < here_x) return PORT_WEST;
+    if (dst_y > here_y) return PORT_NORTH;
+    if (dst_y < here_y) return PORT_SOUTH;
+    return PORT_LOCAL;
+  endfunction
+
+  // Pick a destination that XY routing can bring in on this input
+  function automatic int unsigned legal_dst(int unsigned in_port);
+    int unsigned dst_x;
+    int unsigned dst_y;
+    case (in_port)
+      PORT_WEST: begin
+        dst_x = $urandom_range(MESH_X - 1, MY_X);
+        dst_y = $urandom_range(MESH_Y - 1, 0);
+      end
+      PORT_EAST: begin
+        dst_x = $urandom_range(MY_X, 0);
+        dst_y = $urandom_range(MESH_Y - 1, 0);
+      end
+      PORT_SOUTH: begin
+        dst_x = MY_X;
+        dst_y = $urandom_range(MESH_Y - 1, MY_Y);
+      end
+      PORT_NORTH: begin
+        dst_x = MY_X;
+        dst_y = $urandom_range(MY_Y, 0);
+      end
+      default: begin
+        dst_x = $urandom_range(MESH_X - 1, 0);
+        dst_y = $urandom_range(MESH_Y - 1, 0);
+      end
+    endcase
+    return dst_y * MESH_X + dst_x;
+  endfunction
+
+  // Pick a destination on one output, legal for the given input
+  function automatic int unsigned dst_toward(int unsigned in_port, int unsigned out_port);
+    int unsigned dst;
+    for (int unsigned attempt = 0; attempt < 1000; attempt++) begin
+      dst = legal_dst(in_port);
+      if (xy_port(NODE_ID, dst) == out_port) return dst;
+    end
+    fail($sformatf("no destination from %s toward %s", port_name(in_port), port_name(out_port)));
+    return NODE_ID;
+  endfunction
+
+  function automatic logic [FLIT_DATA_W-1:0] random_payload();
+    logic [FLIT_DATA_W-1:0] payload;
+    for (int unsigned word = 0; word < FLIT_DATA_W / 32; word++) begin
+      payload[word*32+:32] = $urandom;
+    end
+    return payload;
+  endfunction
+
+  // Queue one packet at an input
+  function automatic void make_packet(int unsigned in_port, int unsigned vc, int unsigned dst,
+                                      int unsigned length);
+    flit_rec_t record;
+    head_t head;
+    packet_count++;
+    for (int unsigned index = 0; index < length; index++) begin
+      record = '0;
+      record.serial = serial_count++;
+      record.packet = packet_count;
+      record.in_port = PORT_W'(in_port);
+      record.out_port = PORT_W'(xy_port(NODE_ID, dst));
+      record.flit.vc = vc_t'(vc);
+      record.flit.head = (index == 0);
+      record.flit.tail = (index == length - 1);
+      if (index == 0) begin
+        head = payload_to_head(random_payload());
+        head.dst = node_t'(dst);
+        head.src = node_t'($urandom_range(MESH_X * MESH_Y - 1, 0));
+        head.tclass = class_of_vc(vc_t'(vc));
+        head.mtype = msg_type_e'({vc[0], 1'($urandom_range(1, 0))});
+        head.data_flits = DATA_FLITS_W'(length - 1);
+        record.flit.payload = head_to_payload(head);
+      end else begin
+        record.flit.payload = random_payload();
+      end
+      record.flit.payload[SERIAL_LSB+:SERIAL_W] = record.serial;
+      pending_q[in_port][vc].push_back(record);
+    end
+  endfunction
+
+  // Check one flit leaving the router against the reference model
+  function automatic void check_output(int unsigned out_port, flit_t flit);
+    int unsigned serial = flit.payload[SERIAL_LSB+:SERIAL_W];
+    flit_rec_t   record;
+    int unsigned in_port;
+    int unsigned vc = flit.vc;
+    int unsigned release_at;
+    if (!outstanding.exists(serial)) begin
+      fail($sformatf(
+           "%s output vc%0d: flit serial %0d was never sent or left twice",
+           port_name(
+               out_port
+           ),
+           vc,
+           serial
+           ));
+      return;
+    end
+    record = outstanding[serial];
+    outstanding.delete(serial);
+    in_port = record.in_port;
+    if (out_port != record.out_port) begin
+      fail($sformatf(
+           "flit %0d (packet %0d) left on %s, XY route is %s",
+           serial,
+           record.packet,
+           port_name(
+               out_port
+           ),
+           port_name(
+               record.out_port
+           )
+           ));
+    end
+    if (flit != record.flit) begin
+      fail($sformatf(
+           "flit %0d left on vc%0d head %0b tail %0b, sent vc%0d head %0b tail %0b%s",
+           serial,
+           flit.vc,
+           flit.head,
+           flit.tail,
+           record.flit.vc,
+           record.flit.head,
+           record.flit.tail,
+           (flit.payload != record.flit.payload) ? ", payload changed" : ""
+           ));
+    end
+
+    // Order per input VC
+    if (order_q[in_port][record.flit.vc].size() == 0 ||
+        order_q[in_port][record.flit.vc][0] != serial) begin
+      fail($sformatf(
+           "flit %0d from %s vc%0d left out of order", serial, port_name(in_port), record.flit.vc));
+      foreach (order_q[in_port][record.flit.vc][position]) begin
+        if (order_q[in_port][record.flit.vc][position] == serial) begin
+          order_q[in_port][record.flit.vc].delete(position);
+          break;
+        end
+      end
+    end else begin
+      void'(order_q[in_port][record.flit.vc].pop_front());
+    end
+    front_since[in_port][record.flit.vc] = cycle;
+
+    // Packets contiguous per output VC
+    if (flit.head) begin
+      if (open_packet[out_port][vc] >= 0) begin
+        fail($sformatf(
+             "%s vc%0d: head of packet %0d inside packet %0d",
+             port_name(
+                 out_port
+             ),
+             vc,
+             record.packet,
+             open_packet[out_port][vc]
+             ));
+      end
+      open_packet[out_port][vc] = flit.tail ? -1 : int'(record.packet);
+    end else begin
+      if (open_packet[out_port][vc] != int'(record.packet)) begin
+        fail($sformatf(
+             "%s vc%0d: body flit of packet %0d while packet %0d is open",
+             port_name(
+                 out_port
+             ),
+             vc,
+             record.packet,
+             open_packet[out_port][vc]
+             ));
+      end
+      if (flit.tail) open_packet[out_port][vc] = -1;
+    end
+
+    // Downstream buffer space
+    occupancy[out_port][vc]++;
+    received[out_port][vc]++;
+    if (occupancy[out_port][vc] > advertised_out(out_port)) begin
+      fail($sformatf(
+           "%s vc%0d: flit %0d arrived at a full buffer (%0d slots)",
+           port_name(
+               out_port
+           ),
+           vc,
+           serial,
+           advertised_out(
+               out_port
+           )
+           ));
+    end
+    release_at = cycle + $urandom_range(release_delay_max[out_port], 0);
+    if (release_at > last_release[out_port][vc]) last_release[out_port][vc] = release_at;
+    release_q[out_port][vc].push_back(last_release[out_port][vc]);
+
+    delivered_count++;
+  endfunction
+
+  // One clock edge: observe the cycle that ended, then drive the next one
+  function automatic void step();
+    logic [NUM_PORTS-1:0][NUM_VCS-1:0] credit_next;
+    link_t [NUM_PORTS-1:0] flit_next;
+    int unsigned candidates[$];
+    int unsigned vc;
+
+    // Observe outputs
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if ($isunknown(rtr_link_flit[port].valid)) begin
+        fail($sformatf("%s output valid is unknown", port_name(port)));
+      end else if (rtr_link_flit[port].valid) begin
+        check_output(port, rtr_link_flit[port].flit);
+      end
+    end
+
+    // Count returned credits
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
+        if ($isunknown(rtr_link_credit[port][channel])) begin
+          fail($sformatf("%s input vc%0d credit is unknown", port_name(port), channel));
+        end else if (rtr_link_credit[port][channel]) begin
+          up_credit[port][channel]++;
+          if (up_credit[port][channel] > advertised_in(port)) begin
+            fail($sformatf(
+                 "%s input vc%0d: credit returned beyond the %0d advertised",
+                 port_name(
+                     port
+                 ),
+                 channel,
+                 advertised_in(
+                     port
+                 )
+                 ));
+            up_credit[port][channel] = advertised_in(port);
+          end
+        end
+      end
+    end
+
+    // Return downstream credits, at most one per VC per cycle
+    credit_next = '0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
+        if (release_q[port][channel].size() != 0 && release_q[port][channel][0] <= cycle &&
+            (!hold_credit[port][channel] || hold_allowance[port][channel] != 0)) begin
+          void'(release_q[port][channel].pop_front());
+          if (hold_credit[port][channel]) hold_allowance[port][channel]--;
+          occupancy[port][channel]--;
+          credit_next[port][channel] = 1'b1;
+        end
+      end
+    end
+    link_rtr_credit <= credit_next;
+
+    // Send at most one flit per input, only with a credit
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      flit_next[port] = '0;
+      candidates.delete();
+      for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
+        if (pending_q[port][channel].size() != 0 && up_credit[port][channel] != 0) begin
+          candidates.push_back(channel);
+        end
+      end
+      if (candidates.size() != 0 && $urandom_range(99, 0) < send_rate[port]) begin
+        vc = candidates[$urandom_range(candidates.size()-1, 0)];
+        pending_q[port][vc][0].inject_cycle = cycle + 1;
+        flit_next[port].valid = 1'b1;
+        flit_next[port].flit = pending_q[port][vc][0].flit;
+        outstanding[pending_q[port][vc][0].serial] = pending_q[port][vc][0];
+        if (order_q[port][vc].size() == 0) front_since[port][vc] = cycle + 1;
+        order_q[port][vc].push_back(pending_q[port][vc][0].serial);
+        void'(pending_q[port][vc].pop_front());
+        up_credit[port][vc]--;
+      end
+    end
+    link_rtr_flit <= flit_next;
+
+    // Starvation watchdog per input VC
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
+        if (order_q[port][channel].size() != 0 && cycle > front_since[port][channel] + STARVE_LIMIT
+            && !starve_reported[port][channel]) begin
+          starve_reported[port][channel] = 1'b1;
+          fail($sformatf(
+               "%s input vc%0d: flit %0d waited over %0d cycles",
+               port_name(
+                   port
+               ),
+               channel,
+               order_q[port][channel][0],
+               STARVE_LIMIT
+               ));
+        end
+      end
+    end
+
+    cycle++;
+  endfunction
+
+  bit running;
+  always @(posedge clk_noc) begin
+    if (running) begin
+      step();
+    end else begin
+      link_rtr_flit   <= '0;
+      link_rtr_credit <= '0;
+    end
+  end
+
+  // Stimulus changes between steps, on the falling edge
+  task automatic tick();
+    @(negedge clk_noc);
+  endtask
+
+  function automatic int unsigned pending_total();
+    int unsigned total = 0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
+        total += pending_q[port][channel].size();
+      end
+    end
+    return total;
+  endfunction
+
+  // Wait until every queued flit has left the router
+  task automatic drain(string phase);
+    int unsigned start = cycle;
+    while ((pending_total() != 0 || outstanding.size() != 0) && cycle < start + DRAIN_LIMIT) begin
+      tick();
+    end
+    if (pending_total() != 0 || outstanding.size() != 0) begin
+      fail($sformatf(
+           "%s: %0d flits queued and %0d in the router after %0d cycles",
+           phase,
+           pending_total(),
+           outstanding.size(),
+           DRAIN_LIMIT
+           ));
+    end
+  endtask
+
+  // Final checks: every credit back on both sides
+  task automatic final_checks();
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
+        hold_credit[port][channel] = 1'b0;
+      end
+    end
+    drain("final drain");
+    repeat (40) tick();
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
+        if (up_credit[port][channel] != advertised_in(port)) begin
+          fail($sformatf(
+               "%s input vc%0d: %0d of %0d credits returned after drain",
+               port_name(
+                   port
+               ),
+               channel,
+               up_credit[port][channel],
+               advertised_in(
+                   port
+               )
+               ));
+        end
+        if (occupancy[port][channel] != 0) begin
+          fail($sformatf(
+               "%s output vc%0d: %0d credits not returned by the testbench",
+               port_name(
+                   port
+               ),
+               channel,
+               occupancy[port][channel]
+               ));
+        end
+        if (open_packet[port][channel] >= 0) begin
+          fail($sformatf(
+               "%s output vc%0d: packet %0d has no tail",
+               port_name(
+                   port
+               ),
+               channel,
+               open_packet[port][channel]
+               ));
+        end
+      end
+    end
+  endtask
+
+  task automatic reset_router();
+    running = 1'b0;
+    rst_noc_n = 1'b0;
+    regs_rtr_cfg = '0;
+    regs_rtr_cfg.aging_threshold[CLASS_LATENCY] = AGING_W'($urandom_range(32, 4));
+    regs_rtr_cfg.aging_threshold[CLASS_BULK] = AGING_W'($urandom_range(64, 8));
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      send_rate[port] = 100;
+      release_delay_max[port] = 0;
+      for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
+        up_credit[port][channel] = advertised_in(port);
+        occupancy[port][channel] = 0;
+        last_release[port][channel] = 0;
+        hold_credit[port][channel] = 1'b0;
+        hold_allowance[port][channel] = 0;
+        received[port][channel] = 0;
+        open_packet[port][channel] = -1;
+        front_since[port][channel] = 0;
+        starve_reported[port][channel] = 1'b0;
+      end
+    end
+    repeat (5) @(posedge clk_noc);
+    @(negedge clk_noc);
+    rst_noc_n = 1'b1;
+    running   = 1'b1;
+    repeat (2) tick();
+  endtask
+
+  // Case: random traffic on every input with random backpressure
+  task automatic run_router_random();
+    int unsigned packet_budget = 3000;
+    int unsigned length;
+    int unsigned phase_end = 0;
+    int unsigned start = cycle;
+    int unsigned keep;
+
+    // Saturate the local output from every input VC, so unfair arbitration starves someone
+    $display("router_random: every input VC toward the local output for %0d cycles",
+             HOTSPOT_CYCLES);
+    while (cycle < start + HOTSPOT_CYCLES) begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
+          if (pending_q[port][channel].size() < 2) begin
+            make_packet(port, channel, NODE_ID, $urandom_range(MAX_DATA_FLITS + 1, 1));
+          end
+        end
+      end
+      tick();
+    end
+
+    // Drop the packets not yet started, finish the others
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
+        keep = pending_q[port][channel].size();
+        foreach (pending_q[port][channel][position]) begin
+          if (pending_q[port][channel][position].flit.head) begin
+            keep = position;
+            break;
+          end
+        end
+        while (pending_q[port][channel].size() > keep) begin
+          void'(pending_q[port][channel].pop_back());
+        end
+      end
+    end
+    drain("hotspot");
+    packet_budget += packet_count;
+    start = cycle;
+    while (packet_count < packet_budget && cycle < start + 40000) begin
+      if (cycle >= phase_end) begin
+        phase_end = cycle + $urandom_range(600, 200);
+        for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+          send_rate[port] = $urandom_range(3, 0) == 0 ? 100 : $urandom_range(100, 10);
+          case ($urandom_range(
+              3, 0
+          ))
+            0: release_delay_max[port] = 0;
+            1: release_delay_max[port] = 3;
+            2: release_delay_max[port] = 10;
+            default: release_delay_max[port] = 30;
+          endcase
+        end
+      end
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
+          if (pending_q[port][channel].size() < 2 && packet_count < packet_budget) begin
+            length = $urandom_range(MAX_DATA_FLITS + 1, 1);
+            make_packet(port, channel, legal_dst(port), length);
+          end
+        end
+      end
+      if (cycle % 1000 == 0) begin
+        $display("router_random: cycle %0d, %0d packets queued, %0d flits delivered", cycle,
+                 packet_count, delivered_count);
+      end
+      tick();
+    end
+    final_checks();
+    $display("router_random: %0d packets, %0d flits delivered in %0d cycles", packet_count,
+             delivered_count, cycle - start);
+  endtask
+
+  // Hold the credits of one output VC until the given count is reached
+  task automatic wait_received(int unsigned port, int unsigned vc, int unsigned count,
+                               int unsigned limit, string what);
+    int unsigned start = cycle;
+    while (received[port][vc] < count && cycle < start + limit) tick();
+    if (received[port][vc] < count) begin
+      fail($sformatf(
+           "%s: %0d of %0d flits on %s vc%0d after %0d cycles",
+           what,
+           received[port][vc],
+           count,
+           port_name(
+               port
+           ),
+           vc,
+           limit
+           ));
+    end
+  endtask
+
+  // Leave one output VC with exactly one credit, then offer two flits
+  task automatic last_credit_trial(string name, int unsigned out_port, int unsigned vc,
+                                   int unsigned first_in, int unsigned second_in,
+                                   int unsigned first_length, int unsigned gap);
+    int unsigned credits = advertised_out(out_port);
+    int unsigned base;
+    int unsigned expected;
+    $display("router_last_credit: %s", name);
+    hold_credit[out_port][vc] = 1'b1;
+    hold_allowance[out_port][vc] = 0;
+    base = received[out_port][vc];
+
+    // Use all but one credit
+    for (int unsigned index = 0; index + 1 < credits; index++) begin
+      make_packet(first_in, vc, dst_toward(first_in, out_port), 1);
+    end
+    wait_received(out_port, vc, base + credits - 1, 100, name);
+
+    // Offer two flits, the second one setup cycle after the first
+    make_packet(first_in, vc, dst_toward(first_in, out_port), first_length);
+    if (first_length == 1) begin
+      repeat (gap) tick();
+      make_packet(second_in, vc, dst_toward(second_in, out_port), 1);
+    end
+    expected = base + credits;
+    repeat (30) tick();
+    if (received[out_port][vc] != expected) begin
+      fail($sformatf(
+           "%s: %0d flits on %s vc%0d with %0d credits",
+           name,
+           received[out_port][vc] - base,
+           port_name(
+               out_port
+           ),
+           vc,
+           credits
+           ));
+    end
+
+    // Return one credit: exactly one more flit may follow
+    hold_allowance[out_port][vc] = 1;
+    wait_received(out_port, vc, expected + 1, 40, name);
+    repeat (20) tick();
+    if (received[out_port][vc] != expected + 1) begin
+      fail($sformatf(
+           "%s: %0d flits on %s vc%0d after one returned credit",
+           name,
+           received[out_port][vc] - base,
+           port_name(
+               out_port
+           ),
+           vc
+           ));
+    end
+    hold_credit[out_port][vc] = 1'b0;
+    drain(name);
+    repeat (20) tick();
+  endtask
+
+  // Two heads for one output VC in consecutive cycles, with throttled credits
+  task automatic interleave_trial(string name, int unsigned out_port, int unsigned vc,
+                                  int unsigned first_in, int unsigned second_in, int unsigned gap,
+                                  int unsigned delay);
+    $display("router_last_credit: %s", name);
+    release_delay_max[out_port] = delay;
+    make_packet(first_in, vc, dst_toward(first_in, out_port), MAX_DATA_FLITS + 1);
+    repeat (gap) tick();
+    make_packet(second_in, vc, dst_toward(second_in, out_port), MAX_DATA_FLITS + 1);
+    drain(name);
+    release_delay_max[out_port] = 0;
+    repeat (20) tick();
+  endtask
+
+  // Case: last credit and back-to-back heads (design review R1)
+  task automatic run_router_last_credit();
+    for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+      last_credit_trial($sformatf("vc%0d two inputs in one setup cycle", vc), PORT_EAST, vc,
+                        PORT_WEST, PORT_LOCAL, 1, 0);
+      last_credit_trial($sformatf("vc%0d two inputs in consecutive setup cycles", vc), PORT_EAST,
+                        vc, PORT_WEST, PORT_LOCAL, 1, 1);
+      last_credit_trial($sformatf("vc%0d head and tail of one packet", vc), PORT_EAST, vc,
+                        PORT_WEST, PORT_WEST, 2, 0);
+      last_credit_trial($sformatf("vc%0d local output", vc), PORT_LOCAL, vc, PORT_SOUTH, PORT_WEST,
+                        1, 1);
+      last_credit_trial($sformatf("vc%0d north output", vc), PORT_NORTH, vc, PORT_SOUTH, PORT_LOCAL,
+                        1, 1);
+    end
+    for (int unsigned gap = 0; gap < 3; gap++) begin
+      for (int unsigned delay = 0; delay < 8; delay += 3) begin
+        interleave_trial($sformatf("two heads gap %0d credit delay %0d", gap, delay), PORT_EAST,
+                         VC_BULK_REQ, PORT_WEST, PORT_LOCAL, gap, delay);
+        interleave_trial($sformatf("turn and straight heads gap %0d credit delay %0d", gap, delay),
+                         PORT_NORTH, VC_LAT_RSP, PORT_WEST, PORT_SOUTH, gap, delay);
+      end
+    end
+
+    // Three heads for one output VC at once
+    $display("router_last_credit: three heads for north vc3");
+    release_delay_max[PORT_NORTH] = 4;
+    make_packet(PORT_WEST, VC_BULK_RSP, dst_toward(PORT_WEST, PORT_NORTH), MAX_DATA_FLITS + 1);
+    make_packet(PORT_SOUTH, VC_BULK_RSP, dst_toward(PORT_SOUTH, PORT_NORTH), MAX_DATA_FLITS + 1);
+    make_packet(PORT_LOCAL, VC_BULK_RSP, dst_toward(PORT_LOCAL, PORT_NORTH), MAX_DATA_FLITS + 1);
+    make_packet(PORT_EAST, VC_BULK_RSP, dst_toward(PORT_EAST, PORT_NORTH), MAX_DATA_FLITS + 1);
+    drain("three heads");
+    final_checks();
+  endtask
+
+  initial begin
+    if (!$value$plusargs("case=%s", case_name)) case_name = "router_random";
+    $display("%s: hop limit %0d, router %0d at (%0d,%0d)", case_name, HOP_LIMIT, NODE_ID, MY_X,
+             MY_Y);
+    cycle = 0;
+    error_count = 0;
+    serial_count = 0;
+    packet_count = 0;
+    delivered_count = 0;
+    reset_router();
+    case (case_name)
+      "router_random": run_router_random();
+      "router_last_credit": run_router_last_credit();
+      default: fail($sformatf("unknown case %s", case_name));
+    endcase
+    if (error_count == 0) begin
+      $display("PASS %s", case_name);
+    end else begin
+      $display("%s: %0d errors", case_name, error_count);
+      $display("FAIL %s", case_name);
+    end
+    $finish;
+  end
+
+  // Abort a hung case
+  initial begin
+    #(10 * 200000);
+    $display("ERROR simulation time limit reached");
+    $display("FAIL %s", case_name);
+    $fatal(1);
+  end
+
+endmodule

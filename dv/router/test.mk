@@ -1,0 +1,31 @@
+# Router testbench
+
+TEST_TARGETS += test-router
+
+ROUTER_BUILD := $(BUILD_DIR)/router
+ROUTER_CASES := router_random router_last_credit
+ROUTER_PARAMS := $(addprefix -G,$(filter HOP_LIMIT=%,$(TOP_PARAMS)))
+ROUTER_SOURCES := rtl/wp_pkg.sv rtl/common/wp_fifo.sv rtl/common/wp_rr_arbiter.sv \
+  -f rtl/router/router.f $(wildcard dv/sva/wp_router_checker.sv dv/sva/wp_router_bind.sv) \
+  dv/router/tb_router.sv
+
+.PHONY: test-router
+test-router:
+	@mkdir -p $(ROUTER_BUILD)
+	@echo "test-router: building the router testbench ($(BUILD) build)"
+	@$(VERILATOR) $(VERILATOR_TB_FLAGS) --binary --Mdir $(ROUTER_BUILD) -o tb_router \
+	  --top-module tb_router $(ROUTER_PARAMS) $(ROUTER_SOURCES) >$(ROUTER_BUILD)/build.log 2>&1 \
+	  || { tail -n 30 $(ROUTER_BUILD)/build.log; echo "test-router: build failed"; exit 1; }
+	@failed=0; \
+	for name in $(ROUTER_CASES); do \
+	  echo "test-router: running $$name"; \
+	  timeout 300 $(ROUTER_BUILD)/tb_router +case=$$name $(SIM_ARGS) >$(ROUTER_BUILD)/$$name.log 2>&1; \
+	  status=$$?; \
+	  grep -vE '^(PASS|FAIL) ' $(ROUTER_BUILD)/$$name.log | grep -v '^- ' | tail -n 40; \
+	  if [ $$status -eq 0 ] && grep -qx "PASS $$name" $(ROUTER_BUILD)/$$name.log; then \
+	    echo "PASS $$name"; \
+	  else \
+	    echo "FAIL $$name"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
