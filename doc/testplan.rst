@@ -202,6 +202,13 @@ Cases
        counts and error counts against the model, latency sum and maximum
        against the port figures, interrupt enable and clear.
      - Register block
+   * - ``outstanding_limits``
+     - 2x2
+     - With the HBM subordinate holding its responses, one initiator gets 64
+       reads of 256 bytes (two chunks each) and then 32 writes of 256 bytes
+       accepted, and a 65th read and a 33rd write are not accepted until
+       responses flow. Every response is then checked.
+     - 64 reads and 32 writes outstanding per initiator
    * - ``same_id_reverse_hbm``
      - 6x6
      - Same-ID reads to two HBM ports, the first 300 cycles slower, so the
@@ -298,6 +305,3 @@ and no case holds a read back in an empty token bucket.
 The zero-load latency is defined from the first setup cycle at the source
 router to the write into the destination router's buffer, which the ports do
 not show. It is measured by the mesh testbench, not here.
-
-The 64 reads and 32 writes outstanding per initiator are exercised by the
-saturation runs but not checked against ARREADY and AWREADY.

@@ -3,9 +3,12 @@
 HARNESS_SRCS := $(sort $(wildcard dv/harness/*.cpp))
 HARNESS_SVA := $(sort $(wildcard dv/sva/*.sv))
 HARNESS_DEFINES = $(foreach param,$(TOP_PARAMS),-CFLAGS -DWP_$(param))
+# Limited unrolling and no inlining shrink the generated C++ to less than half, and the build time with it
+HARNESS_VFLAGS := --unroll-count 4 --unroll-stmts 100 -fno-inline
 HARNESS_CASES_2X2 := random_traffic decode_error_order firewall_write_midburst \
   firewall_write_wstall firewall_read_held exclusive_pairs reset_noc_idle \
-  reset_noc_tiles_traffic reset_tile_initiator reset_tile_target target_fence registers
+  reset_noc_tiles_traffic reset_tile_initiator reset_tile_target target_fence registers \
+  outstanding_limits
 HARNESS_CASES_6X6 := same_id_reverse_hbm figure_uniform figure_aggressor
 
 TEST_TARGETS += test-top
@@ -16,7 +19,7 @@ define harness_rule
 $(BUILD_DIR)/harness/$(1)/wp_harness: FORCE_HARNESS
 	@mkdir -p $(BUILD_DIR)/harness/$(1)
 	@echo "harness: building the $(1) mesh ($(BUILD) build)"
-	$(VERILATOR) $(VERILATOR_TB_FLAGS) --cc --exe --build --top-module wp_noc \
+	$(VERILATOR) $(VERILATOR_TB_FLAGS) $(HARNESS_VFLAGS) --cc --exe --build --top-module wp_noc \
 	  -f $(RTL_F) $(HARNESS_SVA) -GMESH_X=$(2) -GMESH_Y=$(3) $(addprefix -G,$(TOP_PARAMS)) \
 	  -CFLAGS -DWP_MESH_X=$(2) -CFLAGS -DWP_MESH_Y=$(3) $(HARNESS_DEFINES) \
 	  -CFLAGS -I$(CURDIR)/dv/harness --Mdir $(BUILD_DIR)/harness/$(1) -o wp_harness \

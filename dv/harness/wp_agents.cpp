@@ -56,6 +56,23 @@ void Manager::tile_reset() {
   ar_valid_ = aw_valid_ = w_valid_ = false;
 }
 
+std::string Manager::status() const {
+  std::ostringstream out;
+  out << "initiator " << node_ << ": " << ar_queue_.size() << " AR and " << aw_queue_.size()
+      << " AW waiting, " << outstanding_ << " outstanding";
+  if (!w_queue_.empty()) {
+    out << ", W of write uid " << w_queue_.front()->uid << " at beat " << w_queue_.front()->w_sent
+        << " of " << w_queue_.front()->ax.beats();
+  }
+  for (const auto& item : rd_out_) {
+    if (!item.second.empty()) out << ", read ID " << hex(item.first) << " x" << item.second.size();
+  }
+  for (const auto& item : wr_out_) {
+    if (!item.second.empty()) out << ", write ID " << hex(item.first) << " x" << item.second.size();
+  }
+  return out.str();
+}
+
 void Manager::sample() {
   const BundleLayout& layout = *port_.layout;
   const uint32_t* rsp = port_.rsp;
@@ -69,8 +86,10 @@ void Manager::sample() {
 
   // Check ports stay quiet in reset
   if (h_.port_in_reset(node_)) {
-    if (aw_ready || w_ready || b_valid || ar_ready || r_valid) {
-      h_.model->mismatch(where + ": READY or VALID high while in reset");
+    if (h_.port_quiet_required(node_) && (aw_ready || w_ready || b_valid || ar_ready || r_valid)) {
+      h_.model->mismatch(where + ": high while in reset:" + (aw_ready ? " AWREADY" : "") +
+                         (w_ready ? " WREADY" : "") + (b_valid ? " BVALID" : "") +
+                         (ar_ready ? " ARREADY" : "") + (r_valid ? " RVALID" : ""));
     }
     return;
   }
@@ -257,6 +276,9 @@ void Subordinate::check_request(const Ax& ax, bool write) {
     h_.model->mismatch(what + ": ID does not name an initiator node");
   }
   if (h_.topo.decode(ax.addr) != node_) h_.model->mismatch(what + ": address of another target");
+  if (ax.lock && h_.model->exclusives() == 0) {
+    h_.model->mismatch(what + ": AxLOCK set with no exclusive access issued");
+  }
 }
 
 void Subordinate::apply_write(const ReqP& req) {
@@ -293,6 +315,16 @@ void Subordinate::apply_write(const ReqP& req) {
   ++writes_served;
 }
 
+std::string Subordinate::status() const {
+  size_t waiting_w = 0;
+  for (const auto& entry : writes_) waiting_w += !entry->w_done;
+  std::ostringstream out;
+  out << "target " << node_ << ": " << reads_.size() << " reads, " << writes_.size() << " writes ("
+      << waiting_w << " waiting for W), " << early_w_.size() << " early W beats"
+      << (stopped ? ", stopped" : "") << (hold_responses ? ", holding responses" : "");
+  return out.str();
+}
+
 void Subordinate::sample() {
   ++now_;
   const BundleLayout& layout = *port_.layout;
@@ -306,8 +338,10 @@ void Subordinate::sample() {
   std::string where = "target port of node " + std::to_string(node_);
 
   if (h_.port_in_reset(node_)) {
-    if (aw_valid || w_valid || b_ready || ar_valid || r_ready) {
-      h_.model->mismatch(where + ": READY or VALID high while in reset");
+    if (h_.port_quiet_required(node_) && (aw_valid || w_valid || b_ready || ar_valid || r_ready)) {
+      h_.model->mismatch(where + ": high while in reset:" + (aw_valid ? " AWVALID" : "") +
+                         (w_valid ? " WVALID" : "") + (b_ready ? " BREADY" : "") +
+                         (ar_valid ? " ARVALID" : "") + (r_ready ? " RREADY" : ""));
     }
     return;
   }
@@ -389,7 +423,7 @@ void Subordinate::drive() {
     w_ready_ = !stopped && rng_.chance(p_ready);
 
     // Pick a read: highest AxQOS among ready heads of their IDs
-    if (!r_current_ && !stopped) {
+    if (!r_current_ && !stopped && !hold_responses) {
       std::set<uint32_t> blocked;
       for (auto& entry : reads_) {
         bool head = !blocked.count(entry->ax.id);
@@ -402,7 +436,7 @@ void Subordinate::drive() {
     if (r_current_ && !r_valid_ && !stopped && rng_.chance(p_valid)) r_valid_ = true;
 
     // Pick a write response the same way
-    if (!b_current_ && !stopped) {
+    if (!b_current_ && !stopped && !hold_responses) {
       std::set<uint32_t> blocked;
       for (auto& entry : writes_) {
         bool head = !blocked.count(entry->ax.id);

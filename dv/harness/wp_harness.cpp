@@ -95,9 +95,14 @@ Harness::Harness(const Options& options, int argc, char** argv) : opt(options) {
     }
   }
 
-  // Start with every reset asserted
+  // Start with every reset asserted. Flops behind a reset synchronizer that starts at 0 see no
+  // falling edge in simulation and reset at the first clock edge, so the port checks in reset
+  // begin at the third network cycle.
   top_->clk_noc = 0;
   top_->tile_clk = 0;
+  top_->rst_noc_n = 1;
+  top_->tile_rst_n = ~0ull;
+  eval();
   top_->rst_noc_n = 0;
   top_->tile_rst_n = 0;
   std::memset(words(top_->ini_wide_req), 0, sizeof(top_->ini_wide_req));
@@ -181,6 +186,12 @@ bool Harness::run_until(const std::function<bool()>& done, uint64_t max_cycles,
     if (noc_cycle >= end) {
       model->mismatch("watchdog: " + what + " not done within " + std::to_string(max_cycles) +
                       " cycles (cycle " + std::to_string(noc_cycle) + ")");
+      for (auto& manager : managers) {
+        if (manager && !manager->idle()) std::printf("  %s\n", manager->status().c_str());
+      }
+      for (auto& sub : subordinates) {
+        if (sub) std::printf("  %s\n", sub->status().c_str());
+      }
       return false;
     }
     step();
@@ -188,8 +199,20 @@ bool Harness::run_until(const std::function<bool()>& done, uint64_t max_cycles,
   return true;
 }
 
+// A port's outputs fall at once in its own reset, and within five port cycles of a reset of
+// the other side of its crossing. The power-on reset is exempt for two cycles because flops
+// behind a synchronizer that starts at 0 see no falling edge and reset at the first clock edge.
+bool Harness::port_quiet_required(int node) const {
+  if (noc_cycle < 3) return false;
+  if (tile_reset_[node]) return true;
+  if (!noc_reset_) return false;
+  uint64_t port_period = topo.has_cdc ? tile_period_ : noc_period_;
+  return !topo.has_cdc || tick > noc_reset_tick_ + 6 * port_period;
+}
+
 void Harness::set_noc_reset(bool asserted) {
   noc_reset_ = asserted;
+  if (asserted) noc_reset_tick_ = tick;
   top_->rst_noc_n = !asserted;
   if (asserted) {
     model->network_reset(tick);

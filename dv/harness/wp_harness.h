@@ -215,6 +215,7 @@ class Model {
 
   // Expected figures
   uint64_t completed(int node, int tclass) const { return completed_[node][tclass]; }
+  uint64_t exclusives() const { return exclusives_; }
   uint64_t errors_logged(int node) const { return errors_[node]; }
   std::vector<std::string>& mismatches() { return mismatches_; }
   void mismatch(const std::string& text);
@@ -265,6 +266,7 @@ class Model {
   std::vector<std::string> mismatches_;
   uint64_t seq_ = 0;
   uint64_t inject_bound_ = 0;
+  uint64_t exclusives_ = 0;
 };
 
 // Statistics of one completed transaction
@@ -299,6 +301,7 @@ class Manager {
   bool idle() const;
   size_t queued() const { return ar_queue_.size() + aw_queue_.size(); }
   size_t outstanding() const { return outstanding_; }
+  std::string status() const;
   void release_w();
 
   double p_valid = 0.9;
@@ -334,10 +337,12 @@ class Subordinate {
   double p_ready = 0.8;
   double p_valid = 0.85;
   bool stopped = false;
+  bool hold_responses = false;
   std::set<uint64_t> error_pages;
   uint64_t reads_served = 0;
   uint64_t writes_served = 0;
   std::function<uint32_t(const Ax&)> latency_of;  // overrides the random latency
+  std::string status() const;
 
  private:
   struct Req {
@@ -437,6 +442,7 @@ class Harness {
   void set_tile_reset(int node, bool asserted);
   bool noc_in_reset() const { return noc_reset_; }
   bool port_in_reset(int node) const { return noc_reset_ || tile_reset_[node]; }
+  bool port_quiet_required(int node) const;
   bool irq() const;
   uint32_t* apb_req_words();
   const uint32_t* apb_rsp_words();
@@ -472,6 +478,7 @@ class Harness {
   uint64_t noc_period_ = 12;
   uint64_t tile_period_ = 18;
   bool noc_reset_ = true;
+  uint64_t noc_reset_tick_ = 0;
   std::vector<bool> tile_reset_;
   bool noc_level_ = false;
   std::vector<bool> tile_level_;

@@ -396,6 +396,7 @@ Verdict Model::target_verdict(int node, uint64_t lo, uint64_t hi) const {
 
 void Model::issue(const TxnP& txn, uint64_t tick) {
   Live live;
+  exclusives_ += txn->ax.lock;
   live.txn = txn;
   int target = topo_.decode(txn->ax.addr);
   if (txn->write && target >= 0) {

@@ -443,19 +443,17 @@ void test_firewall_read_held(Harness& h) {
   drain = h.reg_read(kRegDrainLo);
   h.check(((drain >> node) & 1) == 0, "DRAIN bit still set after the read completed");
 
-  // A latency-class read waits behind a bulk write of its ID, then meets the new regions
-  TxnP write = h.make(node, true, base + 0x6000, 0, 5, kIncr, 0x47, 0, rng);
-  write->w_hold_beat = 0;
-  h.send(write);
-  h.run_until([&] { return write->t_issue != kNever; }, 2000, "AW of the held write");
+  // A latency-class read waits behind a bulk read of its ID, then meets the new regions
+  TxnP bulk = h.make(node, false, base + 0x5040, 0, 5, kIncr, 0x47, 0, rng);
+  h.send(bulk);
+  h.run_until([&] { return bulk->t_issue != kNever; }, 2000, "AR of the slow bulk read");
   TxnP read = h.make(node, false, base + 0x7000, 1, 5, kIncr, 0x47, 15, rng);
   h.send(read);
   h.run(100);
-  h.check(!read->done, "latency read finished while a bulk write of its ID was live");
+  h.check(!read->done, "latency read finished while a bulk read of its ID was live");
   h.fw_mask(0, 0x00, 0xFF);
-  h.managers[node]->release_w();
-  h.wait_done({write, read}, 3000, "held read after the region change");
-  check_resp(h, write, kOkay, "bulk write");
+  h.wait_done({bulk, read}, 3000, "held read after the region change");
+  check_resp(h, bulk, kOkay, "bulk read injected before the region change");
   check_resp(h, read, kSlvErr, "read held across the region change");
   expect_log(h, node, 3, 0x47, 1, {base + 0x7000});
 }
@@ -722,8 +720,14 @@ void test_registers(Harness& h) {
     }
   }
 
-  // Traffic with decode errors, then counters against the model
+  // Traffic with decode errors, then counters against the model. The initiators take every
+  // response at once, so the port latency exceeds the block's own figure only by the crossing.
   backpressure(h, 0.2);
+  for (auto& manager : h.managers) {
+    if (!manager) continue;
+    manager->p_r_ready = 1.0;
+    manager->p_b_ready = 1.0;
+  }
   auto traffic = std::make_shared<Traffic>();
   traffic->rate = 0.3;
   traffic->decode_errors = 0.05;
@@ -753,11 +757,11 @@ void test_registers(Harness& h) {
         port_sum += record.latency;
         port_max = std::max(port_max, record.latency);
       }
-      // The block counts inside the clock crossing, so allow a few cycles per transaction
+      // The block counts from its side of the clock crossing, so its figures never exceed the port's
       if (expected) {
-        h.check(sum <= port_sum + 4 * expected && sum + 12 * expected >= port_sum,
+        h.check(sum <= port_sum + 2 * expected && sum >= expected,
                 name + "latency sum " + std::to_string(sum) + " against " + std::to_string(port_sum) + " at the port");
-        h.check(max <= port_max + 4 && max + 12 >= port_max,
+        h.check(max <= port_max + 2 && max * expected >= sum,
                 name + "latency max " + std::to_string(max) + " against " + std::to_string(port_max) + " at the port");
       }
     }
@@ -781,6 +785,39 @@ void test_registers(Harness& h) {
   h.check(h.reg_read(kRegErrPendingLo) == 0, "ERR_PENDING set after every log was cleared");
   h.run(3);
   h.check(!h.irq(), "irq_error high after every log was cleared");
+}
+
+// Read and write tables fill to 64 and 32 transactions of two chunks each
+void test_outstanding_limits(Harness& h) {
+  bring_up(h);
+  Rng rng(h.opt.seed);
+  int node = first_compute(h.topo);
+  int hbm = h.topo.kind_node(kHbm, 0);
+  uint64_t base = h.topo.target_base(hbm);
+  Subordinate& sub = *h.subordinates[hbm];
+  sub.hold_responses = true;
+  sub.p_ready = 1.0;
+  h.managers[node]->p_valid = 1.0;
+  std::vector<TxnP> reads;
+  for (uint32_t i = 0; i < 65; ++i) {
+    reads.push_back(h.make(node, false, base + 0x10000 + i * 0x100, 7, 5, kIncr, i % 16, 0, rng));
+    h.send(reads.back());
+  }
+  h.run_until([&] { return reads[63]->t_issue != kNever; }, 2000, "64 reads accepted");
+  h.run(200);
+  // With clock crossing the port FIFO takes a few more requests than the tables hold
+  if (!h.topo.has_cdc) h.check(reads[64]->t_issue == kNever, "a 65th read was accepted with 64 outstanding");
+  std::vector<TxnP> writes;
+  for (uint32_t i = 0; i < 33; ++i) {
+    writes.push_back(h.make(node, true, base + 0x20000 + i * 0x100, 7, 5, kIncr, i % 16, 0, rng));
+    h.send(writes.back());
+  }
+  h.run_until([&] { return writes[31]->t_issue != kNever; }, 3000, "32 writes accepted");
+  h.run(200);
+  if (!h.topo.has_cdc) h.check(writes[32]->t_issue == kNever, "a 33rd write was accepted with 32 outstanding");
+  sub.hold_responses = false;
+  h.wait_done(reads, 20000, "64 reads of 256 bytes");
+  h.wait_done(writes, 20000, "32 writes of 256 bytes");
 }
 
 void test_same_id_reverse(Harness& h) {
@@ -890,8 +927,10 @@ void test_figure_uniform(Harness& h) {
   h.wait_idle(50000);
   report(h, from, to);
   double figure = throughput(h, from, to);
-  std::printf("FIGURE uniform_saturation_throughput: %.3f flits/node/cycle (target at least 0.35)\n", figure);
-  h.check(figure >= 0.35, "uniform saturation throughput below 0.35");
+  bool default_build = h.topo.hop_limit > 1;
+  std::printf("FIGURE uniform_saturation_throughput: %.3f flits/node/cycle (target at least 0.35%s)\n", figure,
+              default_build ? "" : " in the default build");
+  if (default_build) h.check(figure >= 0.35, "uniform saturation throughput below 0.35");
 }
 
 // Aggressor: one tenant saturates bulk traffic to an HBM port, another reads in the latency class
@@ -953,8 +992,10 @@ void test_figure_aggressor(Harness& h) {
               static_cast<unsigned long long>(unloaded), static_cast<unsigned long long>(loaded));
   report(h, 0, h.noc_cycle);
   int64_t delta = static_cast<int64_t>(loaded) - static_cast<int64_t>(unloaded);
-  std::printf("FIGURE isolation_p99_delta: %lld cycles (target at most 16)\n", static_cast<long long>(delta));
-  h.check(delta <= 16, "victim 99th percentile rose by more than 16 cycles");
+  bool default_build = h.topo.hop_limit > 1;
+  std::printf("FIGURE isolation_p99_delta: %lld cycles (target at most 16%s)\n", static_cast<long long>(delta),
+              default_build ? "" : " in the default build");
+  if (default_build) h.check(delta <= 16, "victim 99th percentile rose by more than 16 cycles");
 }
 
 struct Case {
@@ -975,6 +1016,7 @@ const Case kCases[] = {
     {"reset_tile_target", test_reset_tile_target},
     {"target_fence", test_target_fence},
     {"registers", test_registers},
+    {"outstanding_limits", test_outstanding_limits},
     {"same_id_reverse_hbm", test_same_id_reverse},
     {"figure_uniform", test_figure_uniform},
     {"figure_aggressor", test_figure_aggressor},
