@@ -42,6 +42,7 @@ module wp_router_alloc
   logic [NUM_PORTS-1:0] output_local_win;
   logic [NUM_PORTS-1:0] input_granted;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] granted_tail;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] rotation_req;
   logic rotation_advance;
 
   // Request where the flit has a credit and its output VC is free or its own
@@ -65,6 +66,7 @@ module wp_router_alloc
   end
 
   // Serve aged requests of the whole router in turn
+  assign rotation_req = request & aged_q;
   assign rotation_advance = ((rotation_pick & grant) != '0);
 
   wp_rr_arbiter #(
@@ -72,7 +74,7 @@ module wp_router_alloc
   ) u_rotation (
       .clk    (clk_noc),
       .rst_n  (rst_noc_n),
-      .req    (request & aged_q),
+      .req    (rotation_req),
       .advance(rotation_advance),
       .grant  (rotation_pick)
   );
