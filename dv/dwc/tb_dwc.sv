@@ -15,6 +15,7 @@ module tb_dwc;
     CASE_UP_READ,
     CASE_DOWN_WRITE,
     CASE_DOWN_READ,
+    CASE_RESET,
     NUM_CASES
   } case_e;
 
@@ -43,7 +44,8 @@ module tb_dwc;
 
   wp_axi_dwc u_dut (
       .clk_noc         (clk),
-      .rst_noc_n       (rst_n),
+      .rst_ini_n       (rst_n),
+      .rst_tgt_n       (rst_n),
       .tile_dwc_ini_req(tile_dwc_ini_req),
       .dwc_tile_ini_rsp(dwc_tile_ini_rsp),
       .dwc_ni_ini_req  (dwc_ni_ini_req),
@@ -849,8 +851,69 @@ module tb_dwc;
     end
   endtask
 
+  // Reset the converter in mid-traffic and drop every model's state with it
+  task automatic reset_midtraffic();
+    repeat ($urandom_range(20, 60)) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    $display("tb_dwc: reset asserted at cycle %0d", cycle);
+    repeat (3) begin
+      @(negedge clk);
+      if (dwc_tile_tgt_req.aw_valid || dwc_tile_tgt_req.w_valid || dwc_tile_tgt_req.ar_valid ||
+          dwc_ni_tgt_rsp.b_valid || dwc_ni_tgt_rsp.r_valid) begin
+        fail(CASE_RESET, "converter drives VALID while in reset");
+      end
+    end
+    up_aw_todo.delete();
+    up_w_todo.delete();
+    up_ar_todo.delete();
+    up_aw_expect.delete();
+    up_w_expect.delete();
+    up_ar_expect.delete();
+    up_w_bursts.delete();
+    up_b_expect.delete();
+    up_r_expect.delete();
+    up_r_beat.delete();
+    up_r_resp_expect.delete();
+    up_b_queue.delete();
+    up_rd_queue.delete();
+    up_r_active  = 1'b0;
+    up_b_pending = 0;
+    up_r_pending = 0;
+    down_aw_todo.delete();
+    down_w_todo.delete();
+    down_ar_todo.delete();
+    down_aw_expect.delete();
+    down_ar_expect.delete();
+    down_w_bursts.delete();
+    down_w_pending.delete();
+    down_b_count.delete();
+    down_r_expect.delete();
+    down_r_beat.delete();
+    down_b_log.delete();
+    down_r_log.delete();
+    down_b_queue.delete();
+    down_rd_queue.delete();
+    down_r_active  = 1'b0;
+    down_b_pending = 0;
+    down_r_pending = 0;
+    up_ref.delete();
+    up_sub.delete();
+    down_ref.delete();
+    down_sub.delete();
+    rst_n = 1'b1;
+    checked[CASE_RESET]++;
+  endtask
+
   initial begin
-    string names[NUM_CASES] = '{"dwc_up_write", "dwc_up_read", "dwc_down_write", "dwc_down_read"};
+    string names[NUM_CASES] = '{
+        "dwc_up_write",
+        "dwc_up_read",
+        "dwc_down_write",
+        "dwc_down_read",
+        "dwc_reset_midtraffic"
+    };
+    int errors_before;
     int failed = 0;
     $display("tb_dwc: %0d rounds of %0d bursts per direction", ROUNDS, BURSTS);
     up_ready_percent   = 100;
@@ -872,6 +935,24 @@ module tb_dwc;
         queue_down_read(DOWN_BASE + 64'h80 * longint'($urandom_range(0, 7)));
       end
       wait_idle("read");
+      // Cut the next round short with a reset, then require a clean round after it
+      if (round == ROUNDS - 2) begin
+        for (int index = 0; index < BURSTS; index++) begin
+          queue_up_write(UP_BASE + 64'h400 * longint'($urandom_range(0, 3)));
+          queue_down_write(DOWN_BASE + 64'h80 * longint'($urandom_range(0, 7)));
+          queue_up_read(UP_BASE + 64'h400 * longint'($urandom_range(0, 3)) + 64'h1000);
+          queue_down_read(DOWN_BASE + 64'h80 * longint'($urandom_range(0, 7)) + 64'h1000);
+        end
+        reset_midtraffic();
+        errors_before = errors[CASE_UP_WRITE] + errors[CASE_UP_READ] + errors[CASE_DOWN_WRITE] +
+            errors[CASE_DOWN_READ];
+      end
+      if (round == ROUNDS - 1) begin
+        if (errors[CASE_UP_WRITE] + errors[CASE_UP_READ] + errors[CASE_DOWN_WRITE] +
+            errors[CASE_DOWN_READ] != errors_before) begin
+          fail(CASE_RESET, "round after the reset failed");
+        end
+      end
       $display("tb_dwc: round %0d done at cycle %0d, checked %0d/%0d/%0d/%0d beats or bursts",
                round, cycle, checked[CASE_UP_WRITE], checked[CASE_UP_READ],
                checked[CASE_DOWN_WRITE], checked[CASE_DOWN_READ]);

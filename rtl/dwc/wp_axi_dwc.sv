@@ -5,7 +5,8 @@ module wp_axi_dwc #(
     parameter int unsigned TRACK_DEPTH = 4
 ) (
     input logic clk_noc,
-    input logic rst_noc_n,
+    input logic rst_ini_n,
+    input logic rst_tgt_n,
 
     input  wp_axi_pkg::ini64_req_t  tile_dwc_ini_req,
     output wp_axi_pkg::ini64_rsp_t  dwc_tile_ini_rsp,
@@ -22,7 +23,7 @@ module wp_axi_dwc #(
       .STEER_DEPTH(STEER_DEPTH)
   ) u_up (
       .clk_noc     (clk_noc),
-      .rst_noc_n   (rst_noc_n),
+      .rst_noc_n   (rst_ini_n),
       .tile_dwc_req(tile_dwc_ini_req),
       .dwc_tile_rsp(dwc_tile_ini_rsp),
       .dwc_ni_req  (dwc_ni_ini_req),
@@ -34,7 +35,7 @@ module wp_axi_dwc #(
       .TRACK_DEPTH(TRACK_DEPTH)
   ) u_down (
       .clk_noc     (clk_noc),
-      .rst_noc_n   (rst_noc_n),
+      .rst_noc_n   (rst_tgt_n),
       .ni_dwc_req  (ni_dwc_tgt_req),
       .dwc_ni_rsp  (dwc_ni_tgt_rsp),
       .dwc_tile_req(dwc_tile_tgt_req),

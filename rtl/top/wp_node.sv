@@ -420,15 +420,18 @@ module wp_node #(
     assign unused_tgt_narrow = ^{tgt_narrow_rsp, dwc_tile_tgt_req, tile_dwc_tgt_rsp};
   end
 
-  // Width converter of a peripheral node, reset with the network and with the tile
+  // Width converter of a peripheral node, each direction reset with its own interface
   if (IS_NARROW) begin : g_dwc
-    logic dwc_rst_n;
+    logic dwc_ini_rst_n;
+    logic dwc_tgt_rst_n;
 
-    assign dwc_rst_n = rst_noc_n && ini_tile_rst_sync_n && tgt_tile_rst_sync_n;
+    assign dwc_ini_rst_n = rst_noc_n && ini_tile_rst_sync_n;
+    assign dwc_tgt_rst_n = rst_noc_n && tgt_tile_rst_sync_n;
 
     wp_axi_dwc u_dwc (
         .clk_noc         (clk_noc),
-        .rst_noc_n       (dwc_rst_n),
+        .rst_ini_n       (dwc_ini_rst_n),
+        .rst_tgt_n       (dwc_tgt_rst_n),
         .tile_dwc_ini_req(tile_dwc_ini_req),
         .dwc_tile_ini_rsp(dwc_tile_ini_rsp),
         .dwc_ni_ini_req  (tile_ni_ini_req),
