@@ -70,9 +70,11 @@ one cycle. First every input picks one of its requesting VCs, then every
 output picks one of the inputs whose pick routes to it. Both stages use the
 same order:
 
-#. The rotation pick. Among all aged requests of the router, one is chosen by a
-   round-robin pointer over the 20 input VCs. The pointer moves past the pick
-   when it is granted.
+#. The rotation pick. Among all aged requests of the router, a round-robin
+   pointer over the 20 input VCs picks one a cycle ahead, and the pick is
+   registered. In the next cycle it ranks first if it is still an aged request.
+   The pointer moves past every pick, granted or not, which keeps the
+   arbitration over 20 requests out of the setup path.
 #. Aged requests. Between two aged requests only the round-robin stage decides,
    so traffic class and urgency do not delay an aged flit.
 #. Latency class (VC 0 and 1) before bulk class (VC 2 and 3).
@@ -80,6 +82,10 @@ same order:
 #. Round robin among the remaining equals. Each arbiter has its own pointer,
    which moves past the winner when the grant is final. An input pointer
    therefore moves only when its pick also wins its output.
+
+Each arbiter ranks its requests by these tiers with pairwise comparisons made
+in parallel, and the round robin then chooses among the requests that no other
+request outranks.
 
 Waiting age enters the order through the aged bit and the rotation pick. Below
 them the order is plain round robin.
@@ -119,28 +125,30 @@ own packet) in ``N(c)`` consecutive cycles is granted in one of them, with
 
 .. math::
 
-   N(c) = T(c) + 1 + P \cdot V = T(c) + 21
+   N(c) = T(c) + 2 + P \cdot V = T(c) + 22
 
-so it loses at most ``T(c) + 20`` consecutive eligible cycles. The bound is
-``T(0) + 21`` cycles for the latency class and ``T(1) + 21`` cycles for the bulk
+so it loses at most ``T(c) + 21`` consecutive eligible cycles. The bound is
+``T(0) + 22`` cycles for the latency class and ``T(1) + 22`` cycles for the bulk
 class.
 
-The bound follows from two steps. After ``T(c) + 1`` lost eligible cycles the
-flit is aged. From then on, in every cycle in which it is eligible the rotation
-pick exists, and the pick is granted, because it is the only request of the
-top tier at its input and at its output, and an aged local candidate wins the
-distance arbitration. The pointer moves past the pick, so every other input VC
-is served at most once before the flit, which is granted within ``P · V``
-eligible cycles.
+The bound follows from three steps. After ``T(c) + 1`` lost eligible cycles the
+flit is aged. The pick registered in its first aged cycle was made without it
+and can move the pointer past it, which costs one cycle. From then on every
+pick is made while the flit is an aged request, so the pick lies between the
+pointer and the flit, and the pointer moves past one input VC per cycle. A
+pick that is still an aged request is granted, because it is the only request
+of the top tier at its input and at its output, and an aged local candidate
+wins the distance arbitration. The flit is therefore picked, and granted,
+within ``P · V`` further eligible cycles.
 
 The bound assumes the following:
 
 * The threshold does not decrease while the flit waits. The checker uses the
   largest threshold seen during the wait.
-* Eligibility is unbroken in the last ``P · V`` cycles. Aging itself counts
-  every lost eligible cycle, consecutive or not, but a gap in eligibility after
-  aging lets the rotation pointer pass the flit, and the ``P · V`` window starts
-  again.
+* Eligibility is unbroken in the last ``P · V + 1`` cycles. Aging itself
+  counts every lost eligible cycle, consecutive or not, but a gap in
+  eligibility after aging lets the rotation pointer pass the flit, and the
+  window starts again.
 * A head flit can lose eligibility only when another input's head claims the
   same output VC, and a body flit never loses it, because only its own packet
   spends the credits of a held output VC.
@@ -219,4 +227,4 @@ counters are read from inside the router.
    * - Eligible grants
      - a VC is granted only in a cycle in which it was eligible
    * - Head-of-line bound
-     - a flit loses at most ``T(c) + 20`` consecutive eligible cycles
+     - a flit loses at most ``T(c) + 21`` consecutive eligible cycles

@@ -23,7 +23,7 @@ module wp_router_checker
 
   localparam int unsigned COUNT_W = 8;
   localparam int unsigned WAIT_W = AGING_W + 2;
-  localparam int unsigned HOL_ROTATION = NUM_PORTS * NUM_VCS;
+  localparam int unsigned HOL_SLACK = NUM_PORTS * NUM_VCS + 1;
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -232,7 +232,7 @@ module wp_router_checker
       else $error("input %0d VC %0d granted without credit or free output VC", port, vc);
 
       assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
-          int'(lost_count_q[port][vc]) <= int'(wait_threshold_q[port][vc]) + int'(HOL_ROTATION))
+          int'(lost_count_q[port][vc]) <= int'(wait_threshold_q[port][vc]) + int'(HOL_SLACK))
       else $error("input %0d VC %0d head-of-line bound exceeded", port, vc);
     end
   end

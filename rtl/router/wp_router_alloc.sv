@@ -27,6 +27,8 @@ module wp_router_alloc
 
   // Setup-cycle decisions
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] request;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] rotation_pick_next;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] rotation_pick_q;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] rotation_pick;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] input_pick;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] grant;
@@ -43,7 +45,6 @@ module wp_router_alloc
   logic [NUM_PORTS-1:0] input_granted;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] granted_tail;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] rotation_req;
-  logic rotation_advance;
 
   // Request where the flit has a credit and its output VC is free or its own
   always_comb begin
@@ -65,9 +66,8 @@ module wp_router_alloc
     end
   end
 
-  // Serve aged requests of the whole router in turn
+  // Pick the next aged request of the whole router one cycle ahead
   assign rotation_req = request & aged_q;
-  assign rotation_advance = ((rotation_pick & grant) != '0);
 
   wp_rr_arbiter #(
       .NUM_REQ(NUM_REQ)
@@ -75,9 +75,21 @@ module wp_router_alloc
       .clk    (clk_noc),
       .rst_n  (rst_noc_n),
       .req    (rotation_req),
-      .advance(rotation_advance),
-      .grant  (rotation_pick)
+      .advance(1'b1),
+      .grant  (rotation_pick_next)
   );
+
+  // The pointer passes every pick, granted or not, so a pick that lost its
+  // request cannot hold the rotation and the wait of an aged flit stays bounded.
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
+      rotation_pick_q <= '0;
+    end else begin
+      rotation_pick_q <= rotation_pick_next;
+    end
+  end
+
+  assign rotation_pick = rotation_pick_q & rotation_req;
 
   // Pick one VC per input
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_input_stage

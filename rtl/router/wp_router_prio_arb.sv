@@ -16,36 +16,29 @@ module wp_router_prio_arb
     output logic [NUM_REQ-1:0]                grant
 );
 
-  logic [URGENCY_W-1:0][NUM_REQ-1:0] urgency_bit;
-  logic [NUM_REQ-1:0] rotation_req;
-  logic [NUM_REQ-1:0] aged_req;
-  logic [NUM_REQ-1:0] class_req;
+  localparam int unsigned RANK_W = 3 + URGENCY_W;
+
+  logic [NUM_REQ-1:0][RANK_W-1:0] rank;
   logic [NUM_REQ-1:0] tier_req;
 
-  // Transpose urgency into one request mask per bit
+  // Rank each request, aged requests ignore class and urgency
   always_comb begin
-    for (int unsigned bit_index = 0; bit_index < URGENCY_W; bit_index++) begin
-      for (int unsigned index = 0; index < NUM_REQ; index++) begin
-        urgency_bit[bit_index][index] = urgency[index][bit_index];
+    for (int unsigned index = 0; index < NUM_REQ; index++) begin
+      if (aged[index]) begin
+        rank[index] = {rotation[index], 1'b1, 1'b0, {URGENCY_W{1'b0}}};
+      end else begin
+        rank[index] = {rotation[index], 1'b0, latency[index], urgency[index]};
       end
     end
   end
 
-  assign rotation_req = req & rotation;
-  assign aged_req = req & aged;
-  assign class_req = ((req & latency) != '0) ? (req & latency) : req;
-
-  // Keep only the best tier, aged requests ignore class and urgency
+  // Keep the requests that no other request outranks, compared in parallel
   always_comb begin
-    if (rotation_req != '0) begin
-      tier_req = rotation_req;
-    end else if (aged_req != '0) begin
-      tier_req = aged_req;
-    end else begin
-      tier_req = class_req;
-      for (int bit_index = URGENCY_W - 1; bit_index >= 0; bit_index--) begin
-        if ((tier_req & urgency_bit[bit_index]) != '0) begin
-          tier_req = tier_req & urgency_bit[bit_index];
+    for (int unsigned index = 0; index < NUM_REQ; index++) begin
+      tier_req[index] = req[index];
+      for (int unsigned other = 0; other < NUM_REQ; other++) begin
+        if (req[other] && (rank[other] > rank[index])) begin
+          tier_req[index] = 1'b0;
         end
       end
     end
