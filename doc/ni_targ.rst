@@ -1,0 +1,207 @@
+Target network interface
+========================
+
+``wp_ni_targ`` turns request packets from the mesh into AXI4 bursts on the
+node's 256-bit subordinate port and returns the responses as packets. It runs on
+the network clock, and the tile port reaches it through the clock crossing. Its
+ports and packet format are given in the microarchitecture document (Target
+network interface, Packets).
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``wp_ni_targ``
+     - Top level, fence counter, write response register, network cycle counter
+   * - ``wp_ni_targ_pkg``
+     - Internal types and the beat arithmetic shared by the W and R paths
+   * - ``wp_ni_targ_intake``
+     - One per class: head decode, command queue of four reads, two write slots
+       of four data flits and 128 strobes each
+   * - ``wp_ni_targ_issue``
+     - AR and AW selection, table and buffer allocation, AR and AW registers
+   * - ``wp_ni_targ_wgen``
+     - W beats in AW order from the write slots
+   * - ``wp_ni_targ_table``
+     - Tracking table, used once for reads and once for writes
+   * - ``wp_ni_targ_rdata``
+     - R pipeline and the response assembly buffers
+   * - ``wp_ni_targ_inject``
+     - One per class: response packet sequencer and the queue of direct answers
+
+Your file list must place ``rtl/ni/ni_targ.f`` after ``wp_pkg``,
+``wp_axi_pkg`` and ``rtl/common``. The list starts with ``wp_ni_targ_pkg``.
+
+Requests
+--------
+
+Each class stream feeds its own intake, so a full bulk queue never holds back a
+latency request. A read head is placed in the command queue. A write head and
+its data flits are placed in a write slot, and the write becomes eligible for
+issue only when its tail flit has arrived, so W beats never wait on the mesh.
+
+The AXI ID is ``{src, axi_id}``. The address, length, size, burst, lock, cache
+and protection fields are copied from the head. AxQOS bit 3 is set for the
+latency class and cleared for the bulk class, and bits 2 to 0 are taken from
+the head, so a subordinate that serves higher AxQOS first serves the latency
+class first.
+
+A read is issued only when it holds a read table entry and an assembly buffer,
+and a write only when it holds a write table entry and a place in the W job
+queue. One AR and one AW can be issued per cycle. A latency-class request is
+issued ahead of a bulk one whenever both are ready. Each W beat takes its data
+from the data flit of its address (INCR and WRAP) or of its beat number
+(FIXED), and its strobes are the packet's strobes limited to the beat's own
+byte lanes.
+
+Tracking table
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - HBM port
+     - Other nodes
+     - Held for the latency class
+   * - ``RD_ENTRIES``
+     - 64
+     - 16
+     - a quarter
+   * - ``WR_ENTRIES``
+     - 32
+     - 16
+     - a quarter
+   * - Assembly buffers (``RD_ENTRIES / 2``)
+     - 32
+     - 8
+     - an eighth
+
+Each entry holds the response fields, the chunk's low address bits and burst
+shape, an ``oldest`` bit, a ``has_next`` bit and the index of the next entry
+with the same AXI ID. A new entry is linked behind the youngest live entry of
+its ID. A response beat is matched by comparing its ID with every entry that
+is in the chain and marked oldest, which finds at most one entry. When the last
+beat or the B response of an entry arrives, the entry leaves the chain and its
+successor becomes the oldest. The entry is freed after its response packet has
+left. The bulk class takes an entry only while more than the reserve are free.
+The free count is registered, so it lags one allocation, and one allocation is
+subtracted to make up for it.
+
+Responses
+---------
+
+Read beats pass a three-stage pipeline: a register, the table match, the
+placement of the beat in its data flit, and the write into the buffer. Data is
+written on the beat's byte lanes. The response code of each 4-byte word is the
+most severe code (DECERR, SLVERR, OKAY, EXOKAY) of the beats that touched it.
+Words that no beat touched read EXOKAY. RREADY is held high outside reset
+because every issued read owns its buffer, so a blocked bulk response never
+stalls the R channel for a latency read. BREADY is held high as well because a
+B response is kept in its table entry until its packet is sent.
+
+Each class has its own sequencer. It picks, round robin, among complete reads,
+completed writes and direct answers of its class. A read response has a head
+with the codes in ``side`` followed by ``data_flits`` data flits. A write
+response is one flit with the B code in ``side`` bits 1:0. ``tag``,
+``axi_id`` and ``urgency`` are returned unchanged, ``dst`` is the request's
+``src`` and ``inject_time`` is the target's network cycle counter. AxLOCK and
+EXOKAY pass through unchanged.
+
+Read throughput
+---------------
+
+An HBM port's reads in flight are limited by its 32 assembly buffers of 128
+bytes, 28 of them available to the bulk class. A buffer is held from AR issue
+until the response's last flit leaves, which is the memory latency plus about
+twelve cycles. At a memory latency of 100 cycles the 28 bulk buffers carry
+about one beat per cycle, and the response injection limits a stream of full
+128-byte chunks to 0.8 beats per network cycle (five flits per four beats).
+The tile port at 300 MHz delivers at most 0.67 beats per network cycle, so the
+buffers do not limit the port. The figure is measured by the ``stream`` case
+of the unit testbench.
+
+The buffers cost 32 x 1,152 flops at an HBM port (data and codes) and 8 x
+1,152 elsewhere.
+
+Fence and reset
+---------------
+
+The stall counter counts network cycles in which an AXI valid is high or a
+table entry waits for the subordinate, and no AR, AW, W, R or B transfer takes
+place. Any transfer clears it. When it reaches ``stall_limit`` (0 disables the
+fence), ``ni_regs_fenced`` is set until ``regs_ni_fence_clear``. While the
+target is fenced or ``tile_rst_sync_n`` is low:
+
+* every entry still waiting for the subordinate is answered with SLVERR (reads
+  with zero data and every word SLVERR, at full length),
+* every queued request and every new request head is answered directly through
+  a small queue in the sequencer, without a table entry, and the data flits of
+  a new write are dropped, so the request streams keep draining,
+* no new AR or AW is issued.
+
+An entry answered during a fence stays in its ID chain until the subordinate
+responds, and that response is dropped, so a late response never lands on a
+younger transaction of the same ID. A tile reset also removes the waiting
+entries from their chains, because the subordinate has forgotten them. While
+``tile_rst_sync_n`` is low, no AXI valid or ready is driven, and the W job
+queue and the issued write slots are flushed. Bursts already presented on AR,
+AW or W stay valid through a fence, as AXI requires.
+
+After a network reset the tables are empty, so every R or B beat that arrives
+matches no entry and is dropped. The request streams are held not ready during
+the first cycle after the network reset ends.
+
+Checkers
+--------
+
+``wp_ni_targ_checker`` is bound into every instance. It checks that AR, AW, W,
+R and B hold valid and payload until accepted, that no AXI valid is driven
+during a tile reset, that each burst has exactly AWLEN+1 W beats with WLAST on
+the last, that table and buffer counts stay within their sizes and the bulk
+class stays out of its reserve, that response packets never outnumber request
+packets, and that response flits are contiguous on the correct VC of each
+stream.
+
+Unit testbench
+--------------
+
+``dv/ni_targ/tb_ni_targ.sv`` builds request packets from the packet format,
+drives them with random gaps and answers them with a subordinate model that has
+a byte memory, random latency and backpressure on every channel, out-of-order
+responses across IDs, in-order responses within an ID and an exclusive monitor.
+Every AR and AW is checked against the request packet, every W beat's data and
+strobes against the write, and every response packet against the data and
+codes that the subordinate returned, merged by a reference written from the
+packet format.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it covers
+   * - ``random``
+     - 1,500 reads and writes of every burst type and size, narrow and
+       unaligned, with random subordinate errors
+   * - ``exclusive``
+     - exclusive read and write pairs, succeeding and failing after a write by
+       another ID
+   * - ``fence``
+     - subordinate stops, the target fences and answers all outstanding and new
+       requests with SLVERR, the subordinate resumes and its late responses are
+       dropped, normal service after the clear
+   * - ``tile_reset``
+     - tile reset with transactions outstanding and new requests during reset,
+       a request presented in the first cycle after the release
+   * - ``first_cycle``
+     - a read and a write presented in the first cycle after the network reset
+   * - ``stream``
+     - 600 bulk reads of 128 bytes at a fixed memory latency of 100 cycles,
+       reports the read throughput figure
+
+Run ``make test-ni_targ`` to build the testbench into ``build/<build>/ni_targ``
+and run every case at ``SEED``.

@@ -1,0 +1,32 @@
+# Target network interface unit test
+
+TEST_TARGETS += test-ni_targ
+BUILD_INDEPENDENT_TARGETS += test-ni_targ
+
+NI_TARG_DIR := $(BUILD_DIR)/ni_targ
+NI_TARG_CASES := random exclusive fence tile_reset first_cycle stream
+NI_TARG_SRCS := rtl/wp_pkg.sv rtl/wp_axi_pkg.sv rtl/common/wp_fifo.sv rtl/common/wp_rr_arbiter.sv \
+  -f rtl/ni/ni_targ.f dv/sva/wp_ni_targ_checker.sv dv/sva/wp_ni_targ_bind.sv \
+  dv/ni_targ/tb_ni_targ.sv
+
+.PHONY: test-ni_targ
+test-ni_targ:
+	@mkdir -p $(NI_TARG_DIR)
+	@echo "ni_targ: building testbench"
+	@$(VERILATOR) $(VERILATOR_TB_FLAGS) --binary -Mdir $(NI_TARG_DIR) --top-module tb_ni_targ \
+	  -o tb_ni_targ $(NI_TARG_SRCS) >$(NI_TARG_DIR)/build.log 2>&1 || \
+	  { tail -n 30 $(NI_TARG_DIR)/build.log; echo "FAIL ni_targ_build"; exit 1; }
+	@status=0; \
+	for name in $(NI_TARG_CASES); do \
+	  echo "ni_targ: running $$name"; \
+	  timeout 300 $(NI_TARG_DIR)/tb_ni_targ +case=$$name $(SIM_ARGS) \
+	    >$(NI_TARG_DIR)/$$name.log 2>&1; \
+	  code=$$?; \
+	  grep -E '^(ERROR|FIGURE|%Error|%Warning)' $(NI_TARG_DIR)/$$name.log | head -n 20; \
+	  if [ $$code -eq 0 ] && grep -qx "PASS ni_targ_$$name" $(NI_TARG_DIR)/$$name.log; then \
+	    echo "PASS ni_targ_$$name"; \
+	  else \
+	    echo "FAIL ni_targ_$$name"; status=1; \
+	  fi; \
+	done; \
+	exit $$status

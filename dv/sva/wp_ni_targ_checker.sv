@@ -1,0 +1,193 @@
+// Target network interface checker
+
+module wp_ni_targ_checker
+  import wp_pkg::*;
+  import wp_axi_pkg::*;
+#(
+    parameter int unsigned RD_ENTRIES = 16,
+    parameter int unsigned WR_ENTRIES = 16,
+    parameter int unsigned BUFFERS = 8,
+    parameter int unsigned RD_RESERVE = 4,
+    parameter int unsigned WR_RESERVE = 4,
+    parameter int unsigned BUF_RESERVE = 1,
+    localparam int unsigned RD_COUNT_W = $clog2(RD_ENTRIES + 1),
+    localparam int unsigned WR_COUNT_W = $clog2(WR_ENTRIES + 1),
+    localparam int unsigned BCOUNT_W = $clog2(BUFFERS + 1)
+) (
+    input logic clk_noc,
+    input logic rst_noc_n,
+    input logic tile_rst_sync_n,
+    input tgt256_req_t ni_tile_axi_req,
+    input tgt256_rsp_t tile_ni_axi_rsp,
+    input logic [NUM_CLASSES-1:0] node_ni_req_valid,
+    input flit_t [NUM_CLASSES-1:0] node_ni_req_flit,
+    input logic [NUM_CLASSES-1:0] ni_node_req_ready,
+    input logic [NUM_CLASSES-1:0] ni_node_rsp_valid,
+    input flit_t [NUM_CLASSES-1:0] ni_node_rsp_flit,
+    input logic [NUM_CLASSES-1:0] node_ni_rsp_ready,
+    input logic job_push,
+    input logic [7:0] job_len,
+    input logic [RD_COUNT_W-1:0] rd_busy_count,
+    input logic [RD_COUNT_W-1:0] rd_bulk_count,
+    input logic [WR_COUNT_W-1:0] wr_busy_count,
+    input logic [WR_COUNT_W-1:0] wr_bulk_count,
+    input logic [BCOUNT_W-1:0] buf_busy_count
+);
+
+  localparam int unsigned JOBS = 8;
+
+  logic live;
+  assign live = rst_noc_n && tile_rst_sync_n;
+
+  // Manager channels hold until accepted
+  property hold_ax(logic valid, logic ready, tgt_ax_t payload);
+    @(posedge clk_noc) disable iff (!live) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  assert_ar_hold :
+  assert property (hold_ax(ni_tile_axi_req.ar_valid, tile_ni_axi_rsp.ar_ready, ni_tile_axi_req.ar));
+  assert_aw_hold :
+  assert property (hold_ax(ni_tile_axi_req.aw_valid, tile_ni_axi_rsp.aw_ready, ni_tile_axi_req.aw));
+  assert_w_hold :
+  assert property (@(posedge clk_noc) disable iff (!live)
+      ni_tile_axi_req.w_valid && !tile_ni_axi_rsp.w_ready |=>
+      ni_tile_axi_req.w_valid && $stable(
+      ni_tile_axi_req.w
+  ));
+
+  // Subordinate channels hold until accepted
+  assert_r_hold :
+  assert property (@(posedge clk_noc) disable iff (!live)
+      tile_ni_axi_rsp.r_valid && !ni_tile_axi_req.r_ready |=>
+      tile_ni_axi_rsp.r_valid && $stable(
+      tile_ni_axi_rsp.r
+  ));
+  assert_b_hold :
+  assert property (@(posedge clk_noc) disable iff (!live)
+      tile_ni_axi_rsp.b_valid && !ni_tile_axi_req.b_ready |=>
+      tile_ni_axi_rsp.b_valid && $stable(
+      tile_ni_axi_rsp.b
+  ));
+
+  // No valid toward the tile while it is in reset
+  assert_no_valid_in_reset :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+      !tile_rst_sync_n |-> !ni_tile_axi_req.ar_valid && !ni_tile_axi_req.aw_valid &&
+      !ni_tile_axi_req.w_valid);
+
+  // Track burst lengths in AW order and count W beats
+  logic [7:0] job_len_q[JOBS];
+  logic [$clog2(JOBS)-1:0] job_head_q;
+  logic [$clog2(JOBS)-1:0] job_tail_q;
+  logic [$clog2(JOBS):0] job_count_q;
+  logic [7:0] w_beat_q;
+  logic w_fire;
+  logic w_last_fire;
+
+  assign w_fire = ni_tile_axi_req.w_valid && tile_ni_axi_rsp.w_ready;
+  assign w_last_fire = w_fire && (w_beat_q == job_len_q[job_head_q]);
+
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
+      job_head_q <= '0;
+      job_tail_q <= '0;
+      job_count_q <= '0;
+      w_beat_q <= '0;
+    end else if (!tile_rst_sync_n) begin
+      job_head_q <= '0;
+      job_tail_q <= '0;
+      job_count_q <= '0;
+      w_beat_q <= '0;
+    end else begin
+      if (job_push) begin
+        job_len_q[job_tail_q] <= job_len;
+        job_tail_q <= job_tail_q + 1'b1;
+      end
+      if (w_last_fire) begin
+        job_head_q <= job_head_q + 1'b1;
+        w_beat_q   <= '0;
+      end else if (w_fire) begin
+        w_beat_q <= w_beat_q + 1'b1;
+      end
+      job_count_q <= job_count_q + ($clog2(JOBS) + 1)'(job_push) - ($clog2(JOBS) + 1)'(w_last_fire);
+    end
+  end
+
+  assert_w_has_burst :
+  assert property (@(posedge clk_noc) disable iff (!live) w_fire |-> job_count_q != '0);
+  assert_w_last :
+  assert property (@(posedge clk_noc) disable iff (!live)
+      w_fire |-> ni_tile_axi_req.w.last == (w_beat_q == job_len_q[job_head_q]));
+
+  // Table and buffer occupancy, with the latency reserve kept from the bulk class
+  assert_rd_count :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+      rd_busy_count <= RD_COUNT_W'(RD_ENTRIES) &&
+      rd_bulk_count <= RD_COUNT_W'(RD_ENTRIES - RD_RESERVE));
+  assert_wr_count :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+      wr_busy_count <= WR_COUNT_W'(WR_ENTRIES) &&
+      wr_bulk_count <= WR_COUNT_W'(WR_ENTRIES - WR_RESERVE));
+  assert_buf_count :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+      buf_busy_count <= BCOUNT_W'(BUFFERS) && buf_busy_count <= rd_busy_count);
+
+  // Response packets never outnumber request packets, and flits stay contiguous per stream
+  logic [31:0] req_heads_q;
+  logic [31:0] rsp_heads_q;
+  logic [NUM_CLASSES-1:0] req_in_packet_q;
+  logic [NUM_CLASSES-1:0] rsp_in_packet_q;
+  logic [NUM_CLASSES-1:0] req_head_fire;
+  logic [NUM_CLASSES-1:0] rsp_head_fire;
+  logic [NUM_CLASSES-1:0] rsp_fire;
+  logic [NUM_CLASSES-1:0] req_fire;
+
+  always_comb begin
+    for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+      req_fire[tclass] = node_ni_req_valid[tclass] && ni_node_req_ready[tclass];
+      rsp_fire[tclass] = ni_node_rsp_valid[tclass] && node_ni_rsp_ready[tclass];
+      req_head_fire[tclass] = req_fire[tclass] && !req_in_packet_q[tclass];
+      rsp_head_fire[tclass] = rsp_fire[tclass] && ni_node_rsp_flit[tclass].head;
+    end
+  end
+
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
+      req_heads_q <= '0;
+      rsp_heads_q <= '0;
+      req_in_packet_q <= '0;
+      rsp_in_packet_q <= '0;
+    end else begin
+      req_heads_q <= req_heads_q + 32'($countones(req_head_fire));
+      rsp_heads_q <= rsp_heads_q + 32'($countones(rsp_head_fire));
+      for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+        if (req_fire[tclass]) req_in_packet_q[tclass] <= !node_ni_req_flit[tclass].tail;
+        if (rsp_fire[tclass]) rsp_in_packet_q[tclass] <= !ni_node_rsp_flit[tclass].tail;
+      end
+    end
+  end
+
+  assert_one_response_per_request :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n) rsp_heads_q <= req_heads_q);
+
+  for (genvar tclass = 0; tclass < NUM_CLASSES; tclass++) begin : g_stream
+    assert_rsp_contiguous :
+    assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+        ni_node_rsp_valid[tclass] |-> ni_node_rsp_flit[tclass].head == !rsp_in_packet_q[tclass]);
+    assert_rsp_vc :
+    assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+        ni_node_rsp_valid[tclass] |->
+        ni_node_rsp_flit[tclass].vc == vc_of(
+        traffic_class_e'(tclass), MSG_RESPONSE
+    ));
+    assert_rsp_hold :
+    assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+        ni_node_rsp_valid[tclass] && !node_ni_rsp_ready[tclass] |=>
+        ni_node_rsp_valid[tclass] && $stable(
+        ni_node_rsp_flit[tclass]
+    ));
+  end
+
+endmodule
