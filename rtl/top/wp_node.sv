@@ -214,6 +214,11 @@ module wp_node #(
   wp_axi_pkg::tgt64_rsp_t tile_dwc_tgt_rsp;
   logic direct_tile_rst_sync_n;
   logic direct_port_enable;
+  logic tile_side_rst_n;
+
+  // The network reset also clears the tile half of every crossing, so the tile ports close
+  // at once. The crossing releases it again on the tile clock.
+  assign tile_side_rst_n = tile_rst_n && rst_noc_n;
 
   // Tile reset in the synchronous build
   if (HAS_CDC) begin : g_async
@@ -233,7 +238,7 @@ module wp_node #(
 
     // Hold every handshake low while either side is in reset
     assign direct_port_enable = rst_noc_n && direct_tile_rst_sync_n;
-    assign unused_tile_clk = tile_clk;
+    assign unused_tile_clk = ^{tile_clk, tile_side_rst_n};
   end
 
   // Wide initiator port
@@ -246,7 +251,7 @@ module wp_node #(
           .rsp_t(wp_axi_pkg::ini256_rsp_t)
       ) u_cdc (
           .mgr_clk       (tile_clk),
-          .mgr_rst_n     (tile_rst_n),
+          .mgr_rst_n     (tile_side_rst_n),
           .mgr_req       (ini_wide_req),
           .mgr_rsp       (ini_wide_rsp),
           .sub_clk       (clk_noc),
@@ -291,7 +296,7 @@ module wp_node #(
           .rsp_t(wp_axi_pkg::ini64_rsp_t)
       ) u_cdc (
           .mgr_clk       (tile_clk),
-          .mgr_rst_n     (tile_rst_n),
+          .mgr_rst_n     (tile_side_rst_n),
           .mgr_req       (ini_narrow_req),
           .mgr_rsp       (ini_narrow_rsp),
           .sub_clk       (clk_noc),
@@ -342,7 +347,7 @@ module wp_node #(
           .mgr_req       (ni_tile_tgt_req),
           .mgr_rsp       (tile_ni_tgt_rsp),
           .sub_clk       (tile_clk),
-          .sub_rst_n     (tile_rst_n),
+          .sub_rst_n     (tile_side_rst_n),
           .sub_req       (tgt_wide_req),
           .sub_rsp       (tgt_wide_rsp),
           .mgr_peer_rst_n(tgt_tile_rst_sync_n),
@@ -387,7 +392,7 @@ module wp_node #(
           .mgr_req       (dwc_tile_tgt_req),
           .mgr_rsp       (tile_dwc_tgt_rsp),
           .sub_clk       (tile_clk),
-          .sub_rst_n     (tile_rst_n),
+          .sub_rst_n     (tile_side_rst_n),
           .sub_req       (tgt_narrow_req),
           .sub_rsp       (tgt_narrow_rsp),
           .mgr_peer_rst_n(tgt_tile_rst_sync_n),
