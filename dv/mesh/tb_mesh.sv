@@ -371,12 +371,21 @@ module tb_mesh;
     end
   endtask
 
-  task automatic reset_mesh();
+  task automatic reset_mesh(bit offer_first);
     running = 1'b0;
     rst_noc_n = 1'b0;
     regs_rtr_cfg = '0;
     regs_rtr_cfg.aging_threshold[CLASS_LATENCY] = AGING_W'($urandom_range(32, 4));
     regs_rtr_cfg.aging_threshold[CLASS_BULK] = AGING_W'($urandom_range(64, 8));
+    outstanding.delete();
+    eject_cycle_q.delete();
+    for (int unsigned node = 0; node < NUM_NODES; node++) begin
+      for (int unsigned dst = 0; dst < NUM_NODES; dst++) begin
+        for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
+          order_q[node][dst][channel].delete();
+        end
+      end
+    end
     for (int unsigned node = 0; node < NUM_NODES; node++) begin
       send_rate[node] = 100;
       release_delay_max[node] = 0;
@@ -386,21 +395,39 @@ module tb_mesh;
         last_release[node][channel] = 0;
         received[node][channel] = 0;
         open_packet[node][channel] = -1;
+        pending_q[node][channel].delete();
+        release_q[node][channel].delete();
       end
     end
-    repeat (5) @(posedge clk_noc);
-    @(negedge clk_noc);
+    repeat (5) begin
+      @(negedge clk_noc);
+      for (int unsigned node = 0; node < NUM_NODES; node++) begin
+        if (rtr_node_flit[node].valid !== 1'b0 || rtr_node_credit[node] !== '0) begin
+          fail($sformatf("node %0d local port sends a flit or credit in reset", node));
+        end
+      end
+    end
+
+    // Queue a packet on every node and VC, so the first cycle after reset carries flits
+    if (offer_first) begin
+      for (int unsigned node = 0; node < NUM_NODES; node++) begin
+        for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
+          make_packet(node, channel, $urandom_range(NUM_NODES - 1, 0), $urandom_range(
+                      MAX_DATA_FLITS + 1, 1));
+        end
+      end
+    end
     rst_noc_n = 1'b1;
     running   = 1'b1;
     repeat (2) tick();
   endtask
 
   // Case: random packets between random nodes with random ejection backpressure
-  task automatic run_random(int unsigned packet_budget);
+  task automatic random_traffic(int unsigned packet_budget, int unsigned cycle_limit);
     int unsigned phase_end = 0;
     int unsigned start = cycle;
     int unsigned gen_rate[NUM_NODES];
-    while (packet_count < packet_budget && cycle < start + 100000) begin
+    while (packet_count < packet_budget && cycle < start + cycle_limit) begin
       if (cycle >= phase_end) begin
         phase_end = cycle + $urandom_range(800, 300);
         for (int unsigned node = 0; node < NUM_NODES; node++) begin
@@ -432,9 +459,25 @@ module tb_mesh;
       end
       tick();
     end
+  endtask
+
+  task automatic run_random(int unsigned packet_budget);
+    int unsigned start = cycle;
+    random_traffic(packet_budget, 100000);
     drain_and_check();
     $display("%s: %0d packets, %0d flits delivered in %0d cycles", case_name, packet_count,
              delivered_count, cycle - start);
+  endtask
+
+  // Case: reset in mid-traffic, then traffic from the first cycle after reset
+  task automatic run_reset();
+    for (int unsigned round = 0; round < 3; round++) begin
+      random_traffic(packet_count + 300, 200 + $urandom_range(200, 0));
+      $display("%s: reset %0d with %0d flits in the mesh", case_name, round, outstanding.size());
+      #($urandom_range(9, 1));
+      reset_mesh(1'b1);
+    end
+    run_random(packet_count + 600);
   endtask
 
   // Case: one VC streams from the west end to the east end (design review R3)
@@ -495,11 +538,12 @@ module tb_mesh;
     serial_count = 0;
     packet_count = 0;
     delivered_count = 0;
-    reset_mesh();
+    reset_mesh(1'b0);
     case (case_name)
       "chain_stream": run_chain_stream();
       "mesh_2x2_random": run_random(3000);
       "mesh_6x6_random": run_random(5000);
+      "mesh_2x2_reset": run_reset();
       "zero_load_6x6": run_zero_load();
       default: fail($sformatf("unknown case %s", case_name));
     endcase

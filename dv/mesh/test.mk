@@ -17,7 +17,7 @@ MESH_PARAMS_row1x4 := -GMESH_X=4 -GMESH_Y=1 -GROUTERS_ONLY=1
 MESH_PARAMS_mesh2x2 := -GMESH_X=2 -GMESH_Y=2
 MESH_PARAMS_mesh6x6 := -GMESH_X=6 -GMESH_Y=6
 MESH_CASES_row1x4 := chain_stream
-MESH_CASES_mesh2x2 := mesh_2x2_random
+MESH_CASES_mesh2x2 := mesh_2x2_random mesh_2x2_reset
 MESH_CASES_mesh6x6 := mesh_6x6_random zero_load_6x6
 
 .PHONY: test-mesh

@@ -85,6 +85,13 @@ module tb_router;
   int unsigned received[NUM_PORTS][NUM_VCS];
   int open_packet[NUM_PORTS][NUM_VCS];
 
+  // Head-of-line bound: credits the router can see and eligible cycles lost per input VC
+  int unsigned credit_seen[NUM_PORTS][NUM_VCS];
+  int unsigned credit_sent[NUM_PORTS][NUM_VCS];
+  int unsigned lost_cycles[NUM_PORTS][NUM_VCS];
+  int unsigned lost_serial[NUM_PORTS][NUM_VCS];
+  int unsigned longest_loss;
+
   function automatic int unsigned advertised_in(int unsigned port);
     return (port == PORT_LOCAL) ? VC_DEPTH : mesh_credits(HOP_LIMIT);
   endfunction
@@ -319,12 +326,69 @@ module tb_router;
     delivered_count++;
   endfunction
 
+  // Replay the setup cycle before the one that ended: a head flit with a credit and a free or
+  // own output VC that is not granted loses an eligible cycle, and it may lose at most
+  // threshold + 21 of them in a row
+  function automatic void check_head_bound();
+    int unsigned setup = cycle - 1;
+    int unsigned serial;
+    int unsigned out_port;
+    int unsigned limit;
+    flit_rec_t record;
+    bit eligible;
+    bit granted;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
+        eligible = 1'b0;
+        granted  = 1'b0;
+        if (order_q[port][channel].size() != 0) begin
+          serial   = order_q[port][channel][0];
+          record   = outstanding[serial];
+          out_port = record.out_port;
+          for (int unsigned leave = 0; leave < NUM_PORTS; leave++) begin
+            if (rtr_link_flit[leave].valid === 1'b1 &&
+                rtr_link_flit[leave].flit.payload[SERIAL_LSB+:SERIAL_W] == serial) begin
+              granted = 1'b1;
+            end
+          end
+          eligible = record.inject_cycle + 1 <= setup && advertised_out(out_port) +
+              credit_seen[out_port][channel] > received[out_port][channel] &&
+              (open_packet[out_port][channel] < 0 ||
+               open_packet[out_port][channel] == int'(record.packet));
+          if (lost_serial[port][channel] != serial) lost_cycles[port][channel] = 0;
+          lost_serial[port][channel] = serial;
+        end
+        if (eligible && !granted) begin
+          lost_cycles[port][channel]++;
+          if (lost_cycles[port][channel] > longest_loss) longest_loss = lost_cycles[port][channel];
+          limit = regs_rtr_cfg.aging_threshold[channel/2] + 21;
+          if (lost_cycles[port][channel] == limit + 1) begin
+            fail($sformatf(
+                 "%s input vc%0d: flit %0d lost %0d eligible cycles in a row (bound %0d)",
+                 port_name(
+                     port
+                 ),
+                 channel,
+                 serial,
+                 limit + 1,
+                 limit
+                 ));
+          end
+        end else begin
+          lost_cycles[port][channel] = 0;
+        end
+      end
+    end
+  endfunction
+
   // One clock edge: observe the cycle that ended, then drive the next one
   function automatic void step();
     logic [NUM_PORTS-1:0][NUM_VCS-1:0] credit_next;
     link_t [NUM_PORTS-1:0] flit_next;
     int unsigned candidates[$];
     int unsigned vc;
+
+    check_head_bound();
 
     // Observe outputs
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
@@ -370,6 +434,8 @@ module tb_router;
           occupancy[port][channel]--;
           credit_next[port][channel] = 1'b1;
         end
+        credit_seen[port][channel] = credit_sent[port][channel];
+        credit_sent[port][channel] += credit_next[port][channel];
       end
     end
     link_rtr_credit <= credit_next;
@@ -509,12 +575,13 @@ module tb_router;
     end
   endtask
 
-  task automatic reset_router();
+  task automatic reset_router(bit offer_first);
     running = 1'b0;
     rst_noc_n = 1'b0;
     regs_rtr_cfg = '0;
     regs_rtr_cfg.aging_threshold[CLASS_LATENCY] = AGING_W'($urandom_range(32, 4));
     regs_rtr_cfg.aging_threshold[CLASS_BULK] = AGING_W'($urandom_range(64, 8));
+    outstanding.delete();
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       send_rate[port] = 100;
       release_delay_max[port] = 0;
@@ -525,23 +592,77 @@ module tb_router;
         hold_credit[port][channel] = 1'b0;
         hold_allowance[port][channel] = 0;
         received[port][channel] = 0;
+        credit_seen[port][channel] = 0;
+        credit_sent[port][channel] = 0;
+        lost_cycles[port][channel] = 0;
+        lost_serial[port][channel] = '1;
         open_packet[port][channel] = -1;
         front_since[port][channel] = 0;
+        pending_q[port][channel].delete();
+        order_q[port][channel].delete();
+        release_q[port][channel].delete();
         starve_reported[port][channel] = 1'b0;
       end
     end
-    repeat (5) @(posedge clk_noc);
-    @(negedge clk_noc);
+    repeat (5) begin
+      @(negedge clk_noc);
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (rtr_link_flit[port].valid !== 1'b0 || rtr_link_credit[port] !== '0) begin
+          fail($sformatf("%s port sends a flit or credit in reset", port_name(port)));
+        end
+      end
+    end
+
+    // Queue a packet on every input VC, so the first cycle after reset carries flits
+    if (offer_first) begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
+          make_packet(port, channel, legal_dst(port), $urandom_range(MAX_DATA_FLITS + 1, 1));
+        end
+      end
+    end
     rst_noc_n = 1'b1;
     running   = 1'b1;
     repeat (2) tick();
   endtask
 
+  // Random packets on every input, with rates and credit delays changed in phases
+  task automatic random_traffic(int unsigned packet_budget, int unsigned cycle_limit);
+    int unsigned phase_end = 0;
+    int unsigned start = cycle;
+    while (packet_count < packet_budget && cycle < start + cycle_limit) begin
+      if (cycle >= phase_end) begin
+        phase_end = cycle + $urandom_range(600, 200);
+        for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+          send_rate[port] = $urandom_range(3, 0) == 0 ? 100 : $urandom_range(100, 10);
+          case ($urandom_range(
+              3, 0
+          ))
+            0: release_delay_max[port] = 0;
+            1: release_delay_max[port] = 3;
+            2: release_delay_max[port] = 10;
+            default: release_delay_max[port] = 30;
+          endcase
+        end
+      end
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
+          if (pending_q[port][channel].size() < 2 && packet_count < packet_budget) begin
+            make_packet(port, channel, legal_dst(port), $urandom_range(MAX_DATA_FLITS + 1, 1));
+          end
+        end
+      end
+      if (cycle % 1000 == 0) begin
+        $display("%s: cycle %0d, %0d packets queued, %0d flits delivered", case_name, cycle,
+                 packet_count, delivered_count);
+      end
+      tick();
+    end
+  endtask
+
   // Case: random traffic on every input with random backpressure
   task automatic run_router_random();
     int unsigned packet_budget = 3000;
-    int unsigned length;
-    int unsigned phase_end = 0;
     int unsigned start = cycle;
     int unsigned keep;
 
@@ -577,36 +698,11 @@ module tb_router;
     drain("hotspot");
     packet_budget += packet_count;
     start = cycle;
-    while (packet_count < packet_budget && cycle < start + 40000) begin
-      if (cycle >= phase_end) begin
-        phase_end = cycle + $urandom_range(600, 200);
-        for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-          send_rate[port] = $urandom_range(3, 0) == 0 ? 100 : $urandom_range(100, 10);
-          case ($urandom_range(
-              3, 0
-          ))
-            0: release_delay_max[port] = 0;
-            1: release_delay_max[port] = 3;
-            2: release_delay_max[port] = 10;
-            default: release_delay_max[port] = 30;
-          endcase
-        end
-      end
-      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-        for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
-          if (pending_q[port][channel].size() < 2 && packet_count < packet_budget) begin
-            length = $urandom_range(MAX_DATA_FLITS + 1, 1);
-            make_packet(port, channel, legal_dst(port), length);
-          end
-        end
-      end
-      if (cycle % 1000 == 0) begin
-        $display("router_random: cycle %0d, %0d packets queued, %0d flits delivered", cycle,
-                 packet_count, delivered_count);
-      end
-      tick();
-    end
+    random_traffic(packet_budget, 40000);
     final_checks();
+    $display("router_random: longest run of lost eligible cycles %0d (bound %0d latency, %0d bulk)",
+             longest_loss, regs_rtr_cfg.aging_threshold[CLASS_LATENCY] + 21,
+             regs_rtr_cfg.aging_threshold[CLASS_BULK] + 21);
     $display("router_random: %0d packets, %0d flits delivered in %0d cycles", packet_count,
              delivered_count, cycle - start);
   endtask
@@ -738,19 +834,33 @@ module tb_router;
     final_checks();
   endtask
 
+  // Case: reset in mid-traffic, then traffic from the first cycle after reset
+  task automatic run_router_reset();
+    for (int unsigned round = 0; round < 3; round++) begin
+      random_traffic(packet_count + 400, 300 + $urandom_range(200, 0));
+      $display("router_reset: reset %0d with %0d flits in the router", round, outstanding.size());
+      #($urandom_range(9, 1));
+      reset_router(1'b1);
+    end
+    random_traffic(packet_count + 400, 2000);
+    final_checks();
+  endtask
+
   initial begin
     if (!$value$plusargs("case=%s", case_name)) case_name = "router_random";
     $display("%s: hop limit %0d, router %0d at (%0d,%0d)", case_name, HOP_LIMIT, NODE_ID, MY_X,
              MY_Y);
     cycle = 0;
+    longest_loss = 0;
     error_count = 0;
     serial_count = 0;
     packet_count = 0;
     delivered_count = 0;
-    reset_router();
+    reset_router(case_name == "router_reset");
     case (case_name)
       "router_random": run_router_random();
       "router_last_credit": run_router_last_credit();
+      "router_reset": run_router_reset();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
     if (error_count == 0) begin

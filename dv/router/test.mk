@@ -3,8 +3,9 @@
 TEST_TARGETS += test-router
 
 ROUTER_BUILD := $(BUILD_DIR)/router
-ROUTER_CASES := router_random router_last_credit
+ROUTER_CASES := router_random router_last_credit router_reset
 ROUTER_PARAMS := $(addprefix -G,$(filter HOP_LIMIT=%,$(TOP_PARAMS)))
+ROUTER_VFLAGS := --unroll-count 4 --unroll-stmts 100 -fno-inline
 ROUTER_SOURCES := rtl/wp_pkg.sv rtl/common/wp_fifo.sv rtl/common/wp_rr_arbiter.sv \
   -f rtl/router/router.f $(wildcard dv/sva/wp_router_checker.sv dv/sva/wp_router_bind.sv) \
   dv/router/tb_router.sv
@@ -13,7 +14,7 @@ ROUTER_SOURCES := rtl/wp_pkg.sv rtl/common/wp_fifo.sv rtl/common/wp_rr_arbiter.s
 test-router:
 	@mkdir -p $(ROUTER_BUILD)
 	@echo "test-router: building the router testbench ($(BUILD) build)"
-	@$(VERILATOR) $(VERILATOR_TB_FLAGS) --binary --Mdir $(ROUTER_BUILD) -o tb_router \
+	@$(VERILATOR) $(VERILATOR_TB_FLAGS) $(ROUTER_VFLAGS) --binary --Mdir $(ROUTER_BUILD) -o tb_router \
 	  --top-module tb_router $(ROUTER_PARAMS) $(ROUTER_SOURCES) >$(ROUTER_BUILD)/build.log 2>&1 \
 	  || { tail -n 30 $(ROUTER_BUILD)/build.log; echo "test-router: build failed"; exit 1; }
 	@failed=0; \
