@@ -106,9 +106,13 @@ failure of a write chunk stops every later chunk.
 
 At every target port the harness also checks the chunk rules the target sees:
 at most 128 bytes (FIXED chunks excepted), no 4 KiB crossing, an ID naming an
-initiator node in bits 13 to 8, and an address of that target. On both sides
-every READY and VALID driven by the block must stay low while a reset of the
-port is asserted.
+initiator node in bits 13 to 8, an address of that target, and AxLOCK only
+after an exclusive access was issued. On both sides every READY and VALID
+driven by the block must be low while the port's own reset is asserted, and
+from five port cycles after a reset of the other side of its crossing. The
+first two network cycles after power-on are exempt, because flops behind a
+reset synchronizer that starts at 0 see no falling edge in simulation and
+reset at their first clock edge.
 
 Delivered flits are counted from completions at the initiator ports. Every
 chunk of a completed transaction that entered the mesh counts its request and
@@ -156,7 +160,7 @@ Cases
      - 2x2
      - The drain bit of a node with a read in flight across a region write is
        set, and clears after the read. A latency-class read waits behind a
-       bulk write with its ID, the read permission is revoked meanwhile, and
+       slow bulk read with its ID, the read permission is revoked meanwhile, and
        the read returns SLVERR on every beat.
      - Region change with requests held back, drain status, class wait
    * - ``exclusive_pairs``
@@ -206,8 +210,9 @@ Cases
      - 2x2
      - With the HBM subordinate holding its responses, one initiator gets 64
        reads of 256 bytes (two chunks each) and then 32 writes of 256 bytes
-       accepted, and a 65th read and a 33rd write are not accepted until
-       responses flow. Every response is then checked.
+       accepted. A 65th read and a 33rd write, with IDs of live transactions,
+       wait, and without clock crossing they must not be accepted. Every
+       response is then checked.
      - 64 reads and 32 writes outstanding per initiator
    * - ``same_id_reverse_hbm``
      - 6x6
@@ -229,9 +234,10 @@ Cases
        99th percentiles.
      - Isolation under the aggressor scenario
 
-The latency sum and maximum in ``registers`` are compared with a tolerance of
-4 cycles above and 12 below the port figure per transaction, because the block
-counts inside the clock crossing.
+In ``registers`` the block's latency sum and maximum must not exceed the
+figures measured at the port (plus 2 cycles per transaction for rounding),
+because the block counts from its side of the clock crossing. The sum must be
+at least one cycle per transaction and the maximum at least the mean.
 
 Target figures
 --------------

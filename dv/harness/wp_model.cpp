@@ -343,7 +343,7 @@ std::string Model::describe(const TxnP& txn) const {
   out << (txn->write ? "write" : "read") << " node " << txn->node << " id 0x" << std::hex
       << txn->ax.id << " addr 0x" << txn->ax.addr << std::dec << " len " << txn->ax.len
       << " size " << txn->ax.size << " burst " << txn->ax.burst << (txn->ax.lock ? " excl" : "")
-      << " uid " << txn->uid;
+      << " uid " << txn->uid << " cycles " << txn->noc_issue << "-" << txn->noc_done;
   return out.str();
 }
 

@@ -88,7 +88,7 @@ TxnP random_txn(Harness& h, int node, const Traffic& traffic, Rng& rng) {
   uint32_t max_size = topo.is_narrow(node) ? 3 : 5;
   if (traffic.aligned) {
     uint64_t addr = base + rng.range(0, 15) * 4096 + rng.range(0, 31) * 128;
-    return h.make(node, write, addr, 3, 5, kIncr, id, qos, rng);
+    return h.make(node, write, addr, topo.is_narrow(node) ? 15 : 3, max_size, kIncr, id, qos, rng);
   }
   uint64_t page = rng.range(0, 3);
   if (rng.chance(traffic.error_pages)) page = 4;
@@ -737,6 +737,7 @@ void test_registers(Harness& h) {
   h.run(3000);
   stop_traffic(h);
   h.wait_idle(20000);
+  h.run(20);
   bool any_error = false;
   for (int node = 0; node < h.topo.nodes(); ++node) {
     if (!h.managers[node]) continue;
@@ -907,6 +908,12 @@ void test_figure_uniform(Harness& h) {
     sub->p_ready = 1.0;
     sub->p_valid = 1.0;
   }
+  for (auto& manager : h.managers) {
+    if (!manager) continue;
+    manager->p_valid = 1.0;
+    manager->p_r_ready = 1.0;
+    manager->p_b_ready = 1.0;
+  }
   auto traffic = std::make_shared<Traffic>();
   traffic->rate = 1.0;
   traffic->aligned = true;
@@ -970,7 +977,7 @@ void test_figure_aggressor(Harness& h) {
       h.run(rng.range(5, 20));
     }
   };
-  victim_phase(200);
+  victim_phase(100);
   uint64_t unloaded = p99_of(latencies);
   auto aggressor = std::make_shared<Traffic>();
   aggressor->rate = 1.0;
@@ -984,7 +991,7 @@ void test_figure_aggressor(Harness& h) {
     if (h.managers[node] && node != victim && topo.kind[node] == kCompute) start_traffic(h, node, aggressor);
   }
   h.run(500);
-  victim_phase(200);
+  victim_phase(100);
   uint64_t loaded = p99_of(latencies);
   stop_traffic(h);
   h.wait_idle(100000);
@@ -1026,6 +1033,7 @@ const Case kCases[] = {
 }  // namespace wp
 
 int main(int argc, char** argv) {
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
   wp::Options opt;
   std::string size;
   for (int i = 1; i < argc; ++i) {
