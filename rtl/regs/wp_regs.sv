@@ -81,6 +81,7 @@ module wp_regs #(
   logic write_en;
   logic region_sel;
   logic [3:0] region_index;
+  fw_region_t read_region;
   logic [1:0] region_reg;
   logic node_sel;
   logic [7:0] node_index;
@@ -131,6 +132,7 @@ module wp_regs #(
   // Decode the address
   assign region_sel = (apb.paddr[15:8] == OFFSET_REGION[15:8]) && (apb.paddr[1:0] == 2'b00);
   assign region_index = apb.paddr[7:4];
+  assign read_region = fw_cfg_q.region[region_index];
   assign region_reg = apb.paddr[3:2];
   assign node_index = apb.paddr[15:8] - OFFSET_NODE[15:8];
   assign node_offset = apb.paddr[7:0];
@@ -321,13 +323,11 @@ module wp_regs #(
       OFFSET_FENCED_HI: read_data_d = fenced_vector[63:32];
       default: begin
         if (region_sel) begin
-          fw_region_t region;
-          region = fw_cfg_q.region[region_index];
           unique case (region_reg)
-            2'd0: read_data_d = 32'(region.base);
-            2'd1: read_data_d = 32'(region.limit);
-            2'd2: read_data_d = 32'(region.enable);
-            default: read_data_d = {16'b0, region.write_mask, region.read_mask};
+            2'd0: read_data_d = 32'(read_region.base);
+            2'd1: read_data_d = 32'(read_region.limit);
+            2'd2: read_data_d = 32'(read_region.enable);
+            default: read_data_d = {16'b0, read_region.write_mask, read_region.read_mask};
           endcase
         end else if (node_listed) begin
           read_data_d = node_read_data[node_index[NODE_INDEX_W-1:0]];
