@@ -95,11 +95,13 @@ subtracted to make up for it.
 Responses
 ---------
 
-Read beats pass a three-stage pipeline: a register, the table match, the
-placement of the beat in its data flit, and the write into the buffer. Data is
-written on the beat's byte lanes. The response code of each 4-byte word is the
-most severe code (DECERR, SLVERR, OKAY, EXOKAY) of the beats that touched it.
-Words that no beat touched read EXOKAY. RREADY is held high outside reset
+A read beat is registered at the port, matched against the table in the next
+cycle, placed in its data flit in the cycle after, and written into the buffer
+at the end of that cycle. Data is written on the beat's byte lanes. A buffer is
+cleared when it is allocated, so lanes that no beat touched are zero. The
+response code of each 4-byte word is the most severe code (DECERR, SLVERR,
+OKAY, EXOKAY) of the beats that touched it. Words that no beat touched read
+EXOKAY. RREADY is held high outside reset
 because every issued read owns its buffer, so a blocked bulk response never
 stalls the R channel for a latency read. BREADY is held high as well because a
 B response is kept in its table entry until its packet is sent.
@@ -202,6 +204,9 @@ packet format.
    * - ``stream``
      - 600 bulk reads of 128 bytes at a fixed memory latency of 100 cycles,
        reports the read throughput figure
+   * - ``isolation``
+     - bulk response stream held not ready until the bulk buffers run out, then
+       latency reads and writes must all complete while RREADY stays high
 
 Run ``make test-ni_targ`` to build the testbench into ``build/<build>/ni_targ``
 and run every case at ``SEED``.

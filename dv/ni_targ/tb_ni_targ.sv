@@ -89,7 +89,7 @@ module tb_ni_targ;
   int w_ready_pct = 70;
   int r_valid_pct = 80;
   int b_valid_pct = 70;
-  int rsp_ready_pct = 80;
+  int rsp_ready_pct[2] = '{80, 80};
   int req_valid_pct = 80;
   int err_pct = 5;
   int min_latency = 2;
@@ -625,6 +625,19 @@ module tb_ni_targ;
         end
       end
     end
+    for (int k = 0; k < flits_of(t); k++) begin
+      logic [31:0] touched = '0;
+      for (int beat = 0; beat <= t.len; beat++) begin
+        if (flit_of(t, beat) == k) touched = touched | lanes_of(t, beat);
+      end
+      for (int lane = 0; lane < 32; lane++) begin
+        if (!touched[lane] && flits[k+1].payload[lane*8+:8] != 8'h00) begin
+          fail($sformatf("read tag %0d flit %0d lane %0d not zero outside the beats", t.tag, k, lane
+               ));
+          return;
+        end
+      end
+    end
     for (int beat = 0; beat <= t.len; beat++) begin
       int k = flit_of(t, beat);
       logic [31:0] lanes = lanes_of(t, beat);
@@ -660,7 +673,7 @@ module tb_ni_targ;
         req_valid[cls] = 1'b1;
         req_flit[cls]  = drv_flits[cls][0];
       end
-      rsp_ready[cls] = ($urandom_range(99) < rsp_ready_pct);
+      rsp_ready[cls] = ($urandom_range(99) < rsp_ready_pct[cls]);
     end
     if (!tile_rst_sync_n) axi_rsp = '0;
     else sub_drive();
@@ -892,7 +905,7 @@ module tb_ni_targ;
     real rate;
     ar_ready_pct = 100;
     r_valid_pct = 100;
-    rsp_ready_pct = 100;
+    rsp_ready_pct = '{100, 100};
     req_valid_pct = 100;
     err_pct = 0;
     min_latency = 100;
@@ -918,6 +931,37 @@ module tb_ni_targ;
     if (rate < 0.67) fail($sformatf("read stream %0.2f beats per cycle", rate));
   endtask
 
+  // Bulk responses blocked in the mesh must not hold back latency reads
+  task automatic case_isolation();
+    int bulk_live;
+    int waited = 0;
+    rsp_ready_pct = '{80, 0};
+    for (int count = 0; count < 80; count++) begin
+      Txn t = make_txn(1'b0, 1, 40'h03_0000_0000 + 40'(count * 128), 1);
+      t.size  = 5;
+      t.len   = 3;
+      t.burst = BURST_INCR;
+      send(t);
+    end
+    run_cycles(400);
+    bulk_live = live.size();
+    for (int count = 0; count < 60; count++) begin
+      send(make_txn($urandom_range(1), 0, 40'h03_1000_0000, 1 << 12));
+      run_cycles(4);
+    end
+    while (live.size() > bulk_live && waited < 3000) begin
+      step();
+      waited++;
+    end
+    if (live.size() != bulk_live) begin
+      fail($sformatf(
+           "%0d latency requests stuck behind blocked bulk responses", live.size() - bulk_live));
+    end
+    if (axi_req.r_ready !== 1'b1) fail("R channel not ready with bulk responses blocked");
+    rsp_ready_pct = '{80, 80};
+    drain(20000);
+  endtask
+
   initial begin
     if (!$value$plusargs("case=%s", case_name)) case_name = "random";
     debug = $test$plusargs("debug");
@@ -932,6 +976,7 @@ module tb_ni_targ;
       "tile_reset": case_tile_reset();
       "first_cycle": case_first_cycle();
       "stream": case_stream();
+      "isolation": case_isolation();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
     $display("%0d responses checked, %0d errors", responses, errors);

@@ -182,7 +182,8 @@ module wp_ni_targ_rdata
   assign fill_done_valid = r2_valid_q && r2_last_q;
   assign fill_done_index = r2_index_q;
 
-  // Write the beat's lanes and merge its code into the words it touches
+  // Clear a buffer when it is allocated, then write each beat's lanes and merge its code into
+  // the words it touches, so lanes that no beat touched leave as zero
   always_comb begin
     for (int unsigned lane = 0; lane < FLIT_BYTES; lane++) begin
       r2_bit_mask[lane*8+:8] = {8{r2_lanes_q[lane]}};
@@ -192,7 +193,9 @@ module wp_ni_targ_rdata
   always_ff @(posedge clk_noc) begin
     for (int unsigned buffer = 0; buffer < BUFFERS; buffer++) begin
       for (int unsigned flit = 0; flit < MAX_DATA_FLITS; flit++) begin
-        if (r2_valid_q && r2_buf_q == BIDX_W'(buffer) && r2_flit_q == WINDOW_W'(flit)) begin
+        if (buf_alloc_valid && buf_alloc_index == BIDX_W'(buffer)) begin
+          buf_data_q[buffer][flit] <= '0;
+        end else if (r2_valid_q && r2_buf_q == BIDX_W'(buffer) && r2_flit_q == WINDOW_W'(flit)) begin
           buf_data_q[buffer][flit] <= (buf_data_q[buffer][flit] & ~r2_bit_mask) |
               (r2_data_q & r2_bit_mask);
         end
