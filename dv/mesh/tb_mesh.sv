@@ -133,6 +133,10 @@ module tb_mesh;
     int unsigned vc = flit.vc;
     int unsigned release_at;
     flit_rec_t   record;
+    if ($isunknown(flit)) begin
+      fail($sformatf("flit with unknown bits: %h", flit));
+      return;
+    end
     if (!outstanding.exists(serial)) begin
       fail($sformatf(
            "node %0d vc%0d: flit serial %0d was never sent or arrived twice", node, vc, serial));
@@ -150,7 +154,7 @@ module tb_mesh;
            node
            ));
     end
-    if (flit != record.flit) begin
+    if (flit !== record.flit) begin
       fail($sformatf(
            "flit %0d ejected on vc%0d head %0b tail %0b, sent vc%0d head %0b tail %0b%s",
            serial,
@@ -160,7 +164,7 @@ module tb_mesh;
            record.flit.vc,
            record.flit.head,
            record.flit.tail,
-           (flit.payload != record.flit.payload) ? ", payload changed" : ""
+           (flit.payload !== record.flit.payload) ? ", payload changed" : ""
            ));
     end
 

@@ -217,6 +217,10 @@ module tb_router;
     int unsigned in_port;
     int unsigned vc = flit.vc;
     int unsigned release_at;
+    if ($isunknown(flit)) begin
+      fail($sformatf("flit with unknown bits: %h", flit));
+      return;
+    end
     if (!outstanding.exists(serial)) begin
       fail($sformatf(
            "%s output vc%0d: flit serial %0d was never sent or left twice",
@@ -244,7 +248,7 @@ module tb_router;
            )
            ));
     end
-    if (flit != record.flit) begin
+    if (flit !== record.flit) begin
       fail($sformatf(
            "flit %0d left on vc%0d head %0b tail %0b, sent vc%0d head %0b tail %0b%s",
            serial,
@@ -254,7 +258,7 @@ module tb_router;
            record.flit.vc,
            record.flit.head,
            record.flit.tail,
-           (flit.payload != record.flit.payload) ? ", payload changed" : ""
+           (flit.payload !== record.flit.payload) ? ", payload changed" : ""
            ));
     end
 
@@ -707,7 +711,7 @@ module tb_router;
              delivered_count, cycle - start);
   endtask
 
-  // Hold the credits of one output VC until the given count is reached
+  // Wait for a number of flits on one output VC
   task automatic wait_received(int unsigned port, int unsigned vc, int unsigned count,
                                int unsigned limit, string what);
     int unsigned start = cycle;
