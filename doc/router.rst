@@ -228,3 +228,36 @@ counters are read from inside the router.
      - a VC is granted only in a cycle in which it was eligible
    * - Head-of-line bound
      - a flit loses at most ``T(c) + 21`` consecutive eligible cycles
+
+Timing
+------
+
+The router block is synthesized alone with the configuration in ``syn/router``
+(node 14 of the 6x6 mesh, ASAP7 slow corner, 2,222 ps clock, no wires). Input
+flits are constrained to arrive after 55 percent of the cycle and output flits
+must leave 40 percent of the cycle before its end, which splits one link
+traversal between two routers. The worst paths after synthesis are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Arrival
+     - Slack
+   * - Setup: VC slot pointer, eligibility, input and output arbitration,
+       grant, wait counter
+     - 1,413 ps
+     - 774 ps
+   * - Traversal out: grant register, VC multiplexer select, crossbar, link
+     - 507 ps
+     - 826 ps
+   * - Traversal out: head register, VC multiplexer, crossbar, link
+     - 299 ps
+     - 1,034 ps
+   * - Traversal in: link, lookahead route, buffer write
+     - 381 ps after the 1,222 ps input delay
+     - 599 ps
+
+The block has 109,511 cells, of which 21,360 are flit storage flops and 690
+are control flops.
