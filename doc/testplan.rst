@@ -40,7 +40,7 @@ The options are:
      - synthetic traffic: ``uniform``, ``bit-complement``, ``transpose`` or
        ``hotspot`` (every initiator to the first HBM port)
    * - ``--rate R``
-     - offered load in flits per node per network cycle
+     - offered load in flits per network cycle at every initiator node
    * - ``--cycles N``
      - measured network cycles, after 500 cycles of warm-up
    * - ``--seed N``
@@ -118,7 +118,10 @@ Delivered flits are counted from completions at the initiator ports. Every
 chunk of a completed transaction that entered the mesh counts its request and
 response packets: one head flit each, plus the chunk's data flits (32-byte
 windows touched, or beats of a FIXED chunk). Throughput is the total divided
-by the number of nodes and the cycles of the measuring window.
+by the number of nodes (initiators or not) and the cycles of the measuring
+window. The synthetic patterns send 128-byte reads and writes (six flits each,
+request and response), and the offered rate is turned into a transaction
+probability per tile cycle from the running mean of flits per transaction.
 
 Cases
 -----

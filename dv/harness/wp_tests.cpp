@@ -894,7 +894,8 @@ void run_pattern(Harness& h, double rate, uint64_t warmup, uint64_t cycles, cons
   stop_traffic(h);
   h.wait_idle(50000);
   report(h, from, to);
-  std::printf("saturation: %.3f flits per node per cycle\n", throughput(h, from, to));
+  std::printf("delivered: %.3f flits per node per cycle at %.2f offered per initiator\n", throughput(h, from, to),
+              rate);
 }
 
 void test_figure_uniform(Harness& h) {
