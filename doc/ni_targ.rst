@@ -187,7 +187,7 @@ packet format.
    * - Case
      - What it covers
    * - ``random``
-     - 1,500 reads and writes of every burst type and size, narrow and
+     - 4,000 reads and writes of every burst type and size, narrow and
        unaligned, with random subordinate errors
    * - ``exclusive``
      - exclusive read and write pairs, succeeding and failing after a write by

@@ -786,7 +786,7 @@ module tb_ni_targ;
 
   // Cases
   task automatic case_random();
-    traffic(1500, 96, 40, 40'h12_3400_0000, 1 << 16);
+    traffic(4000, 96, 40, 40'h12_3400_0000, 1 << 16);
     drain(20000);
   endtask
 
