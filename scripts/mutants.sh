@@ -9,18 +9,19 @@ work=build/mutants
 
 # Fixed operator list, tried in order from a row-dependent start
 operators=(
-  '==|!='
-  '!=|=='
-  '&&|||'
-  '|||&&'
-  ">=|>"
-  "<=|<"
-  " + 1| - 1"
-  " - 1| + 1"
-  "1'b1|1'b0"
-  "1'b0|1'b1"
-  " & | | "
-  " | | & "
+  '==#!='
+  '!=#=='
+  '&&#||'
+  '||#&&'
+  ">=#>"
+  " < # <= "
+  " > # >= "
+  " + 1# - 1"
+  " - 1# + 1"
+  "1'b1#1'b0"
+  "1'b0#1'b1"
+  " & # | "
+  " | # & "
 )
 
 unit_of() {
@@ -47,7 +48,7 @@ candidates() {
     awk -v f="$file" '
       /^[[:space:]]*(\/\/|$)/ { next }
       /^[[:space:]]*(module|input|output|parameter|localparam|typedef|import|logic|wire|endmodule|`)/ { next }
-      /(==|!=|&&|\|\||>=|<=| \+ 1| - 1|1'\''b[01]| & | \| )/ {
+      /(==|!=|&&|\|\||>=| < | > | \+ 1| - 1|1'\''b[01]| & | \| )/ {
         kind = ($0 ~ /(if \(|case|state|valid|ready|grant|credit|full|empty|count)/) ? "control" : "data"
         print kind "\t" f "\t" FNR
       }' "$file"
@@ -56,18 +57,19 @@ candidates() {
 
 draw() {
   if [ -f "$table" ]; then
-    echo "mutants: $table exists; later draws only add rows, so remove nothing and rerun with MUTANTS=n to add"
+    echo "mutants: adding rows to $table"
   fi
   local pool
   pool=$(mktemp)
   candidates >"$pool"
-  local half=$((count / 2))
+  local control=${MUTANTS_CONTROL:-$((count / 2))}
+  local data=${MUTANTS_DATA:-$((count - control))}
   local rows=()
   local start=0
-  [ -f "$table" ] && start=$(grep -cE '^[0-9]+' "$table")
+  [ -f "$table" ] && start=$(grep -oE '^[0-9]+' "$table" | sort -n | tail -1)
   for kind in control data; do
-    local want=$half
-    [ "$kind" = data ] && want=$((count - half))
+    local want=$control
+    [ "$kind" = data ] && want=$data
     while IFS=$'\t' read -r _ file line; do
       [ "$want" -gt 0 ] || break
       if [ -f "$table" ] && grep -qF "$(printf '\t%s:%s\t' "$file" "$line")" "$table"; then continue; fi
@@ -75,10 +77,8 @@ draw() {
       index=${#rows[@]}
       for attempt in $(seq 0 $((${#operators[@]} - 1))); do
         op=${operators[$(((index + attempt) % ${#operators[@]}))]}
-        old=${op%%|*}
-        new=${op#*|}
-        [ "$op" = '|||&&' ] && { old='||'; new='&&'; }
-        [ "$op" = '&&|||' ] && { old='&&'; new='||'; }
+        old=${op%%#*}
+        new=${op#*#}
         if [[ "$text" == *"$old"* ]]; then
           mutated=${text/"$old"/"$new"}
           unit=$(unit_of "$file")
@@ -103,12 +103,14 @@ draw() {
   echo "mutants: ${#rows[@]} rows written to $table"
 }
 
-# Apply each row to a copy of the repository and run its test
+# Apply each row (or the rows named) to a copy of the repository and run its test
 run() {
   mkdir -p "$work"
+  local only=" $* "
   local killed=0 survived=0 unbuilt=0
   while IFS=$'\t' read -r row kind unit location test old new; do
     [[ "$row" =~ ^[0-9]+$ ]] || continue
+    [ "$#" -eq 0 ] || [[ "$only" == *" $row "* ]] || continue
     file=${location%%:*}
     line=${location##*:}
     copy=$work/$row
@@ -147,9 +149,12 @@ run() {
 
 case "${1:-}" in
   draw) draw ;;
-  run) run ;;
+  run)
+    shift
+    run "$@"
+    ;;
   *)
-    echo "usage: scripts/mutants.sh draw|run"
+    echo "usage: scripts/mutants.sh draw | run [ROW...]"
     exit 2
     ;;
 esac
