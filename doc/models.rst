@@ -1,0 +1,349 @@
+Protocol models
+===============
+
+Two Murphi models fix the protocol rules of the multi-hop bypass and of the
+read reorder buffer before their RTL is written. ``model/bypass.m`` runs a row
+of routers cycle by cycle with every table the bypass control keeps.
+``model/reorder.m`` runs the read table and data slots of one initiator
+network interface message by message. Run both with ``make model``, which needs
+the Debian package ``rumur``. It is not part of CI.
+
+Bypass model
+------------
+
+The model is a row of routers numbered from west to east. Traffic flows east
+only. A flit leaves the row at its destination router through the local output,
+which stands for a turn or for ejection, so the planned stop of a flit is the
+nearest of its destination and the hop limit. Routers 0 to 2 inject packets of
+one or two flits on two VCs into their local inputs. Every router except the
+last has an east link, and every router except the first has a west input.
+
+One network cycle is four Murphi steps. The first step may inject a packet. The
+next three pick the local winner of routers 0, 1 and 2, in any order the
+allocator could produce, with a free aged bit. The last step computes the setup
+of every router from the state at the start of the cycle, finishes the
+traversal registered in the previous cycle, and registers the new decisions.
+The state holds these tables:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Held by
+   * - Input VC buffers (west and local) with the route of each flit
+     - every router
+   * - Credit counter and landing token per VC of the next router's west input
+     - sender of each link
+   * - Landing slot in use, per west input VC
+     - receiver of each link
+   * - Output VC owner (free, west input or local input) per east VC
+     - sender of each link
+   * - Held route per west input VC
+     - receiver of each link
+   * - Registered east-link grant and registered west-input decision
+     - every router
+   * - Flit read out of a buffer for traversal
+     - every router
+
+Aged bits, traffic classes and urgency only decide which flit wins locally, and
+the aged bit is free in every cycle, so every threshold and history is covered.
+
+Bypass rules
+~~~~~~~~~~~~
+
+These rules pass the model. They are the specification of ``wp_router_bypass``
+and of the bypass additions to ``wp_router_credit``.
+
+#. The requests that want a link are the local winner of the link's sender and
+   every upstream request whose planned stop lies beyond the sender. Both ends
+   of a link receive exactly these requests, including those that stop at the
+   receiver, and rank them by one static order: aged before not aged, then
+   nearer source before farther. The local winner is at distance 0.
+#. A router grants its output link only to the top-ranked request for that
+   link. If the top request is its own local winner, the grant is certain. A
+   passing top request is granted only if it is also the top request of the
+   router's incoming link, the router's input buffer for its VC is empty and
+   has no write registered for the current cycle, the router holds a credit
+   (the flit stops at the next router) or the landing token (it passes the
+   next router), and the output VC is free for a head or held by the west input
+   for a body flit. In every other case the link stays idle for the cycle. A
+   lower-ranked request is never promoted.
+#. The receiver of a link takes the top-ranked request of that link. If it
+   stops here, the flit is written into the input buffer. If it passes and
+   this router granted its own output to it, the bypass multiplexer is set.
+   Otherwise the flit is cut short into the input buffer, on the landing slot.
+   If no request wants the link, nothing is expected.
+#. Local allocation offers only a flit that holds the credit or landing token
+   of its first hop and whose output VC is free (head) or held by its input
+   (body). A local winner is therefore granted unless an aged passing request
+   outranks it.
+#. Every reservation is made when the setup decision is registered: the credit
+   or landing token is spent, a head claims the output VC, a local winner
+   leaves its buffer and its freed slot is returned, and a tail sent from a
+   buffer frees the output VC.
+#. When a router grants a flit that passes the next router, and the next
+   router's registered decision lets that same request pass, the landing
+   token comes straight back and can be spent in the next setup cycle. The
+   sender counts this return only against its own registered token grant of
+   that request, so a return for a flit it never sent is ignored.
+#. In the traversal cycle, a router whose registered bypass sees no flit on its
+   west input gives back what it reserved for that grant (the credit, or the
+   landing token unless it already came back) and frees the output VC it
+   claimed. A router that expected a write and receives nothing gives back
+   nothing, because the sender of its link either sent the flit or gives back
+   its own reservation.
+#. A passing head records the straight-through output as the held route of its
+   west input VC. A passing tail clears the held route and frees the output VC
+   when it passes, not when it is granted.
+#. A slot freed by a registered setup grant or by ejection is returned in the
+   same registration and can be spent in the next setup cycle, which closes
+   the credit loop in three cycles. The freed slot refills the landing reserve
+   before it returns a credit.
+#. A head written into a buffer stores its lookahead route, which becomes the
+   held route of its input VC. A body flit takes the held route when it is
+   written. A tail clears it.
+
+Note that rule 9's refill order is not needed for safety (planted fault B6
+passes). It is kept because it restores the landing token, and with it
+bypass, as soon as possible. The check for a registered write in rule 2 is
+implied by the landing token and output VC rules at these sizes (B4 passes).
+It is kept because it costs one comparison and does not depend on the single
+landing slot.
+
+Bypass properties
+~~~~~~~~~~~~~~~~~
+
+A message that a state does not expect stops the run with an error:
+
+* a flit arrives at a router that expected nothing, or in place of the
+  request that router expected (routers disagree),
+* a flit is written into a full buffer,
+* a credit, landing token or slot is returned while already held,
+* a body flit is written with no held route, or a head is written or passed
+  into an open packet,
+* a flit is delivered at the wrong router, out of order within its packet,
+  ahead of an earlier packet of the same source and VC, or interleaved with
+  another packet at the sink.
+
+Three invariants hold in every state: for every link and VC the credits, the
+landing token, the buffer count and the outstanding reservation add up to the
+number of slots; the landing token is held, in use or reserved exactly once;
+and every injected flit that has not been delivered is in exactly one buffer or
+traversal register. A liveness property requires that from every state all
+packets can still be delivered, which rules out deadlock. Cover points confirm
+that each listed case is reached.
+
+Reorder buffer model
+--------------------
+
+The model has a read table, a pool of data slots and the R channel of one
+initiator, with two AXI IDs and reads of one or two chunks. Responses return
+from the network in any order, which covers two targets answering
+independently. A tile reset may occur once at any point.
+
+#. An AR takes the lowest free table entry. It is linked behind the youngest
+   live entry with the same ID, whose successor pointer is set, and it waits
+   until that predecessor has issued its last R beat.
+#. Reads join one allocation queue in acceptance order. The read at its head
+   takes the lowest free slot for each of its chunks in turn, and the next read
+   gets no slot until the head read holds all of its slots.
+#. A chunk is sent once it holds a slot. A decode or firewall error is answered
+   at injection into the chunk's own slot, which is kept until the chunk is
+   delivered.
+#. A response carries its slot in its tag and is written there at once.
+#. A read is eligible for R when its predecessor has finished, all of its
+   chunks hold slots and its next chunk is filled. One read is sequenced at a
+   time, chunk by chunk.
+#. A slot is freed when its chunk is delivered on R. An entry is freed with its
+   last chunk, and its successor stops waiting.
+#. A tile reset frees every entry and every slot with no response in flight,
+   and orphans the slots with a response in flight. A response to an orphaned
+   slot is discarded and frees it. New reads may take entries at once.
+
+The manager side checks that each read's data is its own, that reads of one ID
+return in AR order and are not interleaved, and that chunks of a read return in
+order. A response to a free slot or to a slot whose chunk is not in flight is
+an error. Invariants require every busy slot to be held by exactly one chunk or
+to be orphaned, no two chunks to share a slot, and every response in flight to
+have its slot reserved, so every response sinks at once. A liveness property
+requires that every read can complete or be abandoned and the table drain.
+
+What the models leave out
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Left out
+   * - Bypass
+     - Westward and Y traffic (a turn is an exit to the local output); packets
+       longer than two flits; buffers of four slots (runs use two and three);
+       ejection backpressure; latency hints, traffic classes, urgency and round
+       robin (any eligible local winner and any aged bit); reset; the minimum
+       build; the head-of-line bound (liveness only asks that the row can
+       drain)
+   * - Reorder buffer
+     - Beats (a chunk is delivered in one step); the write table and B
+       merging; the wait for live entries of the other traffic class; the AR
+       queue, regulator and RAM port conflicts; R backpressure; more than one
+       reset; more than four reads in total
+   * - Both
+     - Sizes beyond the smallest at which requests collide, as listed under
+       Runs
+
+In the row of four routers a hop limit of three never cuts a path short, and a
+link whose landing token came straight back can only go unused when the flit
+stops two routers before it, which needs a hop limit of four. The row of five
+covers this with two packets.
+
+Runs
+----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Size
+     - States
+     - Time (8 cores)
+   * - ``bypass``
+     - 4 routers, hop limit 3, 2 slots per VC (1 credit), 3 packets
+     - 1,805,934
+     - 142 s
+   * - ``bypass_three_slots``
+     - as above with 3 slots per VC (2 credits)
+     - 1,214,300
+     - 101 s
+   * - ``bypass_row_of_five``
+     - 5 routers, hop limit 4, 2 slots per VC, 2 packets
+     - 137,121
+     - 7 s
+   * - ``reorder``
+     - 3 entries, 3 slots, 2 IDs, 4 reads, 1 tile reset
+     - 352,280
+     - 42 s
+
+At three slots per VC the last-free-landing-slot case needs more packets than
+the model injects, so that cover point is dropped from the run. Every other
+cover point is reached in the runs that carry it.
+
+Counterexamples
+---------------
+
+Each of these became a rule above and should become a directed test of the
+router or initiator testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Trace
+     - Directed test
+   * - Naive promotion
+     - Cycle 1: router 1 sends the head of a two-flit packet on VC0 to router 3
+       and claims its east VC0, and router 2 sets its bypass. Cycle 2: router
+       0 sends an aged single flit on VC0 to router 2, which outranks router
+       1's body flit on the link from router 1. Router 1 cannot pass the aged
+       flit because its east VC0 is held, and gives its link to the body flit.
+       Router 2 expects the aged flit. Cycle 3: the body flit arrives at router
+       2 in its place.
+     - Router 1 with a packet in flight on VC0 while an aged single flit from
+       router 0 meets its body flit. The link from router 1 must stay idle and
+       the aged flit must land at router 1.
+   * - Promotion after the top request lost upstream
+     - The top request for router 2's output lost router 1's link to a flit
+       that stops at router 2. Router 2 promotes its own local winner, which
+       router 3 does not expect, because router 3 cannot see the flit that
+       stops at router 2.
+     - A flit from router 1 that turns at router 2, a non-aged flit from router
+       0 to router 3, and a local winner at router 2 in the same cycle.
+   * - Aged flit stopped for a local reason
+     - An aged flit from router 0 to router 3 cannot pass router 1 (its input
+       buffer holds a flit, or it has no landing token for router 2), and
+       router 1's non-aged local winner turns at router 2. Under rule 2 the
+       link from router 1 stays idle, router 2's grant goes unused and is
+       given back, and the aged flit lands at router 1. Reached in every run
+       (cover point).
+     - The same case in the router testbench, with both local reasons.
+   * - Landing token given back twice
+     - Row of five: a flit from router 0 to router 4 is granted by routers 2
+       and 3 but stops at router 1. Router 3's bypass decision returned router
+       2's landing token at once. When the flit does not arrive, router 2 gives
+       the token back again.
+     - A flit stopped at router 1 for a local reason while routers 2 and 3
+       grant it. Check router 2's token count after the traversal cycle.
+   * - Younger read takes the slots
+     - Two reads of one ID with two chunks each and three slots. If the
+       younger read is served first it holds two slots and waits for the
+       older one, which waits for a slot.
+     - Fill all 64 slots with younger reads queued behind an older same-ID
+       read that still needs slots.
+
+The architecture states that a router letting a flit pass returns the landing
+token from its own registered decision. Taken literally, the token is returned
+also when the flit never reached that router, so the sender holds it twice or
+gets back a token it never spent. Rule 6 qualifies the return with the
+sender's own grant and rule 7 removes the second hand-back. The architecture's
+claim that the static order alone makes all routers agree also needs rule 2:
+the order agrees, but a router that stops the top request for a reason only it
+can see must not pass its link to the next request.
+
+Planted faults
+--------------
+
+Each fault was applied by hand to a copy of a model and run once. The table
+gives the property that stopped it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Change
+     - Caught by
+   * - B1
+     - Promote the local winner when the top passing request cannot pass
+     - flit arrived in place of the expected one
+   * - B1c
+     - Promote the local winner when the top request lost the incoming link
+     - flit arrived in place of the expected one
+   * - B2
+     - A passing head records no straight-through route
+     - body flit written with no held route
+   * - B3
+     - Bypass with a non-empty input buffer
+     - packet delivered ahead of an earlier packet on its VC
+   * - B4
+     - Ignore the write registered for the current cycle in the empty check
+     - not caught, see Bypass rules
+   * - B5
+     - Hand the landing token back on an unused link after it came back
+     - landing token handed back while held (row of five)
+   * - B6
+     - Return a credit before refilling the landing reserve
+     - not caught, see Bypass rules
+   * - B7
+     - Spend the credit when the flit arrives, not at the setup decision
+     - slot conservation invariant. With the invariants removed and saturating
+       counters, flit written into a full buffer
+   * - B8
+     - Keep the output VC claimed when the granted link goes unused
+     - liveness (the row cannot drain)
+   * - B9
+     - Do not advance the local buffer head at the setup decision
+     - every injected flit is in exactly one place
+   * - O1
+     - Allocate slots to the youngest queued read first
+     - liveness (the table cannot drain)
+   * - O2
+     - Link a new read behind the oldest live entry of its ID
+     - read returned ahead of an older read with the same ID
+   * - O3
+     - Free the slot when the response arrives
+     - every busy slot is held by exactly one chunk or is orphaned
+   * - O4
+     - Free in-flight slots at a tile reset instead of orphaning them
+     - a response in flight always has its slot reserved
+   * - O5
+     - Release a read to R before its predecessor has finished
+     - read returned ahead of an older read with the same ID

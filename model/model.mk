@@ -1,0 +1,54 @@
+# Murphi models of the bypass protocol and the reorder buffer
+#
+# Needs the Debian package rumur (apt-get update && apt-get install rumur).
+# Runs outside CI. Every run finishes well inside five minutes on 8 cores.
+
+RUMUR ?= rumur
+MODEL_CC ?= gcc
+MODEL_CFLAGS := -O2 -mcx16
+MODEL_BUILD := build/model
+MODEL_TIMEOUT := 300
+MODEL_RUNS := model-bypass model-bypass-three-slots model-bypass-row-of-five model-reorder
+
+# Generate, compile and check one run: name, source, rumur options, sed edits
+define model_check
+mkdir -p $(MODEL_BUILD); \
+command -v $(RUMUR) >/dev/null || { echo "FAIL model $(1) (rumur not found, apt-get install rumur)"; exit 1; }; \
+echo "model: generating $(1) from model/$(2).m"; \
+sed $(4) model/$(2).m >$(MODEL_BUILD)/$(1).m; \
+$(RUMUR) $(3) --output $(MODEL_BUILD)/$(1).c $(MODEL_BUILD)/$(1).m >$(MODEL_BUILD)/$(1).gen.log 2>&1 \
+  && $(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_BUILD)/$(1) $(MODEL_BUILD)/$(1).c -lpthread >>$(MODEL_BUILD)/$(1).gen.log 2>&1 \
+  || { tail -n 20 $(MODEL_BUILD)/$(1).gen.log; echo "FAIL model $(1) (build)"; exit 1; }; \
+echo "model: checking $(1)"; \
+start=$$(date +%s); \
+timeout $(MODEL_TIMEOUT) $(MODEL_BUILD)/$(1) >$(MODEL_BUILD)/$(1).log 2>&1; \
+status=$$?; \
+grep -E 'cover "|^\s+[0-9]+ states,' $(MODEL_BUILD)/$(1).log; \
+if [ $$status -eq 0 ] && grep -q 'No error found' $(MODEL_BUILD)/$(1).log; then \
+  echo "PASS model $(1) ($$(( $$(date +%s) - start )) s)"; \
+else \
+  grep -E -A 2 'error trace for the error|violated' $(MODEL_BUILD)/$(1).log | head -n 6; \
+  echo "FAIL model $(1) (status $$status, log in $(MODEL_BUILD)/$(1).log)"; exit 1; \
+fi
+endef
+
+.PHONY: model $(MODEL_RUNS)
+model:
+	@$(MAKE) --no-print-directory -k $(MODEL_RUNS) && echo "PASS model" || { echo "FAIL model"; exit 1; }
+
+model-bypass:
+	@$(call model_check,bypass,bypass,,-e '')
+
+# Three slots per VC, two of them credits
+model-bypass-three-slots:
+	@$(call model_check,bypass_three_slots,bypass,,-e 's/^  DEPTH: 2;/  DEPTH: 3;/' \
+	  -e '/cover "cut short onto the last free slot"/d')
+
+# Five routers and a hop limit of four, so a link can go unused after an early token return
+model-bypass-row-of-five:
+	@$(call model_check,bypass_row_of_five,bypass,,-e 's/^  ROUTERS: 4;/  ROUTERS: 5;/' \
+	  -e 's/^  HOP_LIMIT: 3;/  HOP_LIMIT: 4;/' -e 's/^  PACKETS: 3;/  PACKETS: 2;/' \
+	  -e 's/cover "[^"]*" [^;]*;//g')
+
+model-reorder:
+	@$(call model_check,reorder,reorder,--deadlock-detection off,-e '')
