@@ -129,7 +129,7 @@ run() {
     timeout "${MUTANT_TIMEOUT:-900}" make -C "$copy" --no-print-directory "$test" BUILD=default SEED=1 \
       >"$copy/run.log" 2>&1
     status=$?
-    if grep -qE '^FAIL ' "$copy/run.log"; then
+    if grep -qE '^FAIL |Assertion failed|Verilog \$stop' "$copy/run.log"; then
       echo "mutant $row: killed"
       killed=$((killed + 1))
     elif [ "$status" -eq 124 ]; then
