@@ -1,0 +1,79 @@
+# Formal proofs of the router rules
+
+SBY ?= sby
+VERILATOR ?= verilator
+JOBS ?= $(shell nproc)
+SEED ?= 1
+SIM_ARGS ?= +verilator+rand+reset+2 +verilator+seed+$(SEED)
+VERILATOR_TB_FLAGS ?= --assert --timing -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -j $(JOBS) -O2 -CFLAGS -O1 -CFLAGS -std=c++17
+
+FORMAL_BUILD := build/formal
+FORMAL_SBY := formal/wp_formal_mesh.sby
+FORMAL_TASK_TIMEOUT ?= 900
+
+# Sizes and hop limits: the simulation folder name and its parameters
+FORMAL_CONFIGS := row1x4_hop1 row1x4_hop4 mesh2x2_hop1 mesh2x2_hop4
+FORMAL_PARAMS_row1x4_hop1 := -GMESH_X=4 -GMESH_Y=1 -GHOP_LIMIT=1
+FORMAL_PARAMS_row1x4_hop4 := -GMESH_X=4 -GMESH_Y=1 -GHOP_LIMIT=4
+FORMAL_PARAMS_mesh2x2_hop1 := -GMESH_X=2 -GMESH_Y=2 -GHOP_LIMIT=1
+FORMAL_PARAMS_mesh2x2_hop4 := -GMESH_X=2 -GMESH_Y=2 -GHOP_LIMIT=4
+
+FORMAL_SOURCES := rtl/wp_pkg.sv rtl/common/wp_fifo.sv rtl/common/wp_rr_arbiter.sv \
+  -f rtl/router/router.f formal/wp_formal_pkg.sv formal/wp_formal_router_checker.sv \
+  formal/wp_formal_bind.sv formal/wp_formal_mesh.sv
+
+# Proof tasks of the sby file, one per property group, size and hop limit
+FORMAL_TASKS := $(shell sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/s/ .*//p}' $(FORMAL_SBY))
+
+.PHONY: formal formal-sva formal-proofs
+formal: formal-sva formal-proofs
+
+# Concurrent forms in Verilator with random stimulus
+formal-sva:
+	@mkdir -p $(addprefix $(FORMAL_BUILD)/sva_,$(FORMAL_CONFIGS))
+	@echo "formal-sva: building $(FORMAL_CONFIGS)"
+	@pids=""; \
+	$(foreach config,$(FORMAL_CONFIGS), \
+	  $(VERILATOR) $(VERILATOR_TB_FLAGS) --binary --Mdir $(FORMAL_BUILD)/sva_$(config) \
+	    -o tb_formal_mesh --top-module tb_formal_mesh $(FORMAL_PARAMS_$(config)) \
+	    $(FORMAL_SOURCES) formal/tb_formal_mesh.sv \
+	    >$(FORMAL_BUILD)/sva_$(config)/build.log 2>&1 & pids="$$pids $$!";) \
+	for pid in $$pids; do wait $$pid; done; \
+	failed=0; \
+	for config in $(FORMAL_CONFIGS); do \
+	  name=formal_sva_$$config; binary=$(FORMAL_BUILD)/sva_$$config/tb_formal_mesh; \
+	  if [ ! -x $$binary ]; then \
+	    tail -n 20 $(FORMAL_BUILD)/sva_$$config/build.log; \
+	    echo "formal-sva: $$config did not build"; echo "FAIL $$name"; failed=1; continue; \
+	  fi; \
+	  echo "formal-sva: running $$name"; \
+	  timeout 300 $$binary +case=$$name $(SIM_ARGS) >$(FORMAL_BUILD)/sva_$$config/run.log 2>&1; \
+	  status=$$?; \
+	  grep -vE '^(PASS|FAIL) ' $(FORMAL_BUILD)/sva_$$config/run.log | grep -v '^- ' | tail -n 20; \
+	  if [ $$status -eq 0 ] && grep -qx "PASS $$name" $(FORMAL_BUILD)/sva_$$config/run.log; then \
+	    echo "PASS $$name"; \
+	  else \
+	    echo "FAIL $$name"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
+
+# SymbiYosys tasks in parallel, one verdict line each
+formal-proofs:
+	@mkdir -p $(FORMAL_BUILD)
+	@echo "formal-proofs: running $(words $(FORMAL_TASKS)) tasks, $(JOBS) at a time"
+	@printf '%s\n' $(FORMAL_TASKS) | xargs -P $(JOBS) -I{} sh -c \
+	  'cd formal && timeout $(FORMAL_TASK_TIMEOUT) $(SBY) -f --prefix ../$(FORMAL_BUILD)/proof \
+	    $(notdir $(FORMAL_SBY)) {} >../$(FORMAL_BUILD)/{}.log 2>&1; echo "formal-proofs: {} finished"'
+	@failed=0; \
+	for task in $(FORMAL_TASKS); do \
+	  status=$(FORMAL_BUILD)/proof_$$task/status; \
+	  grep -E 'summary: (engine|Elapsed clock)' $(FORMAL_BUILD)/$$task.log | sed 's/^.*summary: /    /'; \
+	  if [ -f $$status ] && grep -q '^PASS' $$status; then \
+	    echo "PASS formal_$$task"; \
+	  else \
+	    echo "FAIL formal_$$task"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed

@@ -1,0 +1,272 @@
+// Routers-only mesh with a legal node environment
+
+module wp_formal_mesh
+  import wp_pkg::*;
+  import wp_formal_pkg::*;
+#(
+    parameter int unsigned MESH_X = 4,
+    parameter int unsigned MESH_Y = 1,
+    parameter int unsigned HOP_LIMIT = MAX_HOP_LIMIT,
+    localparam int unsigned NUM_NODES = MESH_X * MESH_Y,
+    localparam int unsigned DST_W = $clog2(NUM_NODES)
+) (
+    input  logic                                   clk_noc,
+    input  logic                                   rst_noc_n,
+    input  logic [NUM_NODES-1:0]                   inject_valid,
+    input  vc_t  [NUM_NODES-1:0]                   inject_vc,
+    input  logic [NUM_NODES-1:0][       DST_W-1:0] inject_dst,
+    input  logic [NUM_NODES-1:0][DATA_FLITS_W-1:0] inject_data_flits,
+    input  logic [NUM_NODES-1:0][   URGENCY_W-1:0] inject_urgency,
+    input  logic [NUM_NODES-1:0]                   inject_watch,
+    input  logic [NUM_NODES-1:0][     NUM_VCS-1:0] eject_pop,
+    output logic                                   watch_injected,
+    output logic                                   watch_delivered
+);
+
+  localparam int unsigned COUNT_W = 4;
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // Mesh under proof
+  rtr_cfg_t regs_rtr_cfg;
+  link_t [NUM_NODES-1:0] node_rtr_flit;
+  logic [NUM_NODES-1:0][NUM_VCS-1:0] rtr_node_credit;
+  link_t [NUM_NODES-1:0] rtr_node_flit;
+  logic [NUM_NODES-1:0][NUM_VCS-1:0] node_rtr_credit;
+
+  assign regs_rtr_cfg.aging_threshold[CLASS_LATENCY] = THRESHOLD_LATENCY;
+  assign regs_rtr_cfg.aging_threshold[CLASS_BULK] = THRESHOLD_BULK;
+
+  wp_mesh #(
+      .MESH_X    (MESH_X),
+      .MESH_Y    (MESH_Y),
+      .NODE_TABLE(default_node_table(MESH_X, MESH_Y, 1'b1)),
+      .HOP_LIMIT (HOP_LIMIT)
+  ) u_mesh (
+      .clk_noc        (clk_noc),
+      .rst_noc_n      (rst_noc_n),
+      .regs_rtr_cfg   (regs_rtr_cfg),
+      .node_rtr_flit  (node_rtr_flit),
+      .rtr_node_credit(rtr_node_credit),
+      .rtr_node_flit  (rtr_node_flit),
+      .node_rtr_credit(node_rtr_credit)
+  );
+
+  // Injection state per node and VC
+  count_t [NUM_NODES-1:0][NUM_VCS-1:0] inject_credit_q;
+  count_t [NUM_NODES-1:0][NUM_VCS-1:0] packet_left_q;
+  index_t [NUM_NODES-1:0][NUM_VCS-1:0] packet_index_q;
+  logic [NUM_NODES-1:0][NUM_VCS-1:0] packet_watch_q;
+
+  // Watched packet
+  logic watch_used_q;
+  node_t watch_dst_q;
+  vc_t watch_vc_q;
+  index_t watch_length_q;
+  index_t eject_next_q;
+
+  logic [NUM_NODES-1:0] inject_send;
+  logic [NUM_NODES-1:0][NUM_VCS-1:0] inject_spend;
+  logic [NUM_NODES-1:0] inject_open;
+  logic [NUM_NODES-1:0] inject_start_watch;
+  index_t [NUM_NODES-1:0] inject_length;
+
+  always_comb begin
+    logic   watch_taken;
+    head_t  head;
+    count_t credit_now;
+    watch_taken = watch_used_q;
+    for (int unsigned n = 0; n < NUM_NODES; n++) begin
+      vc_t vc;
+      logic [DATA_FLITS_W-1:0] data_flits;
+      vc = inject_vc[n];
+      data_flits = (inject_data_flits[n] > DATA_FLITS_W'(MAX_DATA_FLITS)) ?
+          DATA_FLITS_W'(MAX_DATA_FLITS) : inject_data_flits[n];
+      inject_length[n] = index_t'(data_flits) + index_t'(1);
+      for (int unsigned v = 0; v < NUM_VCS; v++) begin
+        inject_spend[n][v] = 1'b0;
+      end
+      credit_now = inject_credit_q[n][vc] + count_t'(rtr_node_credit[n][vc]);
+      inject_open[n] = packet_left_q[n][vc] != '0;
+      inject_send[n] = inject_valid[n] && (credit_now != '0) &&
+          (inject_open[n] || (int'(inject_dst[n]) < NUM_NODES));
+      inject_start_watch[n] = inject_send[n] && !inject_open[n] && inject_watch[n] && !watch_taken;
+      if (inject_start_watch[n]) watch_taken = 1'b1;
+      inject_spend[n][vc] = inject_send[n];
+
+      // Build the head or the next data flit of the open packet
+      head = '0;
+      head.dst = node_t'(inject_dst[n]);
+      head.src = node_t'(n);
+      head.tclass = class_of_vc(vc);
+      head.urgency = inject_urgency[n];
+      head.data_flits = data_flits;
+      if (vc[0] == MSG_RESPONSE) head.mtype = (data_flits != '0) ? MSG_RD_RSP : MSG_WR_RSP;
+      else head.mtype = (data_flits != '0) ? MSG_WR_REQ : MSG_RD_REQ;
+      node_rtr_flit[n] = '0;
+      node_rtr_flit[n].valid = inject_send[n];
+      node_rtr_flit[n].flit.vc = vc;
+      if (inject_open[n]) begin
+        node_rtr_flit[n].flit.tail = packet_left_q[n][vc] == count_t'(1);
+        node_rtr_flit[n].flit.payload[DST_W-1:0] = inject_dst[n];
+        node_rtr_flit[n].flit.payload[WATCH_BIT] = packet_watch_q[n][vc];
+        node_rtr_flit[n].flit.payload[INDEX_LSB+:INDEX_W] = packet_index_q[n][vc];
+      end else begin
+        node_rtr_flit[n].flit.head = 1'b1;
+        node_rtr_flit[n].flit.tail = data_flits == '0;
+        node_rtr_flit[n].flit.payload = head_to_payload(head);
+        node_rtr_flit[n].flit.payload[WATCH_BIT] = inject_start_watch[n];
+        node_rtr_flit[n].flit.payload[INDEX_LSB+:INDEX_W] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
+      for (int unsigned n = 0; n < NUM_NODES; n++) begin
+        for (int unsigned v = 0; v < NUM_VCS; v++) begin
+          inject_credit_q[n][v] <= count_t'(VC_DEPTH);
+        end
+      end
+      packet_left_q  <= '0;
+      packet_index_q <= '0;
+      packet_watch_q <= '0;
+    end else begin
+      for (int unsigned n = 0; n < NUM_NODES; n++) begin
+        for (int unsigned v = 0; v < NUM_VCS; v++) begin
+          inject_credit_q[n][v] <= inject_credit_q[n][v] + count_t'(rtr_node_credit[n][v])
+              - count_t'(inject_spend[n][v]);
+          if (inject_spend[n][v] && inject_open[n]) begin
+            packet_left_q[n][v]  <= packet_left_q[n][v] - count_t'(1);
+            packet_index_q[n][v] <= packet_index_q[n][v] + index_t'(1);
+          end else if (inject_spend[n][v]) begin
+            packet_left_q[n][v]  <= count_t'(inject_length[n]) - count_t'(1);
+            packet_index_q[n][v] <= index_t'(1);
+            packet_watch_q[n][v] <= inject_start_watch[n];
+          end
+        end
+      end
+    end
+  end
+
+  // Ejection buffers return credits from a flop, never more than they hold
+  count_t [NUM_NODES-1:0][NUM_VCS-1:0] eject_held_q;
+  logic   [NUM_NODES-1:0][NUM_VCS-1:0] eject_return_q;
+  logic   [NUM_NODES-1:0][NUM_VCS-1:0] eject_return_d;
+
+  always_comb begin
+    for (int unsigned n = 0; n < NUM_NODES; n++) begin
+      for (int unsigned v = 0; v < NUM_VCS; v++) begin
+        eject_return_d[n][v] = eject_pop[n][v] && (eject_held_q[n][v] != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
+      eject_held_q   <= '0;
+      eject_return_q <= '0;
+    end else begin
+      for (int unsigned n = 0; n < NUM_NODES; n++) begin
+        for (int unsigned v = 0; v < NUM_VCS; v++) begin
+          eject_held_q[n][v] <= eject_held_q[n][v] + count_t'(rtr_node_flit[n].valid &&
+              (rtr_node_flit[n].flit.vc == vc_t'(v))) - count_t'(eject_return_d[n][v]);
+        end
+      end
+      eject_return_q <= eject_return_d;
+    end
+  end
+
+  assign node_rtr_credit = eject_return_q;
+
+  // Watched packet at injection and ejection
+  logic [NUM_NODES-1:0] eject_watch;
+  logic [NUM_NODES-1:0] eject_other;
+  index_t [NUM_NODES-1:0] eject_index;
+  logic eject_open;
+
+  always_comb begin
+    eject_open = (eject_next_q != '0) && (eject_next_q != watch_length_q);
+    for (int unsigned n = 0; n < NUM_NODES; n++) begin
+      eject_watch[n] = rtr_node_flit[n].valid && flit_watched(rtr_node_flit[n].flit.payload);
+      eject_index[n] = flit_index(rtr_node_flit[n].flit.payload);
+      eject_other[n] = rtr_node_flit[n].valid && !flit_watched(rtr_node_flit[n].flit.payload) &&
+          (rtr_node_flit[n].flit.vc == watch_vc_q) && (node_t'(n) == watch_dst_q);
+    end
+  end
+
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
+      watch_used_q   <= 1'b0;
+      watch_dst_q    <= '0;
+      watch_vc_q     <= '0;
+      watch_length_q <= '0;
+      eject_next_q   <= '0;
+    end else begin
+      for (int unsigned n = 0; n < NUM_NODES; n++) begin
+        if (inject_start_watch[n]) begin
+          watch_used_q   <= 1'b1;
+          watch_dst_q    <= node_t'(inject_dst[n]);
+          watch_vc_q     <= inject_vc[n];
+          watch_length_q <= inject_length[n];
+        end
+      end
+      if (|eject_watch) eject_next_q <= eject_next_q + index_t'(1);
+    end
+  end
+
+  assign watch_injected  = watch_used_q;
+  assign watch_delivered = watch_used_q && (eject_next_q == watch_length_q);
+
+`ifdef FORMAL
+  // Reset in the first cycle only
+  logic reset_done_q = 1'b0;
+
+  always_ff @(posedge clk_noc) reset_done_q <= 1'b1;
+
+  always_comb begin
+    assume (rst_noc_n == reset_done_q);
+  end
+
+  // Immediate form for the proofs, one assertion for the ejection checks
+  logic eject_ok;
+
+  always_comb begin
+    eject_ok = (eject_watch & (eject_watch - 1'b1)) == '0;
+    for (int unsigned n = 0; n < NUM_NODES; n++) begin
+      if (eject_watch[n]) begin
+        eject_ok = eject_ok && watch_used_q && (node_t'(n) == watch_dst_q) &&
+            (rtr_node_flit[n].flit.vc == watch_vc_q) &&
+            (eject_index[n] == eject_next_q) &&
+            (eject_next_q != watch_length_q) && (rtr_node_flit[n].flit.head == (eject_next_q == '0))
+            && (rtr_node_flit[n].flit.tail == (eject_next_q + index_t'(1) == watch_length_q));
+      end
+      eject_ok = eject_ok && !(eject_other[n] && eject_open);
+    end
+  end
+
+`ifdef WP_CHECK_DELIVERY
+  always_comb begin
+    if (rst_noc_n) assert (eject_ok);
+  end
+`endif
+`else
+  // Concurrent forms for simulation
+  for (genvar n = 0; n < NUM_NODES; n++) begin : g_node
+    eject_watch_in_order :
+    assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+        eject_watch[n] |->
+        watch_used_q && node_t'(n) == watch_dst_q &&
+        rtr_node_flit[n].flit.vc == watch_vc_q &&
+        eject_index[n] == eject_next_q && eject_next_q != watch_length_q &&
+        rtr_node_flit[n].flit.head == (eject_next_q == '0) &&
+        rtr_node_flit[n].flit.tail == (eject_next_q + index_t'(1) == watch_length_q));
+    eject_watch_contiguous :
+    assert property (@(posedge clk_noc) disable iff (!rst_noc_n) !(eject_other[n] && eject_open));
+  end
+
+  eject_watch_single :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n) (eject_watch & (eject_watch - 1'b1)) == '0);
+`endif
+
+endmodule
