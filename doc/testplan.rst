@@ -297,6 +297,18 @@ Cover points
    * - Error log overflow and clear, interrupt enables
      - ``decode_error_order``, ``registers``
 
+Mutants
+-------
+
+``dv/mutants.tsv`` holds 30 one-line RTL faults, half in control logic, drawn
+with ``shuf`` at a fixed seed by ``scripts/mutants.sh draw``. Each row names
+the unit, the line, the old and new text, and the test that should catch it.
+``scripts/mutants.sh run [ROW...]`` copies the repository into
+``build/mutants/<row>``, applies the row and runs its test. A ``FAIL`` line or
+an assertion stop is a kill, as is the harness watchdog. A wall-clock time-out
+is not a kill, and a copy that does not build removes its row. Later draws only
+add rows.
+
 Not yet covered
 ---------------
 
