@@ -224,7 +224,8 @@ Runs
      - 352,280
      - 42 s
 
-At three slots per VC the last-free-landing-slot case needs more packets than
+Times were measured on a shared machine and vary with its load. At three
+slots per VC the last-free-landing-slot case needs more packets than
 the model injects, so that cover point is dropped from the run. Every other
 cover point is reached in the runs that carry it.
 
@@ -263,8 +264,8 @@ router or initiator testbench.
        buffer holds a flit, or it has no landing token for router 2), and
        router 1's non-aged local winner turns at router 2. Under rule 2 the
        link from router 1 stays idle, router 2's grant goes unused and is
-       given back, and the aged flit lands at router 1. Reached in every run
-       (cover point).
+       given back, and the aged flit lands at router 1. Reached in both
+       rows of four (cover point).
      - The same case in the router testbench, with both local reasons.
    * - Landing token given back twice
      - Row of five: a flit from router 0 to router 4 is granted by routers 2
