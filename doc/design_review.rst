@@ -126,9 +126,13 @@ Second review
        B, which plans to turn at R2. R2 ranks A above B by the static order and
        sets its bypass for A, so B is carried on to R3 with no slot reserved.
      - high
-     - The bypass arbitration rule is fixed with the Murphi bypass model before
-       the bypass RTL is written and is recorded in the models document.
-     - Murphi bypass model. The router case waits for the bypass control.
+     - The Murphi bypass model reproduced the fault and settled the rule. A
+       router grants an output only to the top-ranked request for it, and if
+       that request cannot pass for a local reason the link stays idle for the
+       cycle. No lower-ranked request is promoted. Both ends of a link rank the
+       same set of requests, including those that stop at the receiver.
+     - Murphi bypass model (``make model``). The router case waits for the
+       bypass control, which has not landed.
    * - S2
      - A network reset alone clears the network-side pointers of an idle FIFO at
        once. If the cleared pointer reaches the tile clock before the reset

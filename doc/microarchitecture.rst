@@ -187,12 +187,15 @@ control is built.
 
 ``wp_mesh`` has the same parameters plus ``NODE_TABLE`` and exposes, per node,
 the router's local port: ``node_rtr_flit``, ``rtr_node_credit``,
-``rtr_node_flit`` and ``node_rtr_credit``, with the types above indexed by node.
+``rtr_node_flit`` and ``node_rtr_credit``, with the types above indexed by node,
+and takes ``regs_rtr_cfg`` for all its routers.
 
 Node attachment
 ---------------
 
-``wp_node`` connects a router's local port to the interfaces of its node.
+``wp_node`` connects a router's local port to the interfaces of its node. Its
+parameters are the mesh size, ``NODE_TABLE``, ``NODE_KIND`` and the build
+options, and its node number is the constant input ``node_id``.
 
 * Ejection: the router's local output writes into four ejection FIFOs of
   ``EJECT_DEPTH`` flits, one per VC. The router holds credits for them. The
@@ -285,6 +288,9 @@ clock crossing (or directly in the minimum build).
    * - ``clk_noc``, ``rst_noc_n``
      - in
      - logic
+   * - ``node_id``
+     - in
+     - ``node_t``, constant node number
    * - ``tile_rst_sync_n``
      - in
      - logic, tile reset synchronized to the network clock, low in reset
@@ -314,8 +320,9 @@ clock crossing (or directly in the minimum build).
      - ``ini_stat_t``, per class: a completion pulse with its latency, and a
        stall pulse
 
-Parameters: ``MESH_X``, ``MESH_Y``, ``NODE_TABLE``, ``NODE_ID``,
-``HAS_REGULATORS``.
+Parameters: ``MESH_X``, ``MESH_Y``, ``NODE_TABLE``, ``HAS_REGULATORS``. The
+node number is a constant input rather than a parameter, so that every node of
+one kind shares one module in simulation and synthesis.
 
 The read table has 64 entries, one per accepted AR. The data array has 64 slots
 of 128 bytes in ``wp_ram_1r1w`` (256 words of 256 bits), one slot per read chunk,
@@ -340,6 +347,9 @@ through the clock crossing.
    * - ``clk_noc``, ``rst_noc_n``
      - in
      - logic
+   * - ``node_id``
+     - in
+     - ``node_t``, constant node number
    * - ``tile_rst_sync_n``
      - in
      - logic, tile reset synchronized to the network clock, low in reset
@@ -362,8 +372,9 @@ through the clock crossing.
      - out
      - logic
 
-Parameters: ``MESH_X``, ``MESH_Y``, ``NODE_TABLE``, ``NODE_ID``, ``RD_ENTRIES``
-and ``WR_ENTRIES`` (64 and 32 at HBM ports, 16 and 16 elsewhere).
+Parameters: ``MESH_X``, ``MESH_Y``, ``NODE_TABLE``, ``RD_ENTRIES`` and
+``WR_ENTRIES`` (64 and 32 at HBM ports, 16 and 16 elsewhere), with ``node_id`` a
+constant input as above.
 
 The AXI ID at the subordinate is ``{src, axi_id}`` of the request head.
 
@@ -371,16 +382,116 @@ Clock crossing and resets
 -------------------------
 
 ``wp_axi_cdc`` is parameterized by the port's request and response bundle types
-and carries the five channels through ``wp_async_fifo`` instances. Its manager
-side faces the AXI manager (the tile for an initiator port, the network for a
-target port). It also synchronizes each side's reset into the other side and
-provides ``tile_rst_sync_n`` for the network-side units. Either reset clears
-both halves of every FIFO, and neither side accepts or presents a transfer until
-both halves have left reset.
+(``req_t``, ``rsp_t``) and by the FIFO depths, and carries the five channels
+through ``wp_async_fifo`` instances. Its manager side faces the AXI manager (the
+tile for an initiator port, the network for a target port).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``mgr_clk``, ``mgr_rst_n``
+     - in
+     - manager-side clock and asynchronous reset
+   * - ``mgr_req``, ``mgr_rsp``
+     - in, out
+     - manager-side bundles
+   * - ``mgr_peer_rst_n``
+     - out
+     - low while the subordinate side is in reset or the crossing is not yet
+       open, synchronized to ``mgr_clk``
+   * - ``sub_clk``, ``sub_rst_n``
+     - in
+     - subordinate-side clock and asynchronous reset
+   * - ``sub_req``, ``sub_rsp``
+     - out, in
+     - subordinate-side bundles
+   * - ``sub_peer_rst_n``
+     - out
+     - low while the manager side is in reset or the crossing is not yet open,
+       synchronized to ``sub_clk``
+
+A network-side unit takes its ``tile_rst_sync_n`` from the peer reset output of
+its side. Each reset resets only its own domain. The other side learns of it
+through a synchronizer, blocks its interface, and the crossing pointers are
+cleared only after both sides have blocked. The clock-crossing document gives
+the handshake and its requirements.
+
+``wp_rst_sync`` (``clk``, ``rst_async_n``, ``rst_sync_n``, parameter
+``STAGES``) asserts asynchronously and releases after ``STAGES`` clock edges.
+``wp_noc`` passes ``rst_noc_n`` through one such synchronizer for the whole
+network domain.
 
 In the minimum build the tile port connects directly to the network side and
 the tile runs on the network clock. ``tile_rst_n`` still resets the tile side
 and passes through ``wp_rst_sync``.
+
+Width converter
+---------------
+
+``wp_axi_dwc`` sits on the network side of the crossings of a peripheral node.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``clk_noc``
+     - in
+     - network clock
+   * - ``rst_ini_n``, ``rst_tgt_n``
+     - in
+     - reset of the initiator and target directions
+   * - ``tile_dwc_ini_req``, ``dwc_tile_ini_rsp``
+     - in, out
+     - 64-bit initiator side (``ini64``)
+   * - ``dwc_ni_ini_req``, ``ni_dwc_ini_rsp``
+     - out, in
+     - 256-bit side toward ``wp_ni_init`` (``ini256``)
+   * - ``ni_dwc_tgt_req``, ``dwc_ni_tgt_rsp``
+     - in, out
+     - 256-bit side from ``wp_ni_targ`` (``tgt256``)
+   * - ``dwc_tile_tgt_req``, ``tile_dwc_tgt_rsp``
+     - out, in
+     - 64-bit subordinate side (``tgt64``)
+
+Toward the initiator interface, addresses and AxSIZE pass unchanged and write
+data and strobes are steered onto the lanes of each beat's address. Read data is
+folded from the four 64-bit lanes by OR, which relies on the initiator interface
+returning zero outside each beat's lanes. Toward the subordinate, each 256-bit
+beat becomes up to four 64-bit beats, and a FIXED burst wider than 8 bytes
+becomes one INCR burst per beat with its write responses merged. Such a split
+FIXED read waits until no other read is outstanding, so its bursts never
+interleave with another ID. At most ``TRACK_DEPTH`` (4) reads and 4 writes are
+outstanding in each direction.
+
+Bypass control
+--------------
+
+The bypass control (``wp_router_bypass``) is not built yet. Its rules were
+settled with the Murphi model of the protocol (Murphi models document), and the
+RTL must follow them:
+
+* Both ends of a link see exactly the same setup requests for it, including
+  those that stop at the receiver, and rank them by one order: aged first, then
+  nearer source, with the local winner at distance 0.
+* A router grants an output only to the top-ranked request for it. A passing
+  request is granted only when it is also the top request of the incoming link,
+  the input buffer of its VC is empty with no write registered this cycle, the
+  router holds a credit (the flit stops at the next router) or the landing
+  token (it passes the next router), and the output VC is free for a head or
+  held by that input for a body flit. Otherwise the link stays idle for the
+  cycle, and a lower-ranked request is never promoted.
+* Every reservation is made when the setup decision is registered. A router
+  whose registered bypass sees no flit gives back its own credit, or its token
+  unless it has already come back, and frees any output VC it claimed. A landing
+  token comes straight back when the next router's registered decision lets the
+  same request pass.
+* Local allocation offers only flits that already hold their first-hop credit or
+  token and their output VC.
 
 Register block
 --------------

@@ -60,11 +60,11 @@ module tb_ni_init;
       .MESH_X(2),
       .MESH_Y(2),
       .NODE_TABLE(NodeTable),
-      .NODE_ID(NodeId),
       .HAS_REGULATORS(1'b0)
   ) dut (
       .clk_noc           (clk),
       .rst_noc_n         (rst_noc_n),
+      .node_id           (node_t'(NodeId)),
       .tile_rst_sync_n   (tile_rst_sync_n),
       .tile_ni_axi_req   (axi_req),
       .ni_tile_axi_rsp   (axi_rsp),

@@ -30,12 +30,12 @@ module tb_ni_targ;
       .MESH_X    (6),
       .MESH_Y    (6),
       .NODE_TABLE(default_node_table(6, 6, 1'b0)),
-      .NODE_ID   (NODE_ID),
       .RD_ENTRIES(RD_ENTRIES),
       .WR_ENTRIES(WR_ENTRIES)
   ) dut (
       .clk_noc            (clk_noc),
       .rst_noc_n          (rst_noc_n),
+      .node_id            (node_t'(NODE_ID)),
       .tile_rst_sync_n    (tile_rst_sync_n),
       .ni_tile_axi_req    (axi_req),
       .tile_ni_axi_rsp    (axi_rsp),

@@ -7,12 +7,12 @@ module wp_ni_init
     parameter int unsigned MESH_X = 2,
     parameter int unsigned MESH_Y = 2,
     parameter node_table_t NODE_TABLE = default_node_table(MESH_X, MESH_Y, 1'b0),
-    parameter int unsigned NODE_ID = 0,
     parameter bit HAS_REGULATORS = 1'b0
 ) (
-    input logic clk_noc,
-    input logic rst_noc_n,
-    input logic tile_rst_sync_n,
+    input logic  clk_noc,
+    input logic  rst_noc_n,
+    input node_t node_id,
+    input logic  tile_rst_sync_n,
 
     // AXI port of the tile
     input  wp_axi_pkg::ini256_req_t tile_ni_axi_req,
@@ -37,7 +37,6 @@ module wp_ni_init
     output ini_stat_t  ni_regs_stat
 );
 
-  localparam node_t NodeId = node_t'(NODE_ID);
   localparam int unsigned NUM_ERR_SOURCES = 4;
 
   // Regulator settings are not used until the regulator is attached
@@ -373,11 +372,11 @@ module wp_ni_init
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_inject
     wp_ni_init_inject #(
-        .CLASS  (traffic_class_e'(c)),
-        .NODE_ID(NodeId)
+        .CLASS(traffic_class_e'(c))
     ) inject_i (
         .clk_noc        (clk_noc),
         .rst_noc_n      (rst_noc_n),
+        .node_id        (node_id),
         .halt           (halt),
         .fw_cfg         (regs_ni_fw),
         .tenant         (regs_ni_cfg.tenant),

@@ -4,11 +4,11 @@ module wp_ni_init_inject
   import wp_pkg::*;
   import wp_ni_init_pkg::*;
 #(
-    parameter traffic_class_e CLASS   = CLASS_LATENCY,
-    parameter node_t          NODE_ID = '0
+    parameter traffic_class_e CLASS = CLASS_LATENCY
 ) (
     input logic clk_noc,
     input logic rst_noc_n,
+    input node_t node_id,
     input logic halt,
     input fw_cfg_t fw_cfg,
     input logic [TENANT_W-1:0] tenant,
@@ -152,7 +152,7 @@ module wp_ni_init_inject
   always_comb begin
     rd_head = '0;
     rd_head.dst = rd_chunk.dst;
-    rd_head.src = NODE_ID;
+    rd_head.src = node_id;
     rd_head.mtype = MSG_RD_REQ;
     rd_head.tclass = CLASS;
     rd_head.tenant = tenant;
@@ -171,7 +171,7 @@ module wp_ni_init_inject
 
     wr_head = '0;
     wr_head.dst = wr_chunk.dst;
-    wr_head.src = NODE_ID;
+    wr_head.src = node_id;
     wr_head.mtype = MSG_WR_REQ;
     wr_head.tclass = CLASS;
     wr_head.tenant = tenant;

@@ -7,13 +7,13 @@ module wp_ni_targ
     parameter int unsigned MESH_X = 6,
     parameter int unsigned MESH_Y = 6,
     parameter node_table_t NODE_TABLE = default_node_table(MESH_X, MESH_Y, 1'b0),
-    parameter int unsigned NODE_ID = 0,
     parameter int unsigned RD_ENTRIES = 16,
     parameter int unsigned WR_ENTRIES = 16
 ) (
-    input logic clk_noc,
-    input logic rst_noc_n,
-    input logic tile_rst_sync_n,
+    input logic  clk_noc,
+    input logic  rst_noc_n,
+    input node_t node_id,
+    input logic  tile_rst_sync_n,
 
     // Subordinate port
     output wp_axi_pkg::tgt256_req_t ni_tile_axi_req,
@@ -389,7 +389,6 @@ module wp_ni_targ
   // Response injection per class
   for (genvar tclass = 0; tclass < NUM_CLASSES; tclass++) begin : g_inject
     wp_ni_targ_inject #(
-        .NODE_ID   (NODE_ID),
         .TCLASS    (traffic_class_e'(tclass)),
         .RD_ENTRIES(RD_ENTRIES),
         .WR_ENTRIES(WR_ENTRIES),
@@ -397,6 +396,7 @@ module wp_ni_targ
     ) u_inject (
         .clk_noc          (clk_noc),
         .rst_noc_n        (rst_noc_n),
+        .node_id          (node_id),
         .now              (now_q),
         .ans_push         (ans_push[tclass]),
         .ans_info         (ans_info[tclass]),

@@ -4,7 +4,6 @@ module wp_ni_targ_inject
   import wp_pkg::*;
   import wp_ni_targ_pkg::*;
 #(
-    parameter int unsigned NODE_ID = 0,
     parameter traffic_class_e TCLASS = CLASS_LATENCY,
     parameter int unsigned RD_ENTRIES = 16,
     parameter int unsigned WR_ENTRIES = 16,
@@ -16,6 +15,7 @@ module wp_ni_targ_inject
 ) (
     input logic clk_noc,
     input logic rst_noc_n,
+    input node_t node_id,
     input logic [TIME_W-1:0] now,
 
     // Direct answers
@@ -247,7 +247,7 @@ module wp_ni_targ_inject
   always_comb begin
     head = '0;
     head.dst = sel_info_q.src;
-    head.src = node_t'(NODE_ID);
+    head.src = node_id;
     head.mtype = sel_info_q.write ? MSG_WR_RSP : MSG_RD_RSP;
     head.tclass = TCLASS;
     head.urgency = sel_info_q.urgency;

@@ -148,12 +148,13 @@ module wp_noc #(
         .MESH_X        (MESH_X),
         .MESH_Y        (MESH_Y),
         .NODE_TABLE    (NODE_TABLE),
-        .NODE_ID       (node),
+        .NODE_KIND     (NODE_TABLE[node]),
         .HAS_REGULATORS(HAS_REGULATORS),
         .HAS_CDC       (HAS_CDC)
     ) u_node (
         .clk_noc             (clk_noc),
         .rst_noc_n           (rst_noc_sync_n),
+        .node_id             (wp_pkg::node_t'(node)),
         .tile_clk            (tile_clk[node]),
         .tile_rst_n          (tile_rst_n[node]),
         .ini_wide_req        (node_ini_wide_req),

@@ -4,12 +4,13 @@ module wp_node #(
     parameter int unsigned MESH_X = 6,
     parameter int unsigned MESH_Y = 6,
     parameter wp_pkg::node_table_t NODE_TABLE = wp_pkg::default_node_table(MESH_X, MESH_Y, 1'b0),
-    parameter int unsigned NODE_ID = 0,
+    parameter wp_pkg::node_kind_e NODE_KIND = wp_pkg::KIND_COMPUTE,
     parameter bit HAS_REGULATORS = 1'b1,
     parameter bit HAS_CDC = 1'b1
 ) (
     input logic clk_noc,
     input logic rst_noc_n,
+    input wp_pkg::node_t node_id,
     input logic tile_clk,
     input logic tile_rst_n,
 
@@ -38,7 +39,7 @@ module wp_node #(
     output logic               tgt_regs_fenced
 );
 
-  localparam wp_pkg::node_kind_e KIND = NODE_TABLE[NODE_ID];
+  localparam wp_pkg::node_kind_e KIND = NODE_KIND;
   localparam bit HAS_INITIATOR = wp_pkg::kind_has_initiator(KIND);
   localparam bit HAS_TARGET = wp_pkg::kind_has_target(KIND);
   localparam bit IS_NARROW = wp_pkg::kind_is_narrow(KIND);
@@ -121,11 +122,11 @@ module wp_node #(
         .MESH_X        (MESH_X),
         .MESH_Y        (MESH_Y),
         .NODE_TABLE    (NODE_TABLE),
-        .NODE_ID       (NODE_ID),
         .HAS_REGULATORS(HAS_REGULATORS)
     ) u_ni_init (
         .clk_noc           (clk_noc),
         .rst_noc_n         (rst_noc_n),
+        .node_id           (node_id),
         .tile_rst_sync_n   (ini_tile_rst_sync_n),
         .tile_ni_axi_req   (tile_ni_ini_req),
         .ni_tile_axi_rsp   (ni_tile_ini_rsp),
@@ -176,12 +177,12 @@ module wp_node #(
         .MESH_X    (MESH_X),
         .MESH_Y    (MESH_Y),
         .NODE_TABLE(NODE_TABLE),
-        .NODE_ID   (NODE_ID),
         .RD_ENTRIES(RD_ENTRIES),
         .WR_ENTRIES(WR_ENTRIES)
     ) u_ni_targ (
         .clk_noc            (clk_noc),
         .rst_noc_n          (rst_noc_n),
+        .node_id            (node_id),
         .tile_rst_sync_n    (tgt_tile_rst_sync_n),
         .ni_tile_axi_req    (ni_tile_tgt_req),
         .tile_ni_axi_rsp    (tile_ni_tgt_rsp),
