@@ -35,8 +35,10 @@ module wp_regs_checker #(
   ));
 
   // Subordinate responses
+  // Start from the second sampled reset cycle, because random initial state
+  // leaves flops unreset until the first edge when reset begins at time zero
   no_ready_in_reset :
-  assert property (@(posedge clk_noc) !rst_noc_n |-> !regs_apb_rsp.pready);
+  assert property (@(posedge clk_noc) !rst_noc_n ##1 !rst_noc_n |-> !regs_apb_rsp.pready);
 
   zero_wait_states :
   assert property (@(posedge clk_noc) disable iff (!rst_noc_n) access && $past(
