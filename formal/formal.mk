@@ -27,7 +27,11 @@ FORMAL_SOURCES := rtl/wp_pkg.sv rtl/common/wp_fifo.sv rtl/common/wp_rr_arbiter.s
 FORMAL_TASKS := $(shell sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/s/ .*//p}' $(FORMAL_SBY))
 
 .PHONY: formal formal-sva formal-proofs
-formal: formal-sva formal-proofs
+formal:
+	@status=0; \
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-sva || status=1; \
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-proofs || status=1; \
+	exit $$status
 
 # Concurrent forms in Verilator with random stimulus
 formal-sva:

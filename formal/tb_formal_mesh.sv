@@ -59,8 +59,19 @@ module tb_formal_mesh;
   // Drive new random inputs away from the active edge
   always @(negedge clk_noc) begin
     for (int unsigned n = 0; n < NUM_NODES; n++) begin
-      inject_valid[n] = !draining && chance(inject_rate);
+      inject_valid[n] = chance(inject_rate);
       inject_vc[n] = vc_t'($urandom_range(NUM_VCS - 1));
+
+      // While draining, only finish packets already started, so no output VC stays held
+      if (draining) begin
+        inject_valid[n] = 1'b0;
+        for (int unsigned v = 0; v < NUM_VCS; v++) begin
+          if (u_formal.packet_left_q[n][v] != '0) begin
+            inject_valid[n] = 1'b1;
+            inject_vc[n] = vc_t'(v);
+          end
+        end
+      end
       inject_dst[n] = DST_W'($urandom_range(NUM_NODES - 1));
       inject_data_flits[n] = DATA_FLITS_W'($urandom_range(7));
       inject_urgency[n] = URGENCY_W'($urandom_range(3));
