@@ -54,6 +54,8 @@ module wp_axi_cdc #(
   ar_bits_t sub_ar;
   logic mgr_open_q;
   logic sub_open_q;
+  logic mgr_open;
+  logic sub_open;
 
   // Release each reset in its own domain
   wp_rst_sync #(
@@ -80,14 +82,14 @@ module wp_axi_cdc #(
   ) u_aw_fifo (
       .push_clk(mgr_clk),
       .push_rst_n(mgr_rst_sync_n),
-      .push_valid(mgr_req.aw_valid && mgr_open_q),
+      .push_valid(mgr_req.aw_valid && mgr_open),
       .push_ready(mgr_aw_ready),
       .push_data(mgr_req.aw),
       .push_running(mgr_running[0]),
       .pop_clk(sub_clk),
       .pop_rst_n(sub_rst_sync_n),
       .pop_valid(sub_aw_valid),
-      .pop_ready(sub_rsp.aw_ready && sub_open_q),
+      .pop_ready(sub_rsp.aw_ready && sub_open),
       .pop_data(sub_aw),
       .pop_running(sub_running[0])
   );
@@ -100,14 +102,14 @@ module wp_axi_cdc #(
   ) u_w_fifo (
       .push_clk(mgr_clk),
       .push_rst_n(mgr_rst_sync_n),
-      .push_valid(mgr_req.w_valid && mgr_open_q),
+      .push_valid(mgr_req.w_valid && mgr_open),
       .push_ready(mgr_w_ready),
       .push_data(mgr_req.w),
       .push_running(mgr_running[1]),
       .pop_clk(sub_clk),
       .pop_rst_n(sub_rst_sync_n),
       .pop_valid(sub_w_valid),
-      .pop_ready(sub_rsp.w_ready && sub_open_q),
+      .pop_ready(sub_rsp.w_ready && sub_open),
       .pop_data(sub_w),
       .pop_running(sub_running[1])
   );
@@ -120,14 +122,14 @@ module wp_axi_cdc #(
   ) u_ar_fifo (
       .push_clk(mgr_clk),
       .push_rst_n(mgr_rst_sync_n),
-      .push_valid(mgr_req.ar_valid && mgr_open_q),
+      .push_valid(mgr_req.ar_valid && mgr_open),
       .push_ready(mgr_ar_ready),
       .push_data(mgr_req.ar),
       .push_running(mgr_running[2]),
       .pop_clk(sub_clk),
       .pop_rst_n(sub_rst_sync_n),
       .pop_valid(sub_ar_valid),
-      .pop_ready(sub_rsp.ar_ready && sub_open_q),
+      .pop_ready(sub_rsp.ar_ready && sub_open),
       .pop_data(sub_ar),
       .pop_running(sub_running[2])
   );
@@ -140,14 +142,14 @@ module wp_axi_cdc #(
   ) u_b_fifo (
       .push_clk(sub_clk),
       .push_rst_n(sub_rst_sync_n),
-      .push_valid(sub_rsp.b_valid && sub_open_q),
+      .push_valid(sub_rsp.b_valid && sub_open),
       .push_ready(sub_b_ready),
       .push_data(sub_rsp.b),
       .push_running(sub_running[3]),
       .pop_clk(mgr_clk),
       .pop_rst_n(mgr_rst_sync_n),
       .pop_valid(mgr_b_valid),
-      .pop_ready(mgr_req.b_ready && mgr_open_q),
+      .pop_ready(mgr_req.b_ready && mgr_open),
       .pop_data(mgr_b),
       .pop_running(mgr_running[3])
   );
@@ -160,14 +162,14 @@ module wp_axi_cdc #(
   ) u_r_fifo (
       .push_clk(sub_clk),
       .push_rst_n(sub_rst_sync_n),
-      .push_valid(sub_rsp.r_valid && sub_open_q),
+      .push_valid(sub_rsp.r_valid && sub_open),
       .push_ready(sub_r_ready),
       .push_data(sub_rsp.r),
       .push_running(sub_running[4]),
       .pop_clk(mgr_clk),
       .pop_rst_n(mgr_rst_sync_n),
       .pop_valid(mgr_r_valid),
-      .pop_ready(mgr_req.r_ready && mgr_open_q),
+      .pop_ready(mgr_req.r_ready && mgr_open),
       .pop_data(mgr_r),
       .pop_running(mgr_running[4])
   );
@@ -175,25 +177,25 @@ module wp_axi_cdc #(
   // Assemble the bundles
   always_comb begin
     mgr_rsp = '0;
-    mgr_rsp.aw_ready = mgr_aw_ready && mgr_open_q;
-    mgr_rsp.w_ready = mgr_w_ready && mgr_open_q;
-    mgr_rsp.b_valid = mgr_b_valid && mgr_open_q;
+    mgr_rsp.aw_ready = mgr_aw_ready && mgr_open;
+    mgr_rsp.w_ready = mgr_w_ready && mgr_open;
+    mgr_rsp.b_valid = mgr_b_valid && mgr_open;
     mgr_rsp.b = mgr_b;
-    mgr_rsp.ar_ready = mgr_ar_ready && mgr_open_q;
-    mgr_rsp.r_valid = mgr_r_valid && mgr_open_q;
+    mgr_rsp.ar_ready = mgr_ar_ready && mgr_open;
+    mgr_rsp.r_valid = mgr_r_valid && mgr_open;
     mgr_rsp.r = mgr_r;
   end
 
   always_comb begin
     sub_req = '0;
-    sub_req.aw_valid = sub_aw_valid && sub_open_q;
+    sub_req.aw_valid = sub_aw_valid && sub_open;
     sub_req.aw = sub_aw;
-    sub_req.w_valid = sub_w_valid && sub_open_q;
+    sub_req.w_valid = sub_w_valid && sub_open;
     sub_req.w = sub_w;
-    sub_req.b_ready = sub_b_ready && sub_open_q;
-    sub_req.ar_valid = sub_ar_valid && sub_open_q;
+    sub_req.b_ready = sub_b_ready && sub_open;
+    sub_req.ar_valid = sub_ar_valid && sub_open;
     sub_req.ar = sub_ar;
-    sub_req.r_ready = sub_r_ready && sub_open_q;
+    sub_req.r_ready = sub_r_ready && sub_open;
   end
 
   // A side opens once all five of its halves run, and its peer counts as in reset
@@ -215,7 +217,11 @@ module wp_axi_cdc #(
     end
   end
 
-  assign mgr_peer_rst_n = mgr_open_q;
-  assign sub_peer_rst_n = sub_open_q;
+  // Close a side as soon as its first half stops, so a valid never falls while
+  // the units behind the side still see the peer running
+  assign mgr_open = mgr_open_q && &mgr_running;
+  assign sub_open = sub_open_q && &sub_running;
+  assign mgr_peer_rst_n = mgr_open;
+  assign sub_peer_rst_n = sub_open;
 
 endmodule
