@@ -132,9 +132,13 @@ Transactions at initiator ports
 An initiator port accepts every AXI4 burst: INCR of 1 to 256 beats, WRAP of 2,
 4, 8 or 16 beats and FIXED of 1 to 16 beats, of any size up to the data width,
 aligned or unaligned, with any write strobes. Each port keeps up to 64 reads and
-32 writes outstanding. ARREADY stays high while the read table has a free entry
-and AWREADY while the write table has one, apart from the waits listed below. At
-most one AR and one AW are accepted per cycle. WREADY is given only to beats of
+32 writes outstanding in its tables. ARREADY stays high while the read table has
+a free entry and AWREADY while the write table has one, apart from the waits
+listed below. Behind a full table, two more ARs and two more AWs can wait in the
+port's acceptance queue, and with clock crossing the crossing FIFO holds four
+more of each, so a port accepts at least 64 reads and 32 writes and at most 70
+and 38 before its READY falls. At most one AR and one AW are accepted per
+cycle. WREADY is given only to beats of
 a write whose AW has been accepted, and W beats follow AW order.
 
 A read returns exactly ``AxLEN + 1`` beats with RLAST on the last one. Beats of
@@ -163,8 +167,9 @@ Ordering
      - the target sees them in AW order, so the later one wins on a shared byte
    * - One ID used in both classes
      - a transaction waits, before it leaves the port, until every live
-       transaction of that ID in the other class has finished. Order per ID
-       is kept. ARREADY or AWREADY may stay low while it waits.
+       transaction of that ID and direction in the other class has finished. A
+       read waits only for reads and a write only for writes. Order per ID is
+       kept. ARREADY or AWREADY may stay low while it waits.
    * - Reads and writes with different IDs, or a read and a write with any IDs
      - order is free, as in AXI4. Wait for B before reading data you wrote.
    * - Two initiators writing one address
@@ -268,7 +273,9 @@ response. When the count reaches the stall limit register, the target is fenced:
 it answers every outstanding and every new request with SLVERR, as for a tile in
 reset, so the mesh drains and other tenants keep their bandwidth. The fenced
 status bit is set and ``irq_error`` is raised if enabled. Writing 1 to the bit
-ends the fence. A stall limit of 0 disables the fence.
+ends the fence. A stall limit of 0 disables the fence. Responses that the
+subordinate returns later for transactions already answered are dropped, also
+after the fence has been cleared.
 
 Resets
 ------
@@ -476,7 +483,9 @@ every initiator port.
      - bulk-class counters (0)
 
 The error kind is 1 for a read decode error, 2 for a write decode error, 3 for a
-read firewall error and 4 for a write firewall error. The log keeps the first
+read firewall error and 4 for a write firewall error. The logged address is the
+burst's start address for a decode error, and the address of the first beat of
+the first failing chunk for a firewall error. The log keeps the first
 error after it was cleared. A later error increments the count and sets
 OVERFLOW. ``irq_error`` is high while any enabled log holds an error or any
 target is fenced, with the matching ``IRQ_ENABLE`` bit set.
