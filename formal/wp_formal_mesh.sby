@@ -16,11 +16,11 @@ hol_mesh2x2_hop4 hol
 
 [options]
 buffer: mode bmc
-buffer: depth 10
+buffer: depth 8
 delivery: mode bmc
 delivery: depth 6
 hol: mode bmc
-hol: depth 30
+hol: depth 26
 
 [engines]
 buffer: abc bmc3
