@@ -30,11 +30,12 @@ SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 TEST_TARGETS :=
 BUILD_INDEPENDENT_TARGETS :=
 
-.PHONY: all lint elab test model help clean
+.PHONY: all lint elab test model mutants help clean
 all: lint test elab
 
 include $(sort $(wildcard dv/*/test.mk))
 -include model/model.mk
+-include formal/formal.mk
 
 # Lint: Verilator -Wall and slang on every shipped build
 lint:
@@ -76,6 +77,10 @@ test:
 	@BUILDS="$(BUILDS)" SEED=$(SEED) \
 	  BUILD_INDEPENDENT="$(BUILD_INDEPENDENT_TARGETS)" \
 	  scripts/run_tests.sh $(TEST_TARGETS)
+
+# Mutants: apply each row of dv/mutants.tsv to a copy and run the test named there
+mutants:
+	scripts/mutants.sh run
 
 help:
 	@echo "make lint test elab [BUILD=default|min] [SEED=N]"

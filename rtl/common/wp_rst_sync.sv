@@ -32,6 +32,9 @@ module wp_rst_sync #(
     end
   end
 
-  assign rst_sync_n = rst_q;
+  // Gate with the raw reset so the output is low whenever the input is. This also
+  // holds in simulation from random initial state, where a last stage that starts
+  // released sees no falling edge until the first clock.
+  assign rst_sync_n = rst_q && rst_async_n;
 
 endmodule
