@@ -215,10 +215,11 @@ Checkers
      - a waiting response flit is taken every cycle by one of the streams
    * - ``in_flight_not_free``, ``no_rsp_to_free_slot``,
        ``no_codes_to_free_slot``, ``alloc_only_free``, ``read_only_filled``,
+       ``rd_alloc_only_free``, ``wr_alloc_only_free``,
        ``no_rsp_to_free_write``, ``read_count``
      - slot and table invariants: no response or RAM read for a free or
-       unfilled slot, allocation only of a free slot, no write response for a
-       free entry
+       unfilled slot, allocation only of a free slot or table entry, no write
+       response for a free entry
 
 Testbench
 ---------
@@ -245,6 +246,11 @@ codes and order and B codes come from the model. Run it with
      - 64 reads of 256 bytes and 32 split writes with responses held. AR and
        AW must stay ready until both tables are full, and no further read is
        taken
+   * - ``write_table_full``
+     - 32 writes of 256 bytes with responses held, then a 33rd write with the
+       ID of live writes and, in a second round, with a new ID. The 33rd write
+       must not be injected until an entry frees, and every B must follow AW
+       order per ID once the responses are released
    * - ``bursts``
      - directed narrow, unaligned, WRAP, FIXED and exclusive reads and writes
    * - ``decode_err``

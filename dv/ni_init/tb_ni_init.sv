@@ -696,6 +696,51 @@ module tb_ni_init;
     check_stats();
   endtask
 
+  // A write past the 32 live entries must wait in the AW queue until one frees
+  task automatic case_write_table_full();
+    int extra_id[2] = '{0, 7};
+    hold_rsp = 1;
+    aw_pct = 100;
+    w_pct = 100;
+    for (int round = 0; round < 2; round++) begin
+      int base_writes = writes_accepted;
+      int base_packets = wr_packets;
+      ini_ax_t ax = '0;
+      $display("ni_init: round %0d, 33rd write with ID %0d", round, extra_id[round]);
+      ax.size  = 3'd5;
+      ax.len   = 8'd7;
+      ax.burst = BURST_INCR;
+      for (int n = 0; n < 33; n++) begin
+        ax.id   = (n < 32) ? 8'(n % 3) : 8'(extra_id[round]);
+        ax.addr = 40'h00_0002_0000 + 40'(round * 40'h1_0000) + 40'(n * 256);
+        issue_write(ax);
+      end
+
+      // Fill the table, then give the 33rd write time to be wrongly taken
+      while (writes_accepted - base_writes < 33 && cycle < 20000 * (round + 1)) @(negedge clk);
+      if (writes_accepted - base_writes != 33)
+        fail($sformatf("%0d writes accepted at AW, expected 33", writes_accepted - base_writes));
+      repeat (600) @(negedge clk);
+      if (wr_packets - base_packets != 64)
+        fail($sformatf(
+             "%0d write chunks injected with the table full, expected 64", wr_packets - base_packets
+             ));
+      if (writes_done != 33 * round) fail($sformatf("%0d B before any response", writes_done));
+
+      // Release the responses and expect every B in order
+      hold_rsp = 0;
+      wait_idle(20000);
+      if (wr_packets - base_packets != 66)
+        fail($sformatf("%0d write chunks injected, expected 66", wr_packets - base_packets));
+      if (writes_done != 33 * (round + 1))
+        fail($sformatf("%0d writes completed, expected %0d", writes_done, 33 * (round + 1)));
+      hold_rsp = 1;
+    end
+    hold_rsp = 0;
+    check_memory();
+    check_stats();
+  endtask
+
   task automatic case_bursts();
     ini_ax_t list[$];
     ini_ax_t ax;
@@ -963,6 +1008,7 @@ module tb_ni_init;
       "random": case_random();
       "same_id_reverse": case_same_id_reverse();
       "tables_full": case_tables_full();
+      "write_table_full": case_write_table_full();
       "bursts": case_bursts();
       "decode_err": case_decode_err();
       "fw_write": case_fw_write();

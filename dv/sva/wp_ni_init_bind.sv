@@ -26,5 +26,9 @@ bind wp_ni_init wp_ni_init_checker ni_init_checker_i (
     .wr_valid         (wr_table_i.valid_q),
     .rsp_wr_valid     (rsp_wr_valid),
     .rsp_wr_entry     (rsp_wr_entry),
+    .rd_alloc_valid   (rd_table_i.accept),
+    .rd_alloc_entry   (rd_table_i.new_entry),
+    .wr_alloc_valid   (wr_table_i.accept),
+    .wr_alloc_entry   (wr_table_i.new_entry),
     .w_last_expected  (wbuf_i.last_chunk_q && (wbuf_i.beats_left_q == 8'd1))
 );

@@ -30,6 +30,10 @@ module wp_ni_init_checker
     input logic [WR_ENTRIES-1:0] wr_valid,
     input logic rsp_wr_valid,
     input wr_idx_t rsp_wr_entry,
+    input logic rd_alloc_valid,
+    input rd_idx_t rd_alloc_entry,
+    input logic wr_alloc_valid,
+    input wr_idx_t wr_alloc_entry,
     input logic w_last_expected
 );
 
@@ -132,6 +136,12 @@ module wp_ni_init_checker
   read_only_filled :
   assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
     ram_read |-> slot_filled[state_slot] && !slot_free[state_slot]);
+  rd_alloc_only_free :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    rd_alloc_valid |-> !rd_valid[rd_alloc_entry]);
+  wr_alloc_only_free :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    wr_alloc_valid |-> !wr_valid[wr_alloc_entry]);
   no_rsp_to_free_write :
   assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
     rsp_wr_valid |-> wr_valid[rsp_wr_entry]);

@@ -119,6 +119,7 @@ module wp_ni_rob_wr_table
   // Find the youngest live entry of the ID and a free entry
   logic [WR_ENTRIES-1:0] id_match;
   logic [WR_ENTRIES-1:0] class_clash;
+  logic [WR_ENTRIES-1:0] entry_free;
   logic [6:0] free_find;
   logic [5:0] pred_find;
   wr_idx_t new_entry;
@@ -135,7 +136,10 @@ module wp_ni_rob_wr_table
     end
   end
 
-  assign free_find = first_set(64'(~valid_q));
+  // Invert at the table width before widening. Inside the size cast the inversion would
+  // act on 64 bits and report the upper 32 bits as free, which reuses entry 0 when full.
+  assign entry_free = ~valid_q;
+  assign free_find = first_set(64'(entry_free));
   assign new_entry = free_find[WR_IDX_W-1:0];
   assign pred_found = |id_match;
   assign pred_find = onehot_index(64'(id_match));
