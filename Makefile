@@ -36,6 +36,7 @@ all: lint test elab
 include $(sort $(wildcard dv/*/test.mk))
 -include model/model.mk
 -include formal/formal.mk
+-include syn/syn.mk
 
 # Lint: Verilator -Wall and slang on every shipped build
 lint:

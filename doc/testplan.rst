@@ -213,8 +213,9 @@ Cases
      - 2x2
      - With the HBM subordinate holding its responses, one initiator gets 64
        reads of 256 bytes (two chunks each) and then 32 writes of 256 bytes
-       accepted. A 65th read and a 33rd write, with IDs of live transactions,
-       wait, and without clock crossing they must not be accepted. Every
+       accepted. Further reads and writes with IDs of live transactions wait,
+       and none beyond the tables, the two-entry acceptance queues and, with
+       clock crossing, the four-entry crossing FIFO may be accepted. Every
        response is then checked.
      - 64 reads and 32 writes outstanding per initiator
    * - ``same_id_reverse_hbm``

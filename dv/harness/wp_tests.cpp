@@ -799,26 +799,27 @@ void test_outstanding_limits(Harness& h) {
   sub.hold_responses = true;
   sub.p_ready = 1.0;
   h.managers[node]->p_valid = 1.0;
+  // Behind full tables the port queues two more of each, and the crossing FIFO four more
+  const uint32_t spare = h.topo.has_cdc ? 6 : 2;
   std::vector<TxnP> reads;
-  for (uint32_t i = 0; i < 65; ++i) {
+  for (uint32_t i = 0; i < 64 + spare + 1; ++i) {
     reads.push_back(h.make(node, false, base + 0x10000 + i * 0x100, 7, 5, kIncr, i % 16, 0, rng));
     h.send(reads.back());
   }
   h.run_until([&] { return reads[63]->t_issue != kNever; }, 2000, "64 reads accepted");
   h.run(200);
-  // With clock crossing the port FIFO takes a few more requests than the tables hold
-  if (!h.topo.has_cdc) h.check(reads[64]->t_issue == kNever, "a 65th read was accepted with 64 outstanding");
+  h.check(reads[64 + spare]->t_issue == kNever, "a read beyond the table and its queues was accepted");
   std::vector<TxnP> writes;
-  for (uint32_t i = 0; i < 33; ++i) {
+  for (uint32_t i = 0; i < 32 + spare + 1; ++i) {
     writes.push_back(h.make(node, true, base + 0x20000 + i * 0x100, 7, 5, kIncr, i % 16, 0, rng));
     h.send(writes.back());
   }
   h.run_until([&] { return writes[31]->t_issue != kNever; }, 3000, "32 writes accepted");
   h.run(200);
-  if (!h.topo.has_cdc) h.check(writes[32]->t_issue == kNever, "a 33rd write was accepted with 32 outstanding");
+  h.check(writes[32 + spare]->t_issue == kNever, "a write beyond the table and its queues was accepted");
   sub.hold_responses = false;
-  h.wait_done(reads, 20000, "64 reads of 256 bytes");
-  h.wait_done(writes, 20000, "32 writes of 256 bytes");
+  h.wait_done(reads, 20000, "every read of 256 bytes");
+  h.wait_done(writes, 20000, "every write of 256 bytes");
 }
 
 void test_same_id_reverse(Harness& h) {
