@@ -29,8 +29,9 @@ First review
      - Every reservation (credit, landing token, output VC, buffer head) is made
        when the setup decision is registered. An unused reservation is handed
        back by exactly one router.
-     - ``router_last_credit`` in ``make test``; the no-full-buffer assertion of
-       the router checker; the Murphi bypass model (``make model``)
+     - ``router_last_credit`` (test-router); the no-full-buffer assertions of
+       the router checker and of ``make formal``; the Murphi bypass model
+       (``make model``)
    * - R2
      - A body flit is cut short at a router that its head bypassed. That router
        holds no route for the packet, so the flit leaves on a stale route or
@@ -47,8 +48,8 @@ First review
      - The credit is returned from the downstream router's registered setup
        grant, closing the loop in three cycles. The local input advertises four
        slots.
-     - ``chain_stream`` in ``make test`` (one flit per cycle through a row of
-       routers)
+     - ``chain_stream`` (test-mesh): 1.000 flit per cycle through a row of
+       four routers
    * - R4
      - Bulk flits that win locally on every router of a latency flit's path cut
        it short at each one, and bulk flits waiting for credits age and outrank
@@ -57,8 +58,9 @@ First review
      - Latency hints keep non-aged bulk flits out of local allocation for one
        cycle along a latency flit's path. Aging counts only cycles with a credit,
        with a threshold per class.
-     - Aging rule: router checker. The hints come with the bypass control, which
-       has not landed. Aggressor figure: ``make test``.
+     - Aging rule: router checker and the head-of-line check of ``make formal``.
+       The hints come with the bypass control, which has not landed. The
+       aggressor figure of test-top is 7 cycles on the default build.
    * - R5
      - A tile reset leaves a request without a table entry alive, so a stale
        read or write is issued after reset and the tile's first new request
@@ -67,7 +69,8 @@ First review
      - A tile reset flushes untagged requests, incomplete writes and the write
        buffer, refunds their tokens and orphans tagged entries. The ports stay
        not ready until the flush and the synchronized release are done.
-     - Initiator interface testbench and the top-level tile reset cases
+     - ``ni_init_tile_reset`` (test-ni_init) and ``top_reset_tile_initiator``
+       (test-top)
    * - R6
      - A request accepted before a region change is checked only at
        acceptance, so a tenant that stalls W or its token bucket writes or reads
@@ -75,7 +78,9 @@ First review
      - high
      - Every packet is checked when it is injected. A failing chunk is answered
        locally. A drain status bit tells software when older packets are done.
-     - Firewall cases of the initiator interface testbench and of the top level
+     - ``ni_init_fw_write`` and ``ni_init_fw_read_held`` (test-ni_init),
+       ``top_firewall_write_midburst``, ``top_firewall_write_wstall`` and
+       ``top_firewall_read_held`` (test-top)
    * - R7
      - A network reset alone clears only the network half of a clock-crossing
        FIFO, so the tile half replays old entries.
@@ -83,21 +88,25 @@ First review
      - Each domain's reset is synchronized into the other, and either reset
        clears both halves of every FIFO through a handshake (see case 2 of the
        second review).
-     - Asynchronous FIFO tests and the top-level reset cases
+     - The reset cases of test-cdc, and ``top_reset_noc_idle`` and
+       ``top_reset_noc_tiles_traffic`` (test-top)
    * - R8
      - The reorder buffer counted packets, so reads split into two chunks
        allowed only 32 outstanding reads.
      - medium
      - A 64-entry read table per AR and 64 data slots per chunk, allocated in
        AR acceptance order, and a 32-entry write table.
-     - Initiator interface testbench (64 reads of 256 bytes, 32 split writes)
+     - ``ni_init_tables_full`` and ``ni_init_write_table_full``
+       (test-ni_init), ``top_outstanding_limits`` (test-top)
    * - R9
      - The four-link traversal path and the setup path are near or over the
        2,222 ps cycle and were never timed with wires.
      - high
      - Head-flit registers, a buffered bypass write fan-out, a feedthrough
        budget in the SDC, and a routers-only 1x5 row in the layout runs.
-     - Not run yet: the router synthesis and the layout runs have not landed.
+     - Partly run. ``make synth-router`` times the router alone after
+       synthesis and floorplan, without wires, at the slow corner with no
+       negative slack. The bypass path and the layout runs have not landed.
    * - R10
      - A router is about 60,000 cells and the 6x6 routers about 2.1 million, too
        many for flat synthesis, and a router block needs about 18 GB to lay
@@ -142,7 +151,8 @@ Second review
      - Each reset resets only its own domain. The other domain learns of it
        through a synchronizer, blocks its side, and the crossing pointers are
        cleared only after both sides have blocked.
-     - Asynchronous FIFO reset tests (stale-pointer case)
+     - ``fifo_stale_pointer_push_reset`` and ``fifo_stale_pointer_pop_reset``
+       (test-cdc), and the other reset cases of test-cdc and test-top
    * - S3
      - A tenant whose target tile holds AWREADY low fills every buffer of one
        VC on the path with its own writes, and another tenant's requests on the
@@ -151,7 +161,7 @@ Second review
      - A target interface that makes no progress for the stall limit is fenced
        and answers every request with SLVERR, so the mesh drains. The fence is
        logged and cleared by software.
-     - Target interface testbench (fence case) and the top-level fence case
+     - ``ni_targ_fence`` (test-ni_targ) and ``top_target_fence`` (test-top)
    * - S4
      - After a network reset alone the firewall came back disabled, so every
        tenant could read every other tenant's memory until software
@@ -159,8 +169,8 @@ Second review
      - high
      - The firewall resets enabled with every region disabled, so every access
        is refused until software has programmed it.
-     - Register reset values in the register block tests, and the top-level
-       network reset case
+     - ``regs_reset_values`` and ``regs_reset_values_after_reset``
+       (test-regs)
    * - S5
      - Bulk reads queued at an HBM port ahead of a victim's latency-class read
        add six network cycles each, and bulk responses blocked in the mesh stall
@@ -169,12 +179,14 @@ Second review
      - The target interface issues a read only with a response buffer reserved
        for it, issues latency-class requests first, and marks them with AxQOS
        bit 3 for a subordinate that serves higher AxQOS first.
-     - Aggressor figure in ``make test``
+     - ``ni_targ_isolation`` (test-ni_targ) and the aggressor figure of
+       test-top
    * - S6
      - The four-link traversal path has no margin and is never timed at its real
        length, because the 1x5 row holds only routers and the 3x3 mesh has at
        most two links in line.
      - high
-     - Open. The bypass and layout runs have not landed. The layout plan must
-       place the 1x5 row at the full node pitch.
+     - Open. The bypass and the layout runs have not landed. The layout plan
+       must place the 1x5 row at the full node pitch. The router alone meets
+       the clock after synthesis without wires.
      - Not run yet
