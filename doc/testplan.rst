@@ -327,3 +327,89 @@ and no case holds a read back in an empty token bucket.
 The zero-load latency is defined from the first setup cycle at the source
 router to the write into the destination router's buffer, which the ports do
 not show. It is measured by the mesh testbench, not here.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL. It runs
+outside the per-landing tests. It rebuilds every unit testbench and the 2x2
+harness of the default build into ``build/coverage`` with the testbench flags
+plus ``--coverage-line --coverage-user``, runs every case at seed 1 with
+``+verilator+rand+reset+2``, and merges the data files with
+``verilator_coverage``. Only sources under ``rtl/`` are counted. The
+testbenches, the checkers in ``dv/sva`` and the proof wrappers are left out.
+The 6x6 mesh and harness builds are not run, because they take too long to
+compile with coverage, so ``same_id_reverse_hbm`` and the figure cases do not
+contribute. The minimum build is not run either.
+
+Verilator places a line point on every procedural block and on every arm of
+an ``if``, ``else if``, ``else`` and ``case`` item, including the implied
+``else`` of an ``if`` that has none. Continuous assignments carry no point.
+Code in a generate branch that no run elaborates, and code folded away as
+constant, carries no point and is not in the count. The figures are per source
+line, summed over every instance and testbench:
+
+* A line counts as covered when any point on it was hit. The line figure is
+  taken from the ``DA`` records of the merged lcov file
+  (``verilator_coverage --write-info``).
+* A branch arm counts as covered when its ``if``, ``elsif``, ``else`` or
+  ``case`` point was hit. The branch figure is taken from the merged data file.
+
+No line is excluded. The ``packages`` row holds package functions, and most
+of them are evaluated only at elaboration to set parameters (the node table,
+the group sizes and indices), so their bodies show as never run. They are kept
+in the count.
+
+The script also lists every SVA ``cover`` property with its hit count. The
+cover points of the table above are carried by their harness cases, so a
+cover point is reached when its case passes in the coverage run. Every 2x2 case
+passed.
+
+Results of ``make coverage`` (default build, seed 1). From an empty
+``build/coverage`` the run took 6 minutes on 8 cores, nearly all of it
+compilation, and a rerun with the builds in place took 9 seconds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branch arms
+   * - ``cdc``
+     - 68 / 68 (100.0%)
+     - 30 / 30 (100.0%)
+   * - ``common``
+     - 46 / 46 (100.0%)
+     - 23 / 23 (100.0%)
+   * - ``dwc``
+     - 101 / 101 (100.0%)
+     - 38 / 38 (100.0%)
+   * - ``ni``
+     - 1095 / 1097 (99.8%)
+     - 369 / 373 (98.9%)
+   * - ``packages``
+     - 12 / 111 (10.8%)
+     - 4 / 29 (13.8%)
+   * - ``regs``
+     - 220 / 220 (100.0%)
+     - 102 / 102 (100.0%)
+   * - ``router``
+     - 188 / 195 (96.4%)
+     - 63 / 64 (98.4%)
+   * - ``top``
+     - 26 / 26 (100.0%)
+     - 11 / 11 (100.0%)
+   * - Total
+     - 1756 / 1864 (94.2%)
+     - 640 / 670 (95.5%)
+
+Outside the packages, the unhit lines are the node place table of the router
+input unit (a function that only sets a local parameter), the ``default`` arm
+of the initiator port state machine and the drop state of the target intake,
+which no unit or 2x2 case enters. The two ``cover`` properties of the
+asynchronous FIFO checker (``push_resumes`` and ``pop_restarts``) were both
+hit.
+
+Because the line point counts only procedural code, the figures are higher
+than a count over every source line would be. Toggle and expression coverage
+are not measured.
