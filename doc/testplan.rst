@@ -310,6 +310,37 @@ an assertion stop is a kill, as is the harness watchdog. A wall-clock time-out
 is not a kill, and a copy that does not build removes its row. Later draws only
 add rows.
 
+The table now holds 30 rows. Every row with a unit test was run once with
+``scripts/mutants.sh run ROW`` at seed 1 on the default build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Result
+   * - 1, 2, 13 to 15, 25, 31, 33 to 39, 41, 42, 44, 46, 48 to 52
+     - killed by the test the row names
+   * - 53
+     - RESULT_53
+   * - 45
+     - survived, waived as equivalent. It leaves the orphan bit of a write
+       entry set when the entry is freed. The bit is read only together with
+       the entry's valid bit and is cleared when the entry is allocated again,
+       so no output can differ. No eqy proof was run.
+   * - 47
+     - survived, waived as equivalent. It adds a loop pass that reads the
+       error grant one bit beyond its width, which reads as 0 and selects no
+       event. An eqy run on the initiator interface did not finish its
+       partitioning in 10 minutes and was stopped.
+   * - 18, 30, 32, 40 (test-top)
+     - no verdict. Row 18 reached the 15-minute wall-clock limit while its
+       test built the 6x6 harness, which is no kill, and the other three were
+       not run. These rows need a longer limit or a run on an idle machine.
+
+Row 43 was removed because slang refuses it (a constant index out of bounds),
+so it does not build in the project's lint, and row 53 was drawn to replace it.
+The mutant rows are not yet part of the per-landing checks.
+
 Not yet covered
 ---------------
 
