@@ -318,10 +318,8 @@ The table now holds 30 rows. Every row with a unit test was run once with
 
    * - Rows
      - Result
-   * - 1, 2, 13 to 15, 25, 31, 33 to 39, 41, 42, 44, 46, 48 to 52
+   * - 1, 2, 13 to 15, 25, 31, 33 to 39, 41, 42, 44, 46, 48 to 53
      - killed by the test the row names
-   * - 53
-     - RESULT_53
    * - 45
      - survived, waived as equivalent. It leaves the orphan bit of a write
        entry set when the entry is freed. The bit is read only together with

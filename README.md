@@ -93,7 +93,7 @@ These work and are tested in `make test`:
 |---|---|---|---|---|
 | Zero load, (0,0) to (5,5), router to router | 8 cycles (default), 20 (min) | 20 cycles | 20 cycles | `make test` (test-mesh) |
 | Uniform random saturation throughput | at least 0.35 flits per node per cycle | 0.341 | 0.356 | `make test` (test-top) |
-| Isolation, victim 99th percentile above unloaded | at most 16 cycles | 7 cycles | RESULT_MIN | `make test` (test-top) |
+| Isolation, victim 99th percentile above unloaded | at most 16 cycles | 7 cycles | 5 cycles | `make test` (test-top) |
 | Hotspot share | within 10% of the configured share | not measured, regulators not built | | |
 | One VC streaming through a row of routers | 1 flit per cycle | 1.000 | 1.000 | `make test` (test-router) |
 | Router alone, ASAP7 slow corner, 2,222 ps, synthesis and floorplan, no wires | no negative slack | worst slack +97 ps, 109,511 cells | | `make synth-router` |
@@ -106,12 +106,12 @@ Each line is a failing test, a missed target or a feature not built yet.
 - The multi-hop bypass (`wp_router_bypass`, landing tokens, latency hints) is not built. The default build runs its routers at a hop limit of one, so the zero-load figure is 20 cycles against 8, and `default/zero_load_6x6` fails (listed in `dv/known_failures.txt`). Its rules are settled by the Murphi model.
 - The QoS regulators (`wp_qos_reg`) are not built. Their registers hold values with no effect, urgency is always 0, and the hotspot share is not measured.
 - Uniform random saturation on the default build is 0.341 flits per node per cycle, below the 0.35 target.
-- `make synth` of the full mesh and `make pnr` are not built. Only the router has been synthesized alone, through floorplan (`make synth-router`).
+- `make synth` of the full mesh and `make pnr` are not built. Only the router has been synthesized alone, through floorplan (`make synth-router`), so the 450 MHz network clock and the 300 MHz tile clock are not yet measured on the whole block.
 - `make coverage` counts the unit tests and the 2x2 top-level tests of the default build only. The 6x6 and minimum builds are not in the figure.
 - Mutants: of the 26 rows with unit tests, rows 45 and 47 survived and are waived as equivalent without an eqy proof, and the four rows tested by the top-level harness have no verdict yet (see the test plan).
 - The formal checks of `make formal` are bounded (depth 6 to 28) and not proved unbounded. The head-of-line check at depth 26 only just reaches its first possible failure, and bypass agreement has nothing to check until the bypass exists.
 - The head-of-line bound of the router document counts only cycles in which the output VC is free. A head that keeps losing the output VC claim to other packets is bounded only by aging, and no bound for that case is stated yet.
 - Formal, coverage and mutant runs are not part of the per-landing CI yet.
 - The flat latch, loop and net check of `make elab` runs on the 2x2 mesh, which holds every module and node kind. On the 6x6 mesh Yosys reads and elaborates the whole design, but the flat check did not finish within 20 minutes.
-- A per-landing CI run takes about CI_MINUTES minutes on 8 cores, above the ten-minute aim, mostly in compiling the 6x6 harness and mesh models.
+- A per-landing CI run (`.ci/run`) took 29 minutes on 8 cores, above the ten-minute aim, mostly in compiling the 6x6 harness and mesh models.
 - At peripheral nodes the width converter keeps at most four reads and four writes outstanding per direction, and a FIXED read wider than 8 bytes waits until no other read is outstanding.
