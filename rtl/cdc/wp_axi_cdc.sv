@@ -199,8 +199,8 @@ module wp_axi_cdc #(
   end
 
   // A side opens once all five of its halves run, and its peer counts as in reset
-  // until then. Gating every handshake with the same flop makes the ports of a side
-  // open together, in the cycle its peer reset output rises.
+  // until then. Gating every handshake with the same open signal makes the ports of a
+  // side open together, in the cycle its peer reset output rises.
   always_ff @(posedge mgr_clk or negedge mgr_rst_sync_n) begin
     if (!mgr_rst_sync_n) begin
       mgr_open_q <= 1'b0;

@@ -116,6 +116,7 @@ module wp_ni_rob_rd_table
   // Find the youngest live entry of the ID and a free entry
   logic [RD_ENTRIES-1:0] id_match;
   logic [RD_ENTRIES-1:0] class_clash;
+  logic [RD_ENTRIES-1:0] entry_free;
   logic [6:0] free_find;
   rd_idx_t new_entry;
   rd_idx_t pred_entry;
@@ -130,7 +131,10 @@ module wp_ni_rob_rd_table
     end
   end
 
-  assign free_find = first_set(64'(~valid_q));
+  // Invert at the table width before widening, as the write table does, so the
+  // search stays right for a table of fewer than 64 entries
+  assign entry_free = ~valid_q;
+  assign free_find = first_set(64'(entry_free));
   assign new_entry = free_find[RD_IDX_W-1:0];
   assign pred_found = |id_match;
   assign pred_entry = onehot_index(64'(id_match));
