@@ -267,15 +267,102 @@ it.
 Target fence
 ~~~~~~~~~~~~
 
-A target interface counts the network cycles in which it has a request for its
-subordinate and the subordinate accepts no address or data beat and returns no
-response. When the count reaches the stall limit register, the target is fenced:
-it answers every outstanding and every new request with SLVERR, as for a tile in
-reset, so the mesh drains and other tenants keep their bandwidth. The fenced
-status bit is set and ``irq_error`` is raised if enabled. Writing 1 to the bit
-ends the fence. A stall limit of 0 disables the fence. Responses that the
-subordinate returns later for transactions already answered are dropped, also
-after the fence has been cleared.
+A target interface is fenced when it holds up the mesh for longer than the
+stall limit register. Two conditions count:
+
+* No progress. The interface counts the network cycles in which it has a
+  request for its subordinate and the subordinate accepts no address or data
+  beat and returns no response. The count restarts on every such event.
+* Age. A request packet that waits at the interface to be taken is older than
+  the stall limit, where its age is the network cycles since its head entered
+  the mesh (the head's ``inject_time``). Ages are measured modulo 2\ :sup:`16`,
+  so the age condition uses the stall limit or 32,767, whichever is smaller.
+
+A fenced target answers every outstanding and every new request with SLVERR,
+as for a tile in reset, so the mesh drains and other tenants keep their
+bandwidth. The fenced status bit is set and ``irq_error`` is raised if enabled.
+Writing 1 to the bit ends the fence. A stall limit of 0 disables both
+conditions. Responses that the subordinate returns later for transactions
+already answered are dropped, also after the fence has been cleared.
+
+The age condition covers a subordinate that makes some progress but too
+little. Its requests fill the target interface, queue in the mesh and hold the
+buffers of their VC on the links toward it, so requests of other tenants that
+share those links wait behind them. Once the oldest waiting request passes the
+stall limit the target is fenced, its queued requests are answered at once,
+and the links drain. A request that shares links with a slow target's
+requests therefore waits for them at most the stall limit plus the drain. A
+subordinate that you expect to hold requests for longer than the stall limit
+under normal load needs a larger limit.
+
+Regulators
+~~~~~~~~~~
+
+With ``HAS_REGULATORS`` set, every initiator port has one token bucket per
+traffic class, set by the ``LAT_*`` and ``BULK_*`` node registers. A bucket
+holds a balance in bytes, kept to 1/16 byte.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect on the balance
+   * - Network reset, or ENABLE written from 0 to 1
+     - set to DEPTH
+   * - Every network cycle
+     - raised by RATE/16 bytes, to at most DEPTH
+   * - A packet of the class enters the mesh
+     - lowered by the bytes it moves: ``(len + 1) << size`` of its chunk, for a
+       read the size of its response
+   * - RATE, DEPTH or the mode written while enabled
+     - kept, and lowered to a new, smaller DEPTH
+   * - ENABLE is 0
+     - held at DEPTH
+
+A chunk answered locally (decode or firewall error) never enters the mesh and
+spends nothing. Tokens are spent only at injection, so requests dropped by a
+tile reset have spent none.
+
+In limit mode (SOFT 0) a packet enters the mesh only while the balance is zero
+or above, and its spend may take the balance below zero. In any window of
+``W`` network cycles a class therefore injects at most
+``DEPTH + RATE * W / 16 + 128`` bytes. A packet larger than DEPTH waits only
+for a balance of zero, so it is never held for ever, and a DEPTH of 0 still
+gives the configured rate. With RATE 0 the class sends until the balance falls
+below zero and then waits until RATE is raised, soft mode is selected or the
+bucket is disabled. A held packet waits in the initiator interface, never in
+the mesh, and never holds back the other class or any response. In soft mode
+(SOFT 1) packets are never held, and while the balance is below zero they carry
+urgency 0.
+
+Urgency is a 2-bit value in every head flit, and routers and target interfaces
+serve higher urgency first within a traffic class. A packet of a class whose
+bucket is disabled carries urgency 0. Otherwise its urgency is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition, first that applies
+     - Urgency
+   * - Soft mode and the balance below zero
+     - 0
+   * - Waited at the head of its class's injection path for more than the
+       escalation time (ESCALATE above 0), and the balance at least DEPTH/2
+     - 3
+   * - Waited for more than the escalation time, or the balance at least
+       DEPTH/2
+     - 2
+   * - Otherwise
+     - 1
+
+An initiator that sends less than its rate keeps a high balance and so
+outranks one that uses its whole share, which lets it catch up. A response
+carries the urgency of its request. Urgency never changes the bypass order
+between routers, which is static.
+
+The stall counters of a class count the cycles in which a packet of the class
+was ready to enter the mesh and was held, by its regulator or for lack of
+a credit.
 
 Resets
 ------
@@ -341,8 +428,9 @@ Target figures
        at the injection rate beyond which delivered throughput stops rising
    * - Hotspot share
      - bytes delivered to each of the 24 compute initiators from one HBM port in
-       20,000 network cycles, divided by the total, against the share set by its
-       regulator
+       20,000 network cycles, divided by the total, against its configured
+       share, its bulk RATE divided by the sum of the 24 RATEs. The rates sum
+       to at least the port's data rate, so the port is saturated
    * - Isolation latency
      - 99th-percentile latency of the victim's latency-class reads, from AR
        handshake to last R beat at the victim's port, in network cycles, under

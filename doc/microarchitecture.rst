@@ -57,7 +57,7 @@ Units
      - APB4 register block
      - network
    * - ``wp_qos_reg``
-     - Token-bucket regulator of one initiator (not yet built)
+     - Token-bucket regulators of one initiator
      - network
 
 Build options are top-level parameters of ``wp_noc``: ``HOP_LIMIT`` (4, or 1 in
@@ -160,6 +160,10 @@ local port.
      - in
      - logic
      - network clock and reset
+   * - ``router_x``, ``router_y``
+     - in
+     - ``coord_t``
+     - constant column and row of the router
    * - ``regs_rtr_cfg``
      - in
      - ``rtr_cfg_t``
@@ -180,15 +184,47 @@ local port.
      - in
      - ``logic [NUM_PORTS-1:0][NUM_VCS-1:0]``
      - credit returns from the receiver of each output
+   * - ``rtr_link_ssr``
+     - out
+     - ``ssr_t [NUM_DIRS-1:0]``
+     - setup request of the local winner of each mesh output
+   * - ``link_rtr_ssr``
+     - in
+     - ``ssr_t [NUM_DIRS-1:0][HOP_LIMIT-1:0]``
+     - setup requests arriving on each mesh input, index ``d - 1`` from the
+       router ``d`` hops upstream
+   * - ``rtr_link_token``
+     - out
+     - ``logic [NUM_DIRS-1:0][NUM_VCS-1:0]``
+     - landing-token returns to the upstream sender of each mesh input
+   * - ``link_rtr_token``
+     - in
+     - ``logic [NUM_DIRS-1:0][NUM_VCS-1:0]``
+     - landing-token returns from the receiver of each mesh output
+   * - ``rtr_link_hint``
+     - out
+     - ``logic [NUM_DIRS-1:0]``
+     - latency hint on each mesh output
+   * - ``link_rtr_hint``
+     - in
+     - ``logic [NUM_DIRS-1:0][HOP_LIMIT-1:0]``
+     - latency hints arriving on each mesh input, index ``d - 1`` from the
+       router ``d`` hops upstream
 
-Parameters: ``MESH_X``, ``MESH_Y``, ``NODE_ID`` and ``HOP_LIMIT``. The
-setup-request, landing-token and latency-hint ports join these when the bypass
-control is built.
+Parameters: ``HOP_LIMIT`` only. The mesh size comes from the package maximum
+and the coordinates are inputs, so every router of a mesh is one module in
+simulation and synthesis. Direction ``d`` of the ``NUM_DIRS`` arrays is the
+``port_e`` value of the mesh port (north, east, south, west). With a hop limit
+of one the setup-request, token and hint ports are tied off inside the router
+and in ``wp_mesh``, and no bypass logic is elaborated.
 
-``wp_mesh`` has the same parameters plus ``NODE_TABLE`` and exposes, per node,
-the router's local port: ``node_rtr_flit``, ``rtr_node_credit``,
-``rtr_node_flit`` and ``node_rtr_credit``, with the types above indexed by node,
-and takes ``regs_rtr_cfg`` for all its routers.
+``wp_mesh`` has the parameters ``MESH_X``, ``MESH_Y``, ``NODE_TABLE`` and
+``HOP_LIMIT`` and exposes, per node, the router's local port:
+``node_rtr_flit``, ``rtr_node_credit``, ``rtr_node_flit`` and
+``node_rtr_credit``, with the types above indexed by node, and takes
+``regs_rtr_cfg`` for all its routers. It wires every router's setup request
+and hint on an output to the next ``HOP_LIMIT`` routers in that direction, and
+ties off what would cross the mesh edge.
 
 Node attachment
 ---------------
@@ -471,13 +507,25 @@ outstanding in each direction.
 Bypass control
 --------------
 
-The bypass control (``wp_router_bypass``) is not built yet. Its rules were
-settled with the Murphi model of the protocol (Murphi models document), and the
-RTL must follow them:
+The bypass control (``wp_router_bypass``) lets a flit cross up to
+``HOP_LIMIT`` links in its traversal cycle. It follows the rules settled with
+the Murphi model of the protocol (Murphi models document, Bypass rules).
+
+In the setup cycle the local winner of every mesh output drives an ``ssr_t``
+on that output: ``hops`` is the distance to its planned stop, with its VC,
+head, tail and aged bits. The planned stop is the nearest of the hop limit, the
+router where XY routing turns, and the destination router. A local winner whose
+planned stop lies beyond the next router needs the landing token of the next
+router's input VC. Without the token but with a credit it is offered with
+``hops`` of 1. The wires of an output reach the next ``HOP_LIMIT`` routers in
+its direction, so a router sees, on each mesh input, the requests of the
+``HOP_LIMIT`` routers upstream.
 
 * Both ends of a link see exactly the same setup requests for it, including
   those that stop at the receiver, and rank them by one order: aged first, then
-  nearer source, with the local winner at distance 0.
+  nearer source, with the local winner at distance 0. A request from ``d``
+  hops upstream wants the outgoing link of a router when its ``hops`` exceed
+  ``d``.
 * A router grants an output only to the top-ranked request for it. A passing
   request is granted only when it is also the top request of the incoming link,
   the input buffer of its VC is empty with no write registered this cycle, the
@@ -485,13 +533,85 @@ RTL must follow them:
   token (it passes the next router), and the output VC is free for a head or
   held by that input for a body flit. Otherwise the link stays idle for the
   cycle, and a lower-ranked request is never promoted.
+* The receiver of a link takes the top request of that link: if it stops
+  here, or if this router did not grant its output to it, the flit is written
+  into the input buffer (on the landing slot when it was cut short). If it
+  passes, the bypass multiplexer of the output is set for the traversal cycle.
 * Every reservation is made when the setup decision is registered. A router
   whose registered bypass sees no flit gives back its own credit, or its token
   unless it has already come back, and frees any output VC it claimed. A landing
   token comes straight back when the next router's registered decision lets the
-  same request pass.
+  same request pass. The sender counts a token return only against its own
+  registered token grant.
+* A passing head records the straight-through output as the held route of its
+  input VC, and a passing tail clears it and frees the output VC.
 * Local allocation offers only flits that already hold their first-hop credit or
   token and their output VC.
+
+The traversal cycle reads the registered decisions: the crossbar output of a
+bypassing router selects its input link instead of its own buffers, and the
+input unit writes an arriving flit only where a stop or cut was registered.
+
+**Landing slots.** Of the four slots of a VC on a mesh input, three are
+advertised as credits and one as the landing token. A freed slot refills the
+landing reserve before it returns a credit. Token returns run beside the credit
+returns on ``rtr_link_token``, one-cycle pulses from a flop.
+
+**Latency hints.** A router that will hold a latency-class flit (VC 0 or 1) at
+the head of an input VC in the next cycle drives ``rtr_link_hint`` on that
+flit's mesh output from a flop. A router that sees a hint from ``d`` hops
+upstream on an input, with ``d`` below the hop limit, keeps non-aged bulk
+flits out of local allocation for its output in the same direction for that
+cycle. Hints change only which flit a router offers, never the order in which
+setup requests are ranked.
+
+Regulators
+----------
+
+``wp_qos_reg`` sits in every initiator interface when ``HAS_REGULATORS`` is 1
+and holds one token bucket per traffic class. The interface offers it the
+packet at the head of each class's injection path. The regulator answers with
+a pass bit and the urgency the head flit carries, and it is told the byte count
+of every packet that enters the mesh.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+   * - ``clk_noc``, ``rst_noc_n``
+     - in
+     - logic
+   * - ``regs_reg_cfg``
+     - in
+     - ``bucket_cfg_t [NUM_CLASSES-1:0]``
+   * - ``ni_reg_wait``
+     - in
+     - ``logic [NUM_CLASSES-1:0]``, a packet of the class is ready at the head
+       of its injection path
+   * - ``ni_reg_spend``
+     - in
+     - ``logic [NUM_CLASSES-1:0]``, the packet enters the mesh this cycle
+   * - ``ni_reg_bytes``
+     - in
+     - ``logic [NUM_CLASSES-1:0][BYTES_W-1:0]``, bytes it moves
+   * - ``reg_ni_pass``
+     - out
+     - ``logic [NUM_CLASSES-1:0]``, the packet may enter the mesh
+   * - ``reg_ni_urgency``
+     - out
+     - ``logic [NUM_CLASSES-1:0][URGENCY_W-1:0]``
+
+The interface specification (Regulators) fixes the bucket arithmetic and the
+urgency. ``pass`` and ``urgency`` come from flops, so the regulator adds no
+logic to the injection path. With ``HAS_REGULATORS`` 0 no regulator is
+elaborated, ``pass`` is 1 and urgency is 0.
+
+Urgency reaches the routers in the head flit. Local allocation ranks it below
+the aged bit and the traffic class, as listed in the router document. A target
+interface copies a request's urgency into its response head and issues
+requests of one class in order of urgency, oldest first among equals.
 
 Register block
 --------------

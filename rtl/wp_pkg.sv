@@ -99,6 +99,7 @@ package wp_pkg;
   localparam int unsigned URGENCY_W = 2;
   localparam int unsigned TIME_W = 16;
   localparam int unsigned SIDE_W = 128;
+  localparam int unsigned BYTES_W = 8;
 
   typedef enum logic [1:0] {
     MSG_RD_REQ = 2'd0,
