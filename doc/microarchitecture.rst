@@ -211,9 +211,8 @@ local port.
      - latency hints arriving on each mesh input, index ``d - 1`` from the
        router ``d`` hops upstream
 
-Parameters: ``HOP_LIMIT`` only. The mesh size comes from the package maximum
-and the coordinates are inputs, so every router of a mesh is one module in
-simulation and synthesis. Direction ``d`` of the ``NUM_DIRS`` arrays is the
+Parameters: ``MESH_X``, ``MESH_Y`` and ``HOP_LIMIT``. The coordinates are
+inputs, so every router of a mesh is one module in simulation and synthesis. Direction ``d`` of the ``NUM_DIRS`` arrays is the
 ``port_e`` value of the mesh port (north, east, south, west). With a hop limit
 of one the setup-request, token and hint ports are tied off inside the router
 and in ``wp_mesh``, and no bypass logic is elaborated.
