@@ -273,10 +273,9 @@ stall limit register. Two conditions count:
 * No progress. The interface counts the network cycles in which it has a
   request for its subordinate and the subordinate accepts no address or data
   beat and returns no response. The count restarts on every such event.
-* Age. A request packet that waits at the interface to be taken is older than
-  the stall limit, where its age is the network cycles since its head entered
-  the mesh (the head's ``inject_time``). Ages are measured modulo 2\ :sup:`16`,
-  so the age condition uses the stall limit or 32,767, whichever is smaller.
+* Intake blocked. A request packet waits at the interface's intake and cannot
+  be taken, for lack of a table entry or a response buffer, for longer than the
+  stall limit, counted from the first cycle in which it waits there.
 
 A fenced target answers every outstanding and every new request with SLVERR,
 as for a tile in reset, so the mesh drains and other tenants keep their
@@ -285,15 +284,24 @@ Writing 1 to the bit ends the fence. A stall limit of 0 disables both
 conditions. Responses that the subordinate returns later for transactions
 already answered are dropped, also after the fence has been cleared.
 
-The age condition covers a subordinate that makes some progress but too
+The fence never abandons a transfer already started at the subordinate port.
+An AxVALID that is high stays high until its handshake, and every AW that was
+issued gets all its W beats, with WSTRB zero for data that was already
+answered. The subordinate therefore sees complete AXI bursts before, during and
+after a fence.
+
+The intake condition covers a subordinate that makes some progress but too
 little. Its requests fill the target interface, queue in the mesh and hold the
 buffers of their VC on the links toward it, so requests of other tenants that
-share those links wait behind them. Once the oldest waiting request passes the
-stall limit the target is fenced, its queued requests are answered at once,
-and the links drain. A request that shares links with a slow target's
-requests therefore waits for them at most the stall limit plus the drain. A
-subordinate that you expect to hold requests for longer than the stall limit
-under normal load needs a larger limit.
+share those links wait behind them. A target interface that cannot take a
+request within the stall limit is fenced, its queued requests are answered at
+once, and the links drain. Until then every request packet at its intake is
+taken within the stall limit, so a request that waits behind a slow target's
+packets on a shared VC advances by at least one packet per stall limit. Time
+that a request spent in the mesh before it reached the intake never counts,
+so a target is never fenced because another one was slow. A subordinate that
+you expect to hold requests for longer than the stall limit under normal load
+needs a larger limit.
 
 Regulators
 ~~~~~~~~~~
@@ -346,14 +354,18 @@ bucket is disabled carries urgency 0. Otherwise its urgency is:
      - Urgency
    * - Soft mode and the balance below zero
      - 0
-   * - Waited at the head of its class's injection path for more than the
-       escalation time (ESCALATE above 0), and the balance at least DEPTH/2
+   * - Escalated (below), and the balance at least DEPTH/2
      - 3
-   * - Waited for more than the escalation time, or the balance at least
-       DEPTH/2
+   * - Escalated, or the balance at least DEPTH/2
      - 2
    * - Otherwise
      - 1
+
+A packet is escalated when ESCALATE is above 0 and it has waited at the head
+of its class's injection path for more than ESCALATE cycles in which its
+bucket let it pass but the mesh did not take it. Cycles spent waiting for its
+own bucket never count, so a regulator never raises the urgency of the
+traffic it holds back.
 
 An initiator that sends less than its rate keeps a high balance and so
 outranks one that uses its whole share, which lets it catch up. A response

@@ -203,11 +203,11 @@ local port.
      - landing-token returns from the receiver of each mesh output
    * - ``rtr_link_hint``
      - out
-     - ``logic [NUM_DIRS-1:0]``
+     - ``hint_t [NUM_DIRS-1:0]``
      - latency hint on each mesh output
    * - ``link_rtr_hint``
      - in
-     - ``logic [NUM_DIRS-1:0][HOP_LIMIT-1:0]``
+     - ``hint_t [NUM_DIRS-1:0][HOP_LIMIT-1:0]``
      - latency hints arriving on each mesh input, index ``d - 1`` from the
        router ``d`` hops upstream
 
@@ -556,13 +556,18 @@ advertised as credits and one as the landing token. A freed slot refills the
 landing reserve before it returns a credit. Token returns run beside the credit
 returns on ``rtr_link_token``, one-cycle pulses from a flop.
 
-**Latency hints.** A router that will hold a latency-class flit (VC 0 or 1) at
-the head of an input VC in the next cycle drives ``rtr_link_hint`` on that
-flit's mesh output from a flop. A router that sees a hint from ``d`` hops
-upstream on an input, with ``d`` below the hop limit, keeps non-aged bulk
-flits out of local allocation for its output in the same direction for that
-cycle. Hints change only which flit a router offers, never the order in which
-setup requests are ranked.
+**Latency hints.** A router whose input VC holds an eligible latency-class
+flit (VC 0 or 1) at its head, with its first-hop credit or token and its output
+VC, drives ``rtr_link_hint`` on that flit's mesh output from a flop, with the
+flit's planned ``hops`` (``hint_t``). The hint stays asserted in every cycle in
+which the flit waits. A router ``d`` hops downstream registers the hint when
+``d`` is below its ``hops`` and, in the next cycle, keeps non-aged bulk flits
+out of local allocation for its output in the same direction. Such a cycle
+counts as a lost eligible cycle for the aging of the bulk flit, so it ages and
+the head-of-line bound holds. Routers where the flit turns or stops are not
+affected. Hints change only which flit a router offers, never the order in
+which setup requests are ranked, and no hint wire lies on the setup path of
+the cycle in which it arrives.
 
 Regulators
 ----------
@@ -610,7 +615,9 @@ elaborated, ``pass`` is 1 and urgency is 0.
 Urgency reaches the routers in the head flit. Local allocation ranks it below
 the aged bit and the traffic class, as listed in the router document. A target
 interface copies a request's urgency into its response head and issues
-requests of one class in order of urgency, oldest first among equals.
+requests of one class in order of urgency, oldest first among equals. Urgency
+never lets a request pass an older waiting request with the same subordinate
+ID, so it chooses only among the oldest waiting request of each ID.
 
 Register block
 --------------
