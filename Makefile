@@ -82,7 +82,17 @@ test:
 
 # Mutants: apply each row of dv/mutants.tsv to a copy and run the test named there
 mutants:
-	scripts/mutants.sh run
+	MUTANT_JOBS=$(MUTANT_JOBS) scripts/mutants.sh run
+
+# The rows of units whose own tests pass run with every landing
+MUTANT_CI_UNITS := cdc dwc ni_init ni_targ regs
+MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )))
+TEST_TARGETS += test-mutants
+BUILD_INDEPENDENT_TARGETS += test-mutants
+
+.PHONY: test-mutants
+test-mutants:
+	@MUTANT_UNITS="$(MUTANT_CI_UNITS)" MUTANT_JOBS=$(MUTANT_JOBS) scripts/mutants.sh run
 
 help:
 	@echo "make lint test elab [BUILD=default|min] [SEED=N]"

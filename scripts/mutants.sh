@@ -103,48 +103,85 @@ draw() {
   echo "mutants: ${#rows[@]} rows written to $table"
 }
 
-# Apply each row (or the rows named) to a copy of the repository and run its test
+# Find a row's line: the recorded number, or the one line elsewhere in the file with the same text
+locate() {
+  local file=$1 line=$2 old=$3
+  if [ "$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')" = "$old" ]; then
+    echo "$line"
+    return
+  fi
+  OLD="$old" awk '{ text = $0; sub(/^[[:space:]]+/, "", text); if (text == ENVIRON["OLD"]) print FNR }' "$file" |
+    awk -v want="$line" '{ d = $1 - want; if (d < 0) d = -d; if (best == "" || d < best) { best = d; pick = $1 } }
+      END { if (pick != "") print pick }'
+}
+
+# Apply one row to a copy of the repository and run its test, then print its verdict
+run_row() {
+  local row=$1 kind unit location test old new
+  IFS=$'\t' read -r _ kind unit location test old new < <(grep -P "^$row\t" "$table")
+  local file=${location%%:*}
+  local line=${location##*:}
+  local copy=$work/$row
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r Makefile rtl dv scripts lint "$copy"/
+  local found
+  found=$(locate "$copy/$file" "$line" "$old")
+  if [ -z "$found" ]; then
+    echo "mutant $row: line gone from $file (row to be removed)"
+    echo "NOTBUILT mutant_$row"
+    return
+  fi
+  [ "$found" = "$line" ] || echo "mutant $row: line moved to $file:$found"
+  local indent
+  indent=$(sed -n "${found}p" "$copy/$file" | sed 's/[^[:space:]].*//')
+  NEW="$indent$new" LINE="$found" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW}\n" }' "$copy/$file"
+  echo "mutant $row: $unit $file:$found, running $test"
+  timeout "${MUTANT_TIMEOUT:-900}" make -C "$copy" --no-print-directory "$test" BUILD=default SEED=1 \
+    JOBS="${MUTANT_BUILD_JOBS:-2}" >"$copy/run.log" 2>&1
+  local status=$?
+  if find "$copy/build" -name '*build.log' -exec grep -l '%Error' {} + 2>/dev/null | grep -q .; then
+    echo "mutant $row: did not build (row to be removed)"
+    echo "NOTBUILT mutant_$row"
+  elif [ "$status" -eq 124 ]; then
+    echo "mutant $row: wall-clock time-out, not a kill"
+    echo "FAIL mutant_$row"
+  elif grep -qE '^FAIL |Assertion failed|Verilog \$stop|watchdog' "$copy/run.log"; then
+    echo "mutant $row: killed"
+    echo "PASS mutant_$row"
+  elif grep -qE "^# waived $row:" "$table"; then
+    echo "mutant $row: survived, waived as equivalent"
+    echo "PASS mutant_$row"
+  else
+    echo "mutant $row: survived"
+    echo "FAIL mutant_$row"
+  fi
+}
+
+# Run every row, the rows named, or the rows of the units in MUTANT_UNITS, MUTANT_JOBS at a time
 run() {
   mkdir -p "$work"
+  rm -f "$work"/*.verdict
   local only=" $* "
-  local killed=0 survived=0 unbuilt=0
-  while IFS=$'\t' read -r row kind unit location test old new; do
+  local units=" ${MUTANT_UNITS:-} "
+  local rows=()
+  while IFS=$'\t' read -r row _ unit _; do
     [[ "$row" =~ ^[0-9]+$ ]] || continue
     [ "$#" -eq 0 ] || [[ "$only" == *" $row "* ]] || continue
-    file=${location%%:*}
-    line=${location##*:}
-    copy=$work/$row
-    rm -rf "$copy"
-    mkdir -p "$copy"
-    cp -r Makefile rtl dv scripts lint "$copy"/
-    current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
-    if [ "$current" != "$old" ]; then
-      echo "mutant $row: line changed at $location (row to be removed)"
-      unbuilt=$((unbuilt + 1))
-      continue
-    fi
-    indent=$(sed -n "${line}p" "$copy/$file" | sed 's/[^[:space:]].*//')
-    NEW="$indent$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW}\n" }' "$copy/$file"
-    echo "mutant $row: $unit $location, running $test"
-    timeout "${MUTANT_TIMEOUT:-900}" make -C "$copy" --no-print-directory "$test" BUILD=default SEED=1 \
-      >"$copy/run.log" 2>&1
-    status=$?
-    if grep -qE '^FAIL |Assertion failed|Verilog \$stop' "$copy/run.log"; then
-      echo "mutant $row: killed"
-      killed=$((killed + 1))
-    elif [ "$status" -eq 124 ]; then
-      echo "mutant $row: wall-clock time-out, not a kill"
-      survived=$((survived + 1))
-    elif [ "$status" -ne 0 ]; then
-      echo "mutant $row: did not build (row to be removed)"
-      unbuilt=$((unbuilt + 1))
-    else
-      echo "mutant $row: survived"
-      survived=$((survived + 1))
-    fi
+    [ -z "${MUTANT_UNITS:-}" ] || [[ "$units" == *" $unit "* ]] || continue
+    rows+=("$row")
   done <"$table"
-  echo "mutants: $killed killed, $survived survived, $unbuilt not built"
-  [ "$survived" -eq 0 ]
+  echo "mutants: ${#rows[@]} rows, ${MUTANT_JOBS:-1} at a time"
+  export -f run_row locate
+  export work table
+  printf '%s\n' "${rows[@]}" |
+    xargs -P "${MUTANT_JOBS:-1}" -I{} bash -c 'run_row "$1" >"$work/$1.verdict" 2>&1; cat "$work/$1.verdict"' _ {}
+  local killed survived unbuilt
+  killed=$(cat "$work"/*.verdict 2>/dev/null | grep -c '^PASS ')
+  survived=$(cat "$work"/*.verdict 2>/dev/null | grep -c '^FAIL ')
+  unbuilt=$(cat "$work"/*.verdict 2>/dev/null | grep -c '^NOTBUILT ')
+  echo "mutants: $killed killed or waived, $survived survived, $unbuilt not built"
+  [ "$survived" -eq 0 ] && [ "$unbuilt" -eq 0 ]
 }
 
 case "${1:-}" in
