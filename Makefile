@@ -86,13 +86,14 @@ mutants:
 
 # The rows of units whose own tests pass run with every landing
 MUTANT_CI_UNITS := cdc dwc ni_init ni_targ regs
-MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )))
+MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
 TEST_TARGETS += test-mutants
 BUILD_INDEPENDENT_TARGETS += test-mutants
 
 .PHONY: test-mutants
 test-mutants:
-	@MUTANT_UNITS="$(MUTANT_CI_UNITS)" MUTANT_JOBS=$(MUTANT_JOBS) scripts/mutants.sh run
+	@MUTANT_UNITS="$(MUTANT_CI_UNITS)" MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_BUILD_JOBS=1 \
+	  scripts/mutants.sh run
 
 help:
 	@echo "make lint test elab [BUILD=default|min] [SEED=N]"
