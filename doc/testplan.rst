@@ -302,16 +302,21 @@ Mutants
 -------
 
 ``dv/mutants.tsv`` holds 30 one-line RTL faults, half in control logic, drawn
-with ``shuf`` at a fixed seed by ``scripts/mutants.sh draw``. Each row names
-the unit, the line, the old and new text, and the test that should catch it.
-``scripts/mutants.sh run [ROW...]`` copies the repository into
-``build/mutants/<row>``, applies the row and runs its test. A ``FAIL`` line or
-an assertion stop is a kill, as is the harness watchdog. A wall-clock time-out
-is not a kill, and a copy that does not build removes its row. Later draws only
-add rows.
+with ``shuf`` at a fixed seed by ``scripts/mutants.sh draw``. These are
+deliberate test bugs, applied only to copies and never to the design. Each row
+names the unit, the line, the old and new text, and the test that should catch
+it. ``scripts/mutants.sh run [ROW...]`` copies the repository into
+``build/mutants/<row>``, applies the row and runs its test, several rows at a
+time (``MUTANT_JOBS``). A row whose line has moved is applied at the one line
+with the same text nearest to its recorded number. A ``FAIL`` line, an
+assertion stop or a testbench watchdog is a kill. A wall-clock time-out is not
+a kill, and a copy whose Verilator build fails removes its row. Later draws
+only add rows.
 
-The table now holds 30 rows. Every row with a unit test was run once with
-``scripts/mutants.sh run ROW`` at seed 1 on the default build:
+``make test`` runs ``test-mutants``, the rows of the units whose own tests
+pass (clock crossing, width converter, both network interfaces and the register
+block), and prints ``PASS mutant_<row>`` for a row that is killed or waived and
+``FAIL mutant_<row>`` for one that survives. ``make mutants`` runs every row.
 
 .. list-table::
    :header-rows: 1
@@ -319,7 +324,7 @@ The table now holds 30 rows. Every row with a unit test was run once with
    * - Rows
      - Result
    * - 1, 2, 13 to 15, 25, 31, 33 to 39, 41, 42, 44, 46, 48 to 53
-     - killed by the test the row names
+     - killed by the test the row names, in every ``make test``
    * - 45
      - survived, waived as equivalent. It leaves the orphan bit of a write
        entry set when the entry is freed. The bit is read only together with
@@ -331,13 +336,10 @@ The table now holds 30 rows. Every row with a unit test was run once with
        event. An eqy run on the initiator interface did not finish its
        partitioning in 10 minutes and was stopped.
    * - 18, 30, 32, 40 (test-top)
-     - no verdict. Row 18 reached the 15-minute wall-clock limit while its
-       test built the 6x6 harness, which is no kill, and the other three were
-       not run. These rows need a longer limit or a run on an idle machine.
+     - not in ``make test``, see the known issues of the README.
 
-Row 43 was removed because slang refuses it (a constant index out of bounds),
-so it does not build in the project's lint, and row 53 was drawn to replace it.
-The mutant rows are not yet part of the per-landing checks.
+The two waivers are written in the table as ``# waived`` lines with their
+reasons, and ``scripts/mutants.sh`` reads them from there.
 
 Not yet covered
 ---------------
