@@ -310,22 +310,34 @@ With ``HAS_REGULATORS`` set, every initiator port has one token bucket per
 traffic class, set by the ``LAT_*`` and ``BULK_*`` node registers. A bucket
 holds a balance in bytes, kept to 1/16 byte.
 
+Every network cycle the balance becomes
+
+.. math::
+
+   \min(\text{balance} + \text{RATE}/16 - \text{spend},\ \text{DEPTH})
+
+where ``spend`` is the bytes of a packet of the class that enters the mesh in
+that cycle, ``(len + 1) << size`` of its chunk, for a read the size of its
+response. The refill of a cycle is therefore never lost to a spend in the same
+cycle, and a DEPTH of 0 still gives the configured rate. The balance never
+falls below -128 bytes: in soft mode, where packets are not held, a spend that
+would take it lower leaves it at -128 bytes.
+
 .. list-table::
    :header-rows: 1
 
    * - Event
      - Effect on the balance
-   * - Network reset, or ENABLE written from 0 to 1
+   * - Network reset
      - set to DEPTH
-   * - Every network cycle
-     - raised by RATE/16 bytes, to at most DEPTH
-   * - A packet of the class enters the mesh
-     - lowered by the bytes it moves: ``(len + 1) << size`` of its chunk, for a
-       read the size of its response
+   * - ENABLE is 0
+     - held at DEPTH, so the bucket is full when ENABLE is written to 1. A
+       packet that enters in that cycle is charged.
    * - RATE, DEPTH or the mode written while enabled
      - kept, and lowered to a new, smaller DEPTH
-   * - ENABLE is 0
-     - held at DEPTH
+
+A setting acts from the first cycle in which the register block presents it to
+the interface.
 
 A chunk answered locally (decode or firewall error) never enters the mesh and
 spends nothing. Tokens are spent only at injection, so requests dropped by a
