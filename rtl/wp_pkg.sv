@@ -163,6 +163,23 @@ package wp_pkg;
     logic aged;
   } ssr_t;
 
+  // Input to output paths that XY routing can take
+  function automatic bit xy_path(int unsigned out, int unsigned in);
+    case (out)
+      int'(PORT_EAST): return in inside {int'(PORT_WEST), int'(PORT_LOCAL)};
+      int'(PORT_WEST): return in inside {int'(PORT_EAST), int'(PORT_LOCAL)};
+      int'(PORT_NORTH): return in != int'(PORT_NORTH);
+      int'(PORT_SOUTH): return in != int'(PORT_SOUTH);
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // Latency hint with the planned-stop distance of its flit
+  typedef struct packed {
+    logic valid;
+    logic [HOPS_W-1:0] hops;
+  } hint_t;
+
   // Node kinds
   typedef enum logic [2:0] {
     KIND_NONE    = 3'd0,

@@ -19,11 +19,36 @@ module wp_mesh
 );
 
   typedef logic [NUM_PORTS-1:0][NUM_VCS-1:0] port_credit_t;
+  typedef logic [NUM_DIRS-1:0][NUM_VCS-1:0] dir_token_t;
+  typedef ssr_t [NUM_DIRS-1:0][HOP_LIMIT-1:0] dir_ssr_in_t;
+  typedef hint_t [NUM_DIRS-1:0][HOP_LIMIT-1:0] dir_hint_in_t;
+
+  // Column of the router that lies distance hops away in direction dir, or -1 off the mesh
+  function automatic int neighbour(int x, int y, int dir, int distance);
+    int nx;
+    int ny;
+    nx = x;
+    ny = y;
+    case (dir)
+      int'(PORT_NORTH): ny = y + distance;
+      int'(PORT_EAST):  nx = x + distance;
+      int'(PORT_SOUTH): ny = y - distance;
+      default:          nx = x - distance;
+    endcase
+    if (nx < 0 || ny < 0 || nx >= int'(MESH_X) || ny >= int'(MESH_Y)) return -1;
+    return ny * int'(MESH_X) + nx;
+  endfunction
 
   link_t [NUM_NODES-1:0][NUM_PORTS-1:0] router_in_flit;
   link_t [NUM_NODES-1:0][NUM_PORTS-1:0] router_out_flit;
   port_credit_t [NUM_NODES-1:0] router_in_credit;
   port_credit_t [NUM_NODES-1:0] router_out_credit;
+  ssr_t [NUM_NODES-1:0][NUM_DIRS-1:0] router_out_ssr;
+  dir_ssr_in_t [NUM_NODES-1:0] router_in_ssr;
+  dir_token_t [NUM_NODES-1:0] router_out_token;
+  dir_token_t [NUM_NODES-1:0] router_in_token;
+  hint_t [NUM_NODES-1:0][NUM_DIRS-1:0] router_out_hint;
+  dir_hint_in_t [NUM_NODES-1:0] router_in_hint;
 
   // Reject a mesh or node table that does not fit together
   if (NUM_NODES > MAX_NODES) begin : gen_size_check
@@ -37,22 +62,29 @@ module wp_mesh
   end
 
   for (genvar node = 0; node < NUM_NODES; node++) begin : gen_node
-    localparam int unsigned X = node % MESH_X;
-    localparam int unsigned Y = node / MESH_X;
+    localparam int X = node % MESH_X;
+    localparam int Y = node / MESH_X;
 
     wp_router #(
         .MESH_X   (MESH_X),
         .MESH_Y   (MESH_Y),
-        .NODE_ID  (node),
         .HOP_LIMIT(HOP_LIMIT)
     ) u_router (
         .clk_noc        (clk_noc),
         .rst_noc_n      (rst_noc_n),
+        .router_x       (coord_t'(X)),
+        .router_y       (coord_t'(Y)),
         .regs_rtr_cfg   (regs_rtr_cfg),
         .link_rtr_flit  (router_in_flit[node]),
         .rtr_link_credit(router_out_credit[node]),
         .rtr_link_flit  (router_out_flit[node]),
-        .link_rtr_credit(router_in_credit[node])
+        .link_rtr_credit(router_in_credit[node]),
+        .rtr_link_ssr   (router_out_ssr[node]),
+        .link_rtr_ssr   (router_in_ssr[node]),
+        .rtr_link_token (router_out_token[node]),
+        .link_rtr_token (router_in_token[node]),
+        .rtr_link_hint  (router_out_hint[node]),
+        .link_rtr_hint  (router_in_hint[node])
     );
 
     // Attach the local port
@@ -61,56 +93,41 @@ module wp_mesh
     assign rtr_node_flit[node] = router_out_flit[node][PORT_LOCAL];
     assign rtr_node_credit[node] = router_out_credit[node][PORT_LOCAL];
 
-    // Link to the north neighbour or tie off the edge
-    if (Y + 1 < MESH_Y) begin : gen_north
-      assign router_in_flit[node][PORT_NORTH]   = router_out_flit[node+MESH_X][PORT_SOUTH];
-      assign router_in_credit[node][PORT_NORTH] = router_out_credit[node+MESH_X][PORT_SOUTH];
-    end else begin : gen_north_edge
-      logic flit_unused;
-      logic credit_unused;
-      assign router_in_flit[node][PORT_NORTH] = '0;
-      assign router_in_credit[node][PORT_NORTH] = '0;
-      assign flit_unused = ^router_out_flit[node][PORT_NORTH];
-      assign credit_unused = ^router_out_credit[node][PORT_NORTH];
-    end
+    for (genvar dir = 0; dir < NUM_DIRS; dir++) begin : gen_dir
+      localparam int unsigned OPPOSITE = (dir + 2) % NUM_DIRS;
+      localparam int NEXT = neighbour(X, Y, dir, 1);
 
-    // Link to the south neighbour or tie off the edge
-    if (Y > 0) begin : gen_south
-      assign router_in_flit[node][PORT_SOUTH]   = router_out_flit[node-MESH_X][PORT_NORTH];
-      assign router_in_credit[node][PORT_SOUTH] = router_out_credit[node-MESH_X][PORT_NORTH];
-    end else begin : gen_south_edge
-      logic flit_unused;
-      logic credit_unused;
-      assign router_in_flit[node][PORT_SOUTH] = '0;
-      assign router_in_credit[node][PORT_SOUTH] = '0;
-      assign flit_unused = ^router_out_flit[node][PORT_SOUTH];
-      assign credit_unused = ^router_out_credit[node][PORT_SOUTH];
-    end
+      // Link to the neighbour in this direction or tie off the edge
+      if (NEXT >= 0) begin : gen_link
+        assign router_in_flit[node][dir]   = router_out_flit[NEXT][OPPOSITE];
+        assign router_in_credit[node][dir] = router_out_credit[NEXT][OPPOSITE];
+        assign router_in_token[node][dir]  = router_out_token[NEXT][OPPOSITE];
+      end else begin : gen_edge
+        logic edge_unused;
+        assign router_in_flit[node][dir] = '0;
+        assign router_in_credit[node][dir] = '0;
+        assign router_in_token[node][dir] = '0;
+        assign edge_unused = ^{
+            router_out_flit[node][dir],
+            router_out_credit[node][dir],
+            router_out_token[node][dir],
+            router_out_ssr[node][dir],
+            router_out_hint[node][dir]
+        };
+      end
 
-    // Link to the east neighbour or tie off the edge
-    if (X + 1 < MESH_X) begin : gen_east
-      assign router_in_flit[node][PORT_EAST]   = router_out_flit[node+1][PORT_WEST];
-      assign router_in_credit[node][PORT_EAST] = router_out_credit[node+1][PORT_WEST];
-    end else begin : gen_east_edge
-      logic flit_unused;
-      logic credit_unused;
-      assign router_in_flit[node][PORT_EAST] = '0;
-      assign router_in_credit[node][PORT_EAST] = '0;
-      assign flit_unused = ^router_out_flit[node][PORT_EAST];
-      assign credit_unused = ^router_out_credit[node][PORT_EAST];
-    end
+      // Setup requests and hints from the routers upstream in this direction
+      for (genvar distance = 1; distance <= HOP_LIMIT; distance++) begin : gen_reach
+        localparam int UPSTREAM = neighbour(X, Y, dir, distance);
 
-    // Link to the west neighbour or tie off the edge
-    if (X > 0) begin : gen_west
-      assign router_in_flit[node][PORT_WEST]   = router_out_flit[node-1][PORT_EAST];
-      assign router_in_credit[node][PORT_WEST] = router_out_credit[node-1][PORT_EAST];
-    end else begin : gen_west_edge
-      logic flit_unused;
-      logic credit_unused;
-      assign router_in_flit[node][PORT_WEST] = '0;
-      assign router_in_credit[node][PORT_WEST] = '0;
-      assign flit_unused = ^router_out_flit[node][PORT_WEST];
-      assign credit_unused = ^router_out_credit[node][PORT_WEST];
+        if (UPSTREAM >= 0) begin : gen_wire
+          assign router_in_ssr[node][dir][distance-1]  = router_out_ssr[UPSTREAM][OPPOSITE];
+          assign router_in_hint[node][dir][distance-1] = router_out_hint[UPSTREAM][OPPOSITE];
+        end else begin : gen_tie
+          assign router_in_ssr[node][dir][distance-1]  = '0;
+          assign router_in_hint[node][dir][distance-1] = '0;
+        end
+      end
     end
   end
 

@@ -5,20 +5,24 @@ module wp_router
 #(
     parameter int unsigned MESH_X    = 6,
     parameter int unsigned MESH_Y    = 6,
-    parameter int unsigned NODE_ID   = 0,
     parameter int unsigned HOP_LIMIT = MAX_HOP_LIMIT
 ) (
-    input  logic                                  clk_noc,
-    input  logic                                  rst_noc_n,
-    input  rtr_cfg_t                              regs_rtr_cfg,
-    input  link_t    [NUM_PORTS-1:0]              link_rtr_flit,
-    output logic     [NUM_PORTS-1:0][NUM_VCS-1:0] rtr_link_credit,
-    output link_t    [NUM_PORTS-1:0]              rtr_link_flit,
-    input  logic     [NUM_PORTS-1:0][NUM_VCS-1:0] link_rtr_credit
+    input  logic                                    clk_noc,
+    input  logic                                    rst_noc_n,
+    input  coord_t                                  router_x,
+    input  coord_t                                  router_y,
+    input  rtr_cfg_t                                regs_rtr_cfg,
+    input  link_t    [NUM_PORTS-1:0]                link_rtr_flit,
+    output logic     [NUM_PORTS-1:0][  NUM_VCS-1:0] rtr_link_credit,
+    output link_t    [NUM_PORTS-1:0]                rtr_link_flit,
+    input  logic     [NUM_PORTS-1:0][  NUM_VCS-1:0] link_rtr_credit,
+    output ssr_t     [ NUM_DIRS-1:0]                rtr_link_ssr,
+    input  ssr_t     [ NUM_DIRS-1:0][HOP_LIMIT-1:0] link_rtr_ssr,
+    output logic     [ NUM_DIRS-1:0][  NUM_VCS-1:0] rtr_link_token,
+    input  logic     [ NUM_DIRS-1:0][  NUM_VCS-1:0] link_rtr_token,
+    output hint_t    [ NUM_DIRS-1:0]                rtr_link_hint,
+    input  hint_t    [ NUM_DIRS-1:0][HOP_LIMIT-1:0] link_rtr_hint
 );
-
-  localparam coord_t ROUTER_X = coord_t'(NODE_ID % MESH_X);
-  localparam coord_t ROUTER_Y = coord_t'(NODE_ID / MESH_X);
 
   // Setup stage
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] input_alloc_valid_setup;
@@ -26,64 +30,210 @@ module wp_router
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] input_alloc_tail_setup;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] input_alloc_route_setup;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][URGENCY_W-1:0] input_alloc_urgency_setup;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][HOPS_W-1:0] input_alloc_hops_setup;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] credit_alloc_avail_setup;
+  logic [NUM_DIRS-1:0][NUM_VCS-1:0] credit_alloc_token_setup;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] alloc_credit_spend_setup;
+  logic [NUM_DIRS-1:0][NUM_VCS-1:0] alloc_token_spend_setup;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] alloc_credit_free_setup;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] alloc_output_held_q;
+  logic [NUM_DIRS-1:0][NUM_VCS-1:0] alloc_output_straight_q;
+  ssr_t [NUM_DIRS-1:0] alloc_bypass_ssr_setup;
+  hint_t [NUM_DIRS-1:0] alloc_bypass_hint_setup;
+
+  // Bypass decisions, all zero with a hop limit of one. The registered
+  // expectation is read only by the bound checker.
+  logic [NUM_DIRS-1:0] bypass_alloc_local_win_setup;
+  logic [NUM_DIRS-1:0] bypass_alloc_hint_q;
+  logic [NUM_DIRS-1:0][NUM_VCS-1:0] bypass_alloc_claim_setup;
+  logic [NUM_DIRS-1:0][NUM_VCS-1:0] bypass_alloc_release_trav;
+  logic [NUM_DIRS-1:0][NUM_VCS-1:0] bypass_credit_spend_setup;
+  logic [NUM_DIRS-1:0][NUM_VCS-1:0] bypass_token_spend_setup;
+  logic [NUM_DIRS-1:0][NUM_VCS-1:0] bypass_credit_pass_setup;
+  logic [NUM_DIRS-1:0][NUM_VCS-1:0] bypass_credit_restore_trav;
+  logic [NUM_DIRS-1:0][NUM_VCS-1:0] bypass_token_restore_trav;
+  logic [NUM_DIRS-1:0][NUM_VCS-1:0] bypass_credit_land_trav;
+  logic [NUM_DIRS-1:0] bypass_input_pass_q;
+  logic [NUM_DIRS-1:0] bypass_xbar_select_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_DIRS-1:0] bypass_expect_valid_q;
+  logic [NUM_DIRS-1:0] bypass_expect_cut_q;
+  vc_t [NUM_DIRS-1:0] bypass_expect_vc_q;
+  logic [NUM_DIRS-1:0] bypass_expect_head_q;
+  logic [NUM_DIRS-1:0] bypass_expect_tail_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Traversal stage
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] alloc_input_grant_q;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] alloc_xbar_select_q;
   flit_t [NUM_PORTS-1:0] input_xbar_flit_trav;
+  link_t [NUM_DIRS-1:0] link_bypass_flit;
+  logic ejection_held_unused;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_input
+    logic input_pass_q;
+
+    if (port < NUM_DIRS) begin : gen_mesh
+      assign input_pass_q = bypass_input_pass_q[port];
+      assign link_bypass_flit[port] = link_rtr_flit[port];
+    end else begin : gen_local
+      assign input_pass_q = 1'b0;
+    end
+
     wp_router_input #(
-        .MESH_X(MESH_X),
-        .MESH_Y(MESH_Y)
+        .MESH_X   (MESH_X),
+        .MESH_Y   (MESH_Y),
+        .HOP_LIMIT(HOP_LIMIT)
     ) u_input (
         .clk_noc                  (clk_noc),
         .rst_noc_n                (rst_noc_n),
-        .router_x                 (ROUTER_X),
-        .router_y                 (ROUTER_Y),
+        .router_x                 (router_x),
+        .router_y                 (router_y),
         .link_input_flit          (link_rtr_flit[port]),
+        .bypass_input_pass_q      (input_pass_q),
         .alloc_input_grant_q      (alloc_input_grant_q[port]),
         .input_alloc_valid_setup  (input_alloc_valid_setup[port]),
         .input_alloc_head_setup   (input_alloc_head_setup[port]),
         .input_alloc_tail_setup   (input_alloc_tail_setup[port]),
         .input_alloc_route_setup  (input_alloc_route_setup[port]),
         .input_alloc_urgency_setup(input_alloc_urgency_setup[port]),
+        .input_alloc_hops_setup   (input_alloc_hops_setup[port]),
         .input_xbar_flit_trav     (input_xbar_flit_trav[port])
     );
   end
 
-  wp_router_alloc u_alloc (
-      .clk_noc                  (clk_noc),
-      .rst_noc_n                (rst_noc_n),
-      .regs_rtr_cfg             (regs_rtr_cfg),
-      .input_alloc_valid_setup  (input_alloc_valid_setup),
-      .input_alloc_head_setup   (input_alloc_head_setup),
-      .input_alloc_tail_setup   (input_alloc_tail_setup),
-      .input_alloc_route_setup  (input_alloc_route_setup),
-      .input_alloc_urgency_setup(input_alloc_urgency_setup),
-      .credit_alloc_avail_setup (credit_alloc_avail_setup),
-      .alloc_credit_spend_setup (alloc_credit_spend_setup),
-      .alloc_input_grant_q      (alloc_input_grant_q),
-      .alloc_xbar_select_q      (alloc_xbar_select_q)
+  wp_router_alloc #(
+      .HOP_LIMIT(HOP_LIMIT)
+  ) u_alloc (
+      .clk_noc                     (clk_noc),
+      .rst_noc_n                   (rst_noc_n),
+      .regs_rtr_cfg                (regs_rtr_cfg),
+      .input_alloc_valid_setup     (input_alloc_valid_setup),
+      .input_alloc_head_setup      (input_alloc_head_setup),
+      .input_alloc_tail_setup      (input_alloc_tail_setup),
+      .input_alloc_route_setup     (input_alloc_route_setup),
+      .input_alloc_urgency_setup   (input_alloc_urgency_setup),
+      .input_alloc_hops_setup      (input_alloc_hops_setup),
+      .credit_alloc_avail_setup    (credit_alloc_avail_setup),
+      .credit_alloc_token_setup    (credit_alloc_token_setup),
+      .bypass_alloc_local_win_setup(bypass_alloc_local_win_setup),
+      .bypass_alloc_hint_q         (bypass_alloc_hint_q),
+      .bypass_alloc_claim_setup    (bypass_alloc_claim_setup),
+      .bypass_alloc_release_trav   (bypass_alloc_release_trav),
+      .alloc_credit_spend_setup    (alloc_credit_spend_setup),
+      .alloc_token_spend_setup     (alloc_token_spend_setup),
+      .alloc_credit_free_setup     (alloc_credit_free_setup),
+      .alloc_bypass_ssr_setup      (alloc_bypass_ssr_setup),
+      .alloc_bypass_hint_setup     (alloc_bypass_hint_setup),
+      .alloc_output_held_q         (alloc_output_held_q),
+      .alloc_output_straight_q     (alloc_output_straight_q),
+      .alloc_input_grant_q         (alloc_input_grant_q),
+      .alloc_xbar_select_q         (alloc_xbar_select_q)
   );
+
+  if (HOP_LIMIT > 1) begin : gen_bypass
+    wp_router_bypass #(
+        .HOP_LIMIT(HOP_LIMIT)
+    ) u_bypass (
+        .clk_noc                     (clk_noc),
+        .rst_noc_n                   (rst_noc_n),
+        .link_rtr_ssr                (link_rtr_ssr),
+        .link_rtr_hint               (link_rtr_hint),
+        .link_bypass_flit            (link_bypass_flit),
+        .alloc_bypass_ssr_setup      (alloc_bypass_ssr_setup),
+        .input_bypass_valid_setup    (input_alloc_valid_setup[NUM_DIRS-1:0]),
+        .credit_bypass_avail_setup   (credit_alloc_avail_setup[NUM_DIRS-1:0]),
+        .credit_bypass_token_setup   (credit_alloc_token_setup),
+        .alloc_bypass_held_q         (alloc_output_held_q[NUM_DIRS-1:0]),
+        .alloc_bypass_straight_q     (alloc_output_straight_q),
+        .bypass_alloc_local_win_setup(bypass_alloc_local_win_setup),
+        .bypass_alloc_hint_q         (bypass_alloc_hint_q),
+        .bypass_alloc_claim_setup    (bypass_alloc_claim_setup),
+        .bypass_alloc_release_trav   (bypass_alloc_release_trav),
+        .bypass_credit_spend_setup   (bypass_credit_spend_setup),
+        .bypass_token_spend_setup    (bypass_token_spend_setup),
+        .bypass_credit_pass_setup    (bypass_credit_pass_setup),
+        .bypass_credit_restore_trav  (bypass_credit_restore_trav),
+        .bypass_token_restore_trav   (bypass_token_restore_trav),
+        .bypass_credit_land_trav     (bypass_credit_land_trav),
+        .bypass_input_pass_q         (bypass_input_pass_q),
+        .bypass_xbar_select_q        (bypass_xbar_select_q),
+        .bypass_expect_valid_q       (bypass_expect_valid_q),
+        .bypass_expect_cut_q         (bypass_expect_cut_q),
+        .bypass_expect_vc_q          (bypass_expect_vc_q),
+        .bypass_expect_head_q        (bypass_expect_head_q),
+        .bypass_expect_tail_q        (bypass_expect_tail_q)
+    );
+
+    assign rtr_link_ssr  = alloc_bypass_ssr_setup;
+    assign rtr_link_hint = alloc_bypass_hint_setup;
+    assign ejection_held_unused = ^alloc_output_held_q[PORT_LOCAL];
+  end else begin : gen_no_bypass
+    logic bypass_inputs_unused;
+
+    // Every local winner wins its output, and nothing passes
+    assign bypass_alloc_local_win_setup = '1;
+    assign bypass_alloc_hint_q = '0;
+    assign bypass_alloc_claim_setup = '0;
+    assign bypass_alloc_release_trav = '0;
+    assign bypass_credit_spend_setup = '0;
+    assign bypass_token_spend_setup = '0;
+    assign bypass_credit_pass_setup = '0;
+    assign bypass_credit_restore_trav = '0;
+    assign bypass_token_restore_trav = '0;
+    assign bypass_credit_land_trav = '0;
+    assign bypass_input_pass_q = '0;
+    assign bypass_xbar_select_q = '0;
+    assign bypass_expect_valid_q = '0;
+    assign bypass_expect_cut_q = '0;
+    assign bypass_expect_vc_q = '0;
+    assign bypass_expect_head_q = '0;
+    assign bypass_expect_tail_q = '0;
+
+    assign rtr_link_ssr = '0;
+    assign rtr_link_hint = '0;
+    assign bypass_inputs_unused = ^{
+        link_rtr_ssr,
+        link_rtr_hint,
+        alloc_bypass_ssr_setup,
+        alloc_bypass_hint_setup,
+        alloc_output_straight_q,
+        alloc_output_held_q[NUM_DIRS-1:0],
+        link_bypass_flit
+    };
+    assign ejection_held_unused = ^alloc_output_held_q[PORT_LOCAL];
+  end
 
   wp_router_credit #(
       .HOP_LIMIT(HOP_LIMIT)
   ) u_credit (
-      .clk_noc                 (clk_noc),
-      .rst_noc_n               (rst_noc_n),
-      .link_rtr_credit         (link_rtr_credit),
-      .alloc_credit_spend_setup(alloc_credit_spend_setup),
-      .alloc_input_grant_q     (alloc_input_grant_q),
-      .credit_alloc_avail_setup(credit_alloc_avail_setup),
-      .rtr_link_credit         (rtr_link_credit)
+      .clk_noc                   (clk_noc),
+      .rst_noc_n                 (rst_noc_n),
+      .link_rtr_credit           (link_rtr_credit),
+      .link_rtr_token            (link_rtr_token),
+      .alloc_credit_spend_setup  (alloc_credit_spend_setup),
+      .alloc_token_spend_setup   (alloc_token_spend_setup),
+      .alloc_credit_free_setup   (alloc_credit_free_setup),
+      .alloc_input_grant_q       (alloc_input_grant_q),
+      .bypass_credit_spend_setup (bypass_credit_spend_setup),
+      .bypass_token_spend_setup  (bypass_token_spend_setup),
+      .bypass_credit_pass_setup  (bypass_credit_pass_setup),
+      .bypass_credit_restore_trav(bypass_credit_restore_trav),
+      .bypass_token_restore_trav (bypass_token_restore_trav),
+      .bypass_credit_land_trav   (bypass_credit_land_trav),
+      .credit_alloc_avail_setup  (credit_alloc_avail_setup),
+      .credit_alloc_token_setup  (credit_alloc_token_setup),
+      .rtr_link_credit           (rtr_link_credit),
+      .rtr_link_token            (rtr_link_token)
   );
 
-  wp_router_xbar u_xbar (
+  wp_router_xbar #(
+      .HOP_LIMIT(HOP_LIMIT)
+  ) u_xbar (
       .input_xbar_flit_trav(input_xbar_flit_trav),
       .alloc_xbar_select_q (alloc_xbar_select_q),
+      .link_rtr_flit       (link_bypass_flit),
+      .bypass_xbar_select_q(bypass_xbar_select_q),
       .rtr_link_flit       (rtr_link_flit)
   );
 

@@ -3,20 +3,23 @@
 module wp_router_input
   import wp_pkg::*;
 #(
-    parameter int unsigned MESH_X = 6,
-    parameter int unsigned MESH_Y = 6
+    parameter int unsigned MESH_X    = 6,
+    parameter int unsigned MESH_Y    = 6,
+    parameter int unsigned HOP_LIMIT = MAX_HOP_LIMIT
 ) (
     input  logic                                clk_noc,
     input  logic                                rst_noc_n,
     input  coord_t                              router_x,
     input  coord_t                              router_y,
     input  link_t                               link_input_flit,
+    input  logic                                bypass_input_pass_q,
     input  logic   [NUM_VCS-1:0]                alloc_input_grant_q,
     output logic   [NUM_VCS-1:0]                input_alloc_valid_setup,
     output logic   [NUM_VCS-1:0]                input_alloc_head_setup,
     output logic   [NUM_VCS-1:0]                input_alloc_tail_setup,
     output logic   [NUM_VCS-1:0][NUM_PORTS-1:0] input_alloc_route_setup,
     output logic   [NUM_VCS-1:0][URGENCY_W-1:0] input_alloc_urgency_setup,
+    output logic   [NUM_VCS-1:0][   HOPS_W-1:0] input_alloc_hops_setup,
     output flit_t                               input_xbar_flit_trav
 );
 
@@ -26,6 +29,7 @@ module wp_router_input
   localparam int unsigned NODE_ENTRIES = 2 ** NODE_W;
 
   typedef logic [NUM_PORTS-1:0] port_mask_t;
+  typedef logic [HOPS_W-1:0] hops_t;
 
   typedef struct packed {
     logic   in_mesh;
@@ -37,6 +41,7 @@ module wp_router_input
 
   typedef struct packed {
     port_mask_t route;
+    hops_t hops;
     logic [URGENCY_W-1:0] urgency;
     flit_t flit;
   } entry_t;
@@ -59,6 +64,8 @@ module wp_router_input
   logic arrive_head_unused;
   place_t arrive_place;
   port_mask_t arrive_head_route;
+  coord_t arrive_distance;
+  hops_t arrive_head_hops;
 
   assign arrive_head  = payload_to_head(link_input_flit.flit.payload);
   assign arrive_place = PLACE_TABLE[arrive_head.dst];
@@ -71,6 +78,17 @@ module wp_router_input
     else if (arrive_place.y > router_y) arrive_head_route[PORT_NORTH] = 1'b1;
     else if (arrive_place.y < router_y) arrive_head_route[PORT_SOUTH] = 1'b1;
     else arrive_head_route[PORT_LOCAL] = 1'b1;
+  end
+
+  // Plan the stop on the output: turn, destination or hop limit, whichever is nearest
+  always_comb begin
+    arrive_distance = '0;
+    if (arrive_head_route[PORT_EAST]) arrive_distance = arrive_place.x - router_x;
+    if (arrive_head_route[PORT_WEST]) arrive_distance = router_x - arrive_place.x;
+    if (arrive_head_route[PORT_NORTH]) arrive_distance = arrive_place.y - router_y;
+    if (arrive_head_route[PORT_SOUTH]) arrive_distance = router_y - arrive_place.y;
+    if (32'(arrive_distance) > HOP_LIMIT) arrive_head_hops = hops_t'(HOP_LIMIT);
+    else arrive_head_hops = hops_t'(arrive_distance);
   end
 
   // Only the destination and urgency of a head are read here
@@ -86,10 +104,12 @@ module wp_router_input
     logic [SLOT_W-1:0] write_ptr_q;
     logic [SLOT_COUNT_W-1:0] slot_count_q;
     port_mask_t held_route_q;
+    hops_t held_hops_q;
     logic [URGENCY_W-1:0] held_urgency_q;
 
     entry_t arrive_entry;
     entry_t front_entry;
+    logic seen;
     logic arrive;
     logic pop;
     logic slots_empty;
@@ -98,20 +118,28 @@ module wp_router_input
     logic slot_push;
     logic slot_pop;
 
-    assign arrive = link_input_flit.valid && (link_input_flit.flit.vc == vc_t'(vc));
+    // A flit that passes in bypass is seen for its held route but not written
+    assign seen = link_input_flit.valid && (link_input_flit.flit.vc == vc_t'(vc));
+    assign arrive = seen && !bypass_input_pass_q;
     assign pop = alloc_input_grant_q[vc];
     assign slots_empty = (slot_count_q == '0);
     assign front_entry = slot_q[read_ptr_q];
-    assign vc_head_flit[vc] = head_q.flit;
+    // Drive the VC field from the buffer index, so the stored copy can be trimmed
+    always_comb begin
+      vc_head_flit[vc] = head_q.flit;
+      vc_head_flit[vc].vc = vc_t'(vc);
+    end
 
     // Build the stored entry, body flits take the held route
     always_comb begin
       arrive_entry.flit = link_input_flit.flit;
       if (link_input_flit.flit.head) begin
         arrive_entry.route   = arrive_head_route;
+        arrive_entry.hops    = arrive_head_hops;
         arrive_entry.urgency = arrive_head.urgency;
       end else begin
         arrive_entry.route   = held_route_q;
+        arrive_entry.hops    = held_hops_q;
         arrive_entry.urgency = held_urgency_q;
       end
     end
@@ -122,17 +150,21 @@ module wp_router_input
     assign head_load = head_from_arrive || slot_pop;
     assign slot_push = arrive && !head_from_arrive;
 
-    // Keep the route of the open packet for its body flits
+    // Keep the route of the open packet for its body flits. A passing head
+    // sets it too, because a later body flit can be cut short here.
     always_ff @(posedge clk_noc or negedge rst_noc_n) begin
       if (!rst_noc_n) begin
         held_route_q   <= '0;
+        held_hops_q    <= '0;
         held_urgency_q <= '0;
-      end else if (arrive) begin
+      end else if (seen) begin
         if (link_input_flit.flit.tail) begin
           held_route_q   <= '0;
+          held_hops_q    <= '0;
           held_urgency_q <= '0;
         end else if (link_input_flit.flit.head) begin
           held_route_q   <= arrive_head_route;
+          held_hops_q    <= arrive_head_hops;
           held_urgency_q <= arrive_head.urgency;
         end
       end
@@ -188,12 +220,14 @@ module wp_router_input
         input_alloc_tail_setup[vc] = front_entry.flit.tail;
         input_alloc_route_setup[vc] = front_entry.route;
         input_alloc_urgency_setup[vc] = front_entry.urgency;
+        input_alloc_hops_setup[vc] = front_entry.hops;
       end else begin
         input_alloc_valid_setup[vc] = head_valid_q;
         input_alloc_head_setup[vc] = head_q.flit.head;
         input_alloc_tail_setup[vc] = head_q.flit.tail;
         input_alloc_route_setup[vc] = head_q.route;
         input_alloc_urgency_setup[vc] = head_q.urgency;
+        input_alloc_hops_setup[vc] = head_q.hops;
       end
     end
   end
