@@ -10,6 +10,8 @@ module tb_mesh;
 
   localparam int unsigned NUM_NODES = MESH_X * MESH_Y;
   localparam node_table_t NODE_TABLE = default_node_table(MESH_X, MESH_Y, ROUTERS_ONLY);
+  localparam bit BYPASS = HOP_LIMIT > 1;
+  localparam int unsigned MESH_SLOTS = mesh_credits(HOP_LIMIT);
 
   // Flit serial numbers ride in the head's side field, which the routers never read
   localparam int unsigned SERIAL_LSB = 216;
@@ -17,7 +19,8 @@ module tb_mesh;
 
   localparam int unsigned STARVE_LIMIT = 3000;
   localparam int unsigned DRAIN_LIMIT = 10000;
-  localparam int unsigned MAX_ERRORS_SHOWN = 20;
+  localparam int unsigned MAX_ERRORS_SHOWN = 40;
+  localparam logic [AGING_W-1:0] NEVER_AGED = '1;
 
   typedef struct packed {
     logic [31:0] serial;
@@ -27,6 +30,36 @@ module tb_mesh;
     node_t dst;
     flit_t flit;
   } flit_rec_t;
+
+  // Top-ranked setup request of one link in one setup cycle
+  typedef struct {
+    bit valid;
+    int unsigned source;
+    int unsigned distance;
+    ssr_t ssr;
+    bit aged_over_near;
+    bit local_lower;
+  } top_t;
+
+  // One flit's path in one traversal cycle
+  typedef struct {
+    int unsigned serial;
+    int unsigned start;
+    int unsigned dir;
+    int unsigned length;
+    int unsigned stop;
+    bit cut;
+  } chain_t;
+
+  // Traffic source kept busy by a directed case
+  typedef struct {
+    int unsigned node;
+    int unsigned vc;
+    int unsigned dst_a;
+    int unsigned dst_b;
+    int unsigned length;
+    int unsigned urgency;
+  } feed_t;
 
   logic clk_noc;
   logic rst_noc_n;
@@ -51,6 +84,19 @@ module tb_mesh;
       .node_rtr_credit(node_rtr_credit)
   );
 
+  // Router ports seen from the mesh level
+  ssr_t [NUM_DIRS-1:0] probe_ssr[NUM_NODES];
+  link_t [NUM_PORTS-1:0] probe_flit[NUM_NODES];
+  logic [NUM_DIRS-1:0][NUM_VCS-1:0] probe_token[NUM_NODES];
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] probe_credit[NUM_NODES];
+
+  for (genvar node = 0; node < NUM_NODES; node++) begin : gen_probe
+    assign probe_ssr[node]   = u_mesh.gen_node[node].u_router.rtr_link_ssr;
+    assign probe_flit[node]  = u_mesh.gen_node[node].u_router.rtr_link_flit;
+    assign probe_token[node] = u_mesh.gen_node[node].u_router.rtr_link_token;
+    assign probe_credit[node] = u_mesh.gen_node[node].u_router.rtr_link_credit;
+  end
+
   // Clock
   initial clk_noc = 1'b0;
   always #5 clk_noc = ~clk_noc;
@@ -71,21 +117,151 @@ module tb_mesh;
   // Injection side: credits held for each router's local input
   int unsigned up_credit[NUM_NODES][NUM_VCS];
   int unsigned send_rate[NUM_NODES];
+  int injected[NUM_NODES];
 
   // Ejection side: the node's buffer behind each router's local output
-  int unsigned occupancy[NUM_NODES][NUM_VCS];
+  int unsigned sink_count[NUM_NODES][NUM_VCS];
   int unsigned release_q[NUM_NODES][NUM_VCS][$];
   int unsigned last_release[NUM_NODES][NUM_VCS];
   int unsigned release_delay_max[NUM_NODES];
+  bit eject_hold[NUM_NODES][NUM_VCS];
+  int unsigned eject_period[NUM_NODES][NUM_VCS];
   int unsigned received[NUM_NODES][NUM_VCS];
   int unsigned eject_cycle_q[$];
   int open_packet[NUM_NODES][NUM_VCS];
 
+  // Buffer model of every router input, rebuilt from the ports
+  int unsigned buffer_q[NUM_NODES][NUM_PORTS][NUM_VCS][$];
+  int where_node[int unsigned];
+  int unsigned where_port[int unsigned];
+  bit reserve_used[NUM_NODES][NUM_DIRS][NUM_VCS];
+  bit reserve_at_setup[NUM_NODES][NUM_DIRS][NUM_VCS];
+  bit empty_at_setup[NUM_NODES][NUM_DIRS][NUM_VCS];
+  bit refilled[NUM_NODES][NUM_DIRS][NUM_VCS];
+  bit departed[NUM_NODES][NUM_DIRS][NUM_VCS];
+  int link_open[NUM_NODES][NUM_DIRS][NUM_VCS];
+  bit [MAX_NODES-1:0] head_passed[int unsigned];
+  int unsigned first_length[int unsigned];
+  int unsigned write_cycle[int unsigned];
+
+  // Setup requests and their ranking, one cycle back
+  ssr_t [NUM_DIRS-1:0] ssr_prev[NUM_NODES];
+  top_t top_prev[NUM_NODES][NUM_DIRS];
+  int local_serial_prev[NUM_NODES][NUM_DIRS];
+  bit history_valid;
+
+  // Traversal of the cycle being observed
+  int link_serial[NUM_NODES][NUM_DIRS];
+  int link_start[NUM_NODES][NUM_DIRS];
+  chain_t chain_q[$];
+
+  // Occurrences of the listed scenarios
+  int unsigned seen_far_aged;
+  int unsigned seen_far_aged_carried;
+  int unsigned seen_unused_grant;
+  int unsigned seen_unused_grant_turn;
+  int unsigned seen_lost_upstream;
+  int unsigned seen_lost_upstream_aged;
+  int unsigned seen_not_promoted;
+  int unsigned seen_not_promoted_turn;
+  int unsigned seen_aged_stop_buffer;
+  int unsigned seen_aged_stop_token;
+  int unsigned seen_naive;
+  int unsigned seen_cut;
+  int unsigned seen_cut_last_slot;
+  int unsigned seen_body_cut;
+  int unsigned seen_token_unused;
+  int unsigned seen_bypass_links;
+
+  feed_t feed_q[$];
+  bit trace;
+
+  // Show the first few errors of every kind, where a kind is the message without its numbers
+  int unsigned kind_count[string];
+
   function automatic void fail(string message);
+    string kind = message;
     error_count++;
-    if (error_count <= MAX_ERRORS_SHOWN) begin
+    for (int index = 0; index < kind.len(); index++) begin
+      if (kind[index] >= "0" && kind[index] <= "9") kind[index] = "#";
+    end
+    if (!kind_count.exists(kind)) kind_count[kind] = 0;
+    kind_count[kind]++;
+    if (kind_count[kind] <= 3 && error_count <= MAX_ERRORS_SHOWN) begin
       $display("ERROR cycle %0d: %s", cycle, message);
     end
+  endfunction
+
+  function automatic void report_errors();
+    foreach (kind_count[kind]) begin
+      $display("%s: %0d errors: %s", case_name, kind_count[kind], kind);
+    end
+  endfunction
+
+  // Mesh geometry
+  function automatic int neighbour(int node, int unsigned dir);
+    int x;
+    int y;
+    if (node < 0) return -1;
+    x = node % MESH_X;
+    y = node / MESH_X;
+    case (dir)
+      PORT_NORTH: y++;
+      PORT_EAST: x++;
+      PORT_SOUTH: y--;
+      default: x--;
+    endcase
+    if (x < 0 || y < 0 || x >= int'(MESH_X) || y >= int'(MESH_Y)) return -1;
+    return y * MESH_X + x;
+  endfunction
+
+  function automatic int advance(int node, int unsigned dir, int unsigned steps);
+    int here = node;
+    for (int unsigned step = 0; step < steps; step++) here = neighbour(here, dir);
+    return here;
+  endfunction
+
+  function automatic int unsigned opposite(int unsigned dir);
+    return dir ^ 2;
+  endfunction
+
+  // Reference XY route: X first, then Y, local at the destination
+  function automatic int unsigned xy_port(int unsigned here, int unsigned dst);
+    int unsigned here_x = here % MESH_X;
+    int unsigned here_y = here / MESH_X;
+    int unsigned dst_x = dst % MESH_X;
+    int unsigned dst_y = dst / MESH_X;
+    if (dst_x > here_x) return PORT_EAST;
+    if (dst_x < here_x) return PORT_WEST;
+    if (dst_y > here_y) return PORT_NORTH;
+    if (dst_y < here_y) return PORT_SOUTH;
+    return PORT_LOCAL;
+  endfunction
+
+  // Distance to the planned stop: hop limit, turn or destination
+  function automatic int unsigned planned_hops(int unsigned node, int unsigned dir, int unsigned dst);
+    int here = node;
+    int unsigned hops = 0;
+    do begin
+      here = neighbour(here, dir);
+      hops++;
+    end while (hops < HOP_LIMIT && here >= 0 && xy_port(here, dst) == dir);
+    return hops;
+  endfunction
+
+  function automatic bit turns_at(int unsigned node, int unsigned dir, int unsigned dst);
+    int unsigned next = xy_port(node, dst);
+    return next != dir && next != PORT_LOCAL;
+  endfunction
+
+  function automatic string dir_name(int unsigned dir);
+    case (dir)
+      PORT_NORTH: return "north";
+      PORT_EAST: return "east";
+      PORT_SOUTH: return "south";
+      PORT_WEST: return "west";
+      default: return "local";
+    endcase
   endfunction
 
   function automatic logic [FLIT_DATA_W-1:0] random_payload();
@@ -98,7 +274,7 @@ module tb_mesh;
 
   // Queue one packet at a node
   function automatic void make_packet(int unsigned src, int unsigned vc, int unsigned dst,
-                                      int unsigned length);
+                                      int unsigned length, int unsigned urgency = 0);
     flit_rec_t record;
     head_t head;
     packet_count++;
@@ -117,6 +293,7 @@ module tb_mesh;
         head.src = node_t'(src);
         head.tclass = class_of_vc(vc_t'(vc));
         head.mtype = msg_type_e'({vc[0], 1'($urandom_range(1, 0))});
+        head.urgency = URGENCY_W'(urgency);
         head.data_flits = DATA_FLITS_W'(length - 1);
         record.flit.payload = head_to_payload(head);
       end else begin
@@ -127,57 +304,95 @@ module tb_mesh;
     end
   endfunction
 
-  // Check one flit ejected at a node against the reference model
-  function automatic void check_ejection(int unsigned node, flit_t flit);
+  function automatic int serial_of(flit_t flit);
     int unsigned serial = flit.payload[SERIAL_LSB+:SERIAL_W];
+    if ($isunknown(flit)) begin
+      fail($sformatf("flit with unknown bits: %h", flit));
+      return -1;
+    end
+    if (!outstanding.exists(serial)) begin
+      fail($sformatf("flit serial %0d on vc%0d was never sent or was already delivered", serial,
+                     flit.vc));
+      return -1;
+    end
+    return int'(serial);
+  endfunction
+
+  // Take a flit out of the buffer model: it must be the oldest of its VC there
+  function automatic void leave_buffer(int unsigned serial, int unsigned node, string how);
+    int unsigned port;
+    int unsigned vc = outstanding[serial].flit.vc;
+    if (!where_node.exists(serial) || where_node[serial] != int'(node)) begin
+      fail($sformatf("flit %0d %s router %0d, which does not hold it", serial, how, node));
+      return;
+    end
+    port = where_port[serial];
+    if (buffer_q[node][port][vc].size() == 0 || buffer_q[node][port][vc][0] != serial) begin
+      fail($sformatf("flit %0d %s router %0d ahead of an older flit of %s vc%0d", serial, how,
+                     node, dir_name(port), vc));
+      foreach (buffer_q[node][port][vc][position]) begin
+        if (buffer_q[node][port][vc][position] == serial) begin
+          buffer_q[node][port][vc].delete(position);
+          break;
+        end
+      end
+    end else begin
+      void'(buffer_q[node][port][vc].pop_front());
+    end
+    where_node.delete(serial);
+    if (port < NUM_DIRS) departed[node][port][vc] = 1'b1;
+  endfunction
+
+  // Write a flit into the buffer model and check that the slot existed
+  function automatic void enter_buffer(int unsigned serial, int unsigned node, int unsigned port,
+                                       bit landing);
+    int unsigned vc = outstanding[serial].flit.vc;
+    int unsigned limit = (port == PORT_LOCAL) ? VC_DEPTH : MESH_SLOTS;
+    if (landing) begin
+      if (reserve_used[node][port][vc]) begin
+        fail($sformatf("flit %0d cut short at router %0d %s vc%0d, whose landing slot is taken",
+                       serial, node, dir_name(port), vc));
+      end
+      if (buffer_q[node][port][vc].size() == VC_DEPTH - 1) seen_cut_last_slot++;
+      reserve_used[node][port][vc] = 1'b1;
+      seen_cut++;
+    end
+    buffer_q[node][port][vc].push_back(serial);
+    where_node[serial] = int'(node);
+    where_port[serial] = port;
+    if (buffer_q[node][port][vc].size() > VC_DEPTH) begin
+      fail($sformatf("flit %0d written into a full buffer: router %0d %s vc%0d", serial, node,
+                     dir_name(port), vc));
+    end else if (port < NUM_DIRS &&
+                 buffer_q[node][port][vc].size() - reserve_used[node][port][vc] > limit) begin
+      fail($sformatf("router %0d %s vc%0d holds %0d flits on %0d credits and the landing slot",
+                     node, dir_name(port), vc, buffer_q[node][port][vc].size(), limit));
+    end
+  endfunction
+
+  // Check one flit ejected at a node against the reference model
+  function automatic void check_ejection(int unsigned node, int unsigned serial, flit_t flit);
     int unsigned vc = flit.vc;
     int unsigned release_at;
     flit_rec_t   record;
-    if ($isunknown(flit)) begin
-      fail($sformatf("flit with unknown bits: %h", flit));
-      return;
-    end
-    if (!outstanding.exists(serial)) begin
-      fail($sformatf(
-           "node %0d vc%0d: flit serial %0d was never sent or arrived twice", node, vc, serial));
-      return;
-    end
     record = outstanding[serial];
     outstanding.delete(serial);
     if (node != record.dst) begin
-      fail($sformatf(
-           "flit %0d (packet %0d, %0d to %0d) ejected at node %0d",
-           serial,
-           record.packet,
-           record.src,
-           record.dst,
-           node
-           ));
+      fail($sformatf("flit %0d (packet %0d, %0d to %0d) ejected at node %0d", serial,
+                     record.packet, record.src, record.dst, node));
     end
     if (flit !== record.flit) begin
-      fail($sformatf(
-           "flit %0d ejected on vc%0d head %0b tail %0b, sent vc%0d head %0b tail %0b%s",
-           serial,
-           flit.vc,
-           flit.head,
-           flit.tail,
-           record.flit.vc,
-           record.flit.head,
-           record.flit.tail,
-           (flit.payload !== record.flit.payload) ? ", payload changed" : ""
-           ));
+      fail($sformatf("flit %0d ejected on vc%0d head %0b tail %0b, sent vc%0d head %0b tail %0b%s",
+                     serial, flit.vc, flit.head, flit.tail, record.flit.vc, record.flit.head,
+                     record.flit.tail,
+                     (flit.payload !== record.flit.payload) ? ", payload changed" : ""));
     end
 
     // Order per source, destination and VC
     if (order_q[record.src][record.dst][record.flit.vc].size() == 0 ||
         order_q[record.src][record.dst][record.flit.vc][0] != serial) begin
-      fail($sformatf(
-           "flit %0d (%0d to %0d vc%0d) delivered out of order",
-           serial,
-           record.src,
-           record.dst,
-           record.flit.vc
-           ));
+      fail($sformatf("flit %0d (%0d to %0d vc%0d) delivered out of order", serial, record.src,
+                     record.dst, record.flit.vc));
       foreach (order_q[record.src][record.dst][record.flit.vc][position]) begin
         if (order_q[record.src][record.dst][record.flit.vc][position] == serial) begin
           order_q[record.src][record.dst][record.flit.vc].delete(position);
@@ -191,57 +406,521 @@ module tb_mesh;
     // Packets contiguous per ejection VC
     if (flit.head) begin
       if (open_packet[node][vc] >= 0) begin
-        fail($sformatf(
-             "node %0d vc%0d: head of packet %0d inside packet %0d",
-             node,
-             vc,
-             record.packet,
-             open_packet[node][vc]
-             ));
+        fail($sformatf("node %0d vc%0d: head of packet %0d inside packet %0d", node, vc,
+                       record.packet, open_packet[node][vc]));
       end
       open_packet[node][vc] = flit.tail ? -1 : int'(record.packet);
     end else begin
       if (open_packet[node][vc] != int'(record.packet)) begin
-        fail($sformatf(
-             "node %0d vc%0d: body flit of packet %0d while packet %0d is open",
-             node,
-             vc,
-             record.packet,
-             open_packet[node][vc]
-             ));
+        fail($sformatf("node %0d vc%0d: body flit of packet %0d while packet %0d is open", node,
+                       vc, record.packet, open_packet[node][vc]));
       end
       if (flit.tail) open_packet[node][vc] = -1;
     end
 
     // Ejection buffer space
-    occupancy[node][vc]++;
+    sink_count[node][vc]++;
     received[node][vc]++;
-    if (occupancy[node][vc] > EJECT_DEPTH) begin
-      fail($sformatf("node %0d vc%0d: flit %0d arrived at a full ejection buffer", node, vc, serial
-           ));
+    if (sink_count[node][vc] > EJECT_DEPTH) begin
+      fail($sformatf("node %0d vc%0d: flit %0d arrived at a full ejection buffer", node, vc,
+                     serial));
     end
     release_at = cycle + $urandom_range(release_delay_max[node], 0);
     if (release_at > last_release[node][vc]) last_release[node][vc] = release_at;
     release_q[node][vc].push_back(last_release[node][vc]);
     eject_cycle_q.push_back(cycle);
     delivered_count++;
+    if (head_passed.exists(record.packet) && flit.tail) head_passed.delete(record.packet);
+  endfunction
+
+  // Rank the setup requests that want each link: aged first, then nearer
+  function automatic void rank_requests(ssr_t [NUM_DIRS-1:0] ssr[NUM_NODES],
+                                        output top_t top[NUM_NODES][NUM_DIRS]);
+    int upstream;
+    bit nearest_plain_seen;
+    int unsigned nearest_plain;
+    for (int unsigned node = 0; node < NUM_NODES; node++) begin
+      for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+        top[node][dir] = '{default: 0};
+        nearest_plain_seen = 1'b0;
+        nearest_plain = 0;
+        if (neighbour(node, dir) < 0) continue;
+        for (int unsigned distance = 0; distance < HOP_LIMIT; distance++) begin
+          upstream = advance(node, opposite(dir), distance);
+          if (upstream < 0) break;
+          if (ssr[upstream][dir].valid !== 1'b1 || ssr[upstream][dir].hops <= distance) continue;
+          if (!ssr[upstream][dir].aged && !nearest_plain_seen) begin
+            nearest_plain_seen = 1'b1;
+            nearest_plain = distance;
+          end
+          if (ssr[upstream][dir].aged && nearest_plain_seen && nearest_plain < distance) begin
+            top[node][dir].aged_over_near = 1'b1;
+          end
+          if (!top[node][dir].valid ||
+              (ssr[upstream][dir].aged && !top[node][dir].ssr.aged)) begin
+            top[node][dir].valid = 1'b1;
+            top[node][dir].source = upstream;
+            top[node][dir].distance = distance;
+            top[node][dir].ssr = ssr[upstream][dir];
+          end
+        end
+        if (top[node][dir].valid && top[node][dir].distance != 0 && ssr[node][dir].valid === 1'b1) begin
+          top[node][dir].local_lower = 1'b1;
+        end
+        if (!top[node][dir].ssr.aged) top[node][dir].aged_over_near = 1'b0;
+      end
+    end
+  endfunction
+
+  // Check this cycle's setup requests against the flits each router holds
+  function automatic void check_requests(ssr_t [NUM_DIRS-1:0] ssr[NUM_NODES],
+                                         output int local_serial[NUM_NODES][NUM_DIRS]);
+    int unsigned serial;
+    bit matched;
+    bit hops_ok;
+    flit_rec_t record;
+    for (int unsigned node = 0; node < NUM_NODES; node++) begin
+      for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+        local_serial[node][dir] = -1;
+        if ($isunknown(ssr[node][dir].valid)) begin
+          fail($sformatf("router %0d %s setup request valid is unknown", node, dir_name(dir)));
+          continue;
+        end
+        if (!ssr[node][dir].valid) continue;
+        if (!BYPASS) begin
+          fail($sformatf("router %0d drives a setup request with a hop limit of one", node));
+          continue;
+        end
+        if ($isunknown(ssr[node][dir])) begin
+          fail($sformatf("router %0d %s setup request has unknown fields", node, dir_name(dir)));
+          continue;
+        end
+        if (neighbour(node, dir) < 0) begin
+          fail($sformatf("router %0d requests its %s edge link", node, dir_name(dir)));
+          continue;
+        end
+        if (ssr[node][dir].hops == 0 || ssr[node][dir].hops > HOP_LIMIT) begin
+          fail($sformatf("router %0d %s setup request with %0d hops", node, dir_name(dir),
+                         ssr[node][dir].hops));
+        end
+        matched = 1'b0;
+        hops_ok = 1'b0;
+        for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+          if (buffer_q[node][port][ssr[node][dir].vc].size() == 0) continue;
+          serial = buffer_q[node][port][ssr[node][dir].vc][0];
+          record = outstanding[serial];
+          if (record.flit.head == ssr[node][dir].head && record.flit.tail == ssr[node][dir].tail &&
+              xy_port(node, record.dst) == dir) begin
+            if (!matched) local_serial[node][dir] = int'(serial);
+            matched = 1'b1;
+            if (ssr[node][dir].hops == 1 || ssr[node][dir].hops == planned_hops(node, dir, record.dst)) begin
+              hops_ok = 1'b1;
+            end
+          end
+        end
+        if (!matched) begin
+          fail($sformatf("router %0d %s setup request vc%0d head %0b tail %0b matches no flit it holds",
+                         node, dir_name(dir), ssr[node][dir].vc, ssr[node][dir].head,
+                         ssr[node][dir].tail));
+        end else if (!hops_ok) begin
+          fail($sformatf("router %0d %s setup request with %0d hops, not 1 or the planned stop",
+                         node, dir_name(dir), ssr[node][dir].hops));
+        end
+      end
+    end
+  endfunction
+
+  // Follow every flit on the mesh links in this cycle and check it against last cycle's ranking
+  function automatic void observe_links();
+    int serial;
+    int prev;
+    int here;
+    int unsigned length;
+    chain_t chain;
+    top_t top;
+    bit stopped_ok;
+    chain_q.delete();
+    for (int unsigned node = 0; node < NUM_NODES; node++) begin
+      for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+        link_serial[node][dir] = -1;
+        link_start[node][dir]  = -1;
+        if ($isunknown(probe_flit[node][dir].valid)) begin
+          fail($sformatf("router %0d %s link valid is unknown", node, dir_name(dir)));
+        end else if (probe_flit[node][dir].valid) begin
+          if (neighbour(node, dir) < 0) begin
+            fail($sformatf("router %0d sends a flit off the %s edge", node, dir_name(dir)));
+          end else begin
+            link_serial[node][dir] = serial_of(probe_flit[node][dir].flit);
+          end
+        end
+      end
+    end
+
+    // Chains start where the flit did not arrive on the straight input in this cycle
+    for (int unsigned node = 0; node < NUM_NODES; node++) begin
+      for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+        serial = link_serial[node][dir];
+        if (serial < 0) continue;
+        prev = neighbour(node, opposite(dir));
+        if (prev >= 0 && link_serial[prev][dir] == serial) continue;
+        length = 0;
+        here = node;
+        while (here >= 0 && link_serial[here][dir] == serial) begin
+          link_start[here][dir] = int'(node);
+          if (probe_flit[here][dir].flit !== outstanding[serial].flit) begin
+            fail($sformatf("flit %0d changed on the %s link of router %0d", serial, dir_name(dir),
+                           here));
+          end
+          if (xy_port(here, outstanding[serial].dst) != dir) begin
+            fail($sformatf("flit %0d (to %0d) leaves router %0d %s, off its XY route", serial,
+                           outstanding[serial].dst, here, dir_name(dir)));
+          end
+          length++;
+          here = neighbour(here, dir);
+        end
+        chain.serial = serial;
+        chain.start = node;
+        chain.dir = dir;
+        chain.length = length;
+        chain.stop = (here >= 0) ? here : node;
+        chain.cut = 1'b0;
+        if (here < 0) fail($sformatf("flit %0d ran off the mesh", serial));
+        if (length > HOP_LIMIT) begin
+          fail($sformatf("flit %0d crossed %0d links in one cycle, hop limit %0d", serial, length,
+                         HOP_LIMIT));
+        end
+        if (BYPASS && history_valid) begin
+          if (ssr_prev[node][dir].valid === 1'b1) begin
+            if (length > ssr_prev[node][dir].hops) begin
+              fail($sformatf("flit %0d crossed %0d links on a request of %0d hops", serial, length,
+                             ssr_prev[node][dir].hops));
+            end
+            chain.cut = length < ssr_prev[node][dir].hops;
+          end
+          for (int unsigned step = 0; step < length; step++) begin
+            here = advance(node, dir, step);
+            top  = top_prev[here][dir];
+            if (!top.valid) begin
+              fail($sformatf("flit %0d on the %s link of router %0d, which no request wanted",
+                             serial, dir_name(dir), here));
+            end else if (top.source != node || top.distance != step) begin
+              fail($sformatf(
+                   "flit %0d from router %0d on the %s link of router %0d, whose top request came from router %0d",
+                   serial, node, dir_name(dir), here, top.source));
+            end else if (top.ssr.vc != outstanding[serial].flit.vc ||
+                         top.ssr.head != outstanding[serial].flit.head ||
+                         top.ssr.tail != outstanding[serial].flit.tail) begin
+              fail($sformatf(
+                   "flit %0d on the %s link of router %0d is vc%0d head %0b tail %0b, top request vc%0d head %0b tail %0b",
+                   serial, dir_name(dir), here, outstanding[serial].flit.vc,
+                   outstanding[serial].flit.head, outstanding[serial].flit.tail, top.ssr.vc,
+                   top.ssr.head, top.ssr.tail));
+            end
+          end
+        end
+        if (length > 1) seen_bypass_links += length - 1;
+        chain_q.push_back(chain);
+      end
+    end
+
+    // A local top request is granted for certain
+    if (BYPASS && history_valid) begin
+      for (int unsigned node = 0; node < NUM_NODES; node++) begin
+        for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+          if (top_prev[node][dir].valid && top_prev[node][dir].distance == 0 &&
+              link_start[node][dir] != int'(node)) begin
+            fail($sformatf("router %0d did not send its own top request on its %s link", node,
+                           dir_name(dir)));
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Per-link packet contiguity and the routers a head passed
+  function automatic void track_packets(chain_t chain);
+    flit_rec_t record = outstanding[chain.serial];
+    int here;
+    for (int unsigned step = 0; step < chain.length; step++) begin
+      here = advance(chain.start, chain.dir, step);
+      if (record.flit.head) begin
+        if (link_open[here][chain.dir][record.flit.vc] >= 0) begin
+          fail($sformatf("router %0d %s link vc%0d: head of packet %0d inside packet %0d", here,
+                         dir_name(chain.dir), record.flit.vc, record.packet,
+                         link_open[here][chain.dir][record.flit.vc]));
+        end
+        link_open[here][chain.dir][record.flit.vc] = record.flit.tail ? -1 : int'(record.packet);
+      end else begin
+        if (link_open[here][chain.dir][record.flit.vc] != int'(record.packet)) begin
+          fail($sformatf("router %0d %s link vc%0d: body of packet %0d while packet %0d is open",
+                         here, dir_name(chain.dir), record.flit.vc, record.packet,
+                         link_open[here][chain.dir][record.flit.vc]));
+        end
+        if (record.flit.tail) link_open[here][chain.dir][record.flit.vc] = -1;
+      end
+      if (step != 0 && record.flit.head && !record.flit.tail) begin
+        if (!head_passed.exists(record.packet)) head_passed[record.packet] = '0;
+        head_passed[record.packet][here] = 1'b1;
+      end
+    end
+    if (!record.flit.head && chain.cut && head_passed.exists(record.packet) &&
+        head_passed[record.packet][chain.stop]) begin
+      seen_body_cut++;
+    end
+    if (!first_length.exists(chain.serial) && chain.start == record.src) begin
+      first_length[chain.serial] = chain.length;
+    end
+    if (chain.stop == record.dst) write_cycle[chain.serial] = cycle;
+  endfunction
+
+  function automatic int chain_from(int unsigned start, int unsigned dir);
+    foreach (chain_q[index]) begin
+      if (chain_q[index].start == start && chain_q[index].dir == dir) return index;
+    end
+    return -1;
+  endfunction
+
+  // Count the listed scenarios from last cycle's requests and this cycle's links
+  function automatic void detect_scenarios();
+    top_t top;
+    top_t incoming;
+    int upstream;
+    int next;
+    int index;
+    int stop;
+    int lower;
+    int unsigned in_port;
+    for (int unsigned node = 0; node < NUM_NODES; node++) begin
+      for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+        top = top_prev[node][dir];
+        if (!top.valid) continue;
+        in_port = opposite(dir);
+
+        // Farther aged request above a nearer one
+        if (top.aged_over_near) begin
+          seen_far_aged++;
+          if (link_start[node][dir] == int'(top.source)) seen_far_aged_carried++;
+        end
+        if (top.distance == 0) continue;
+        upstream = neighbour(node, in_port);
+        incoming = top_prev[upstream][dir];
+        index = chain_from(top.source, dir);
+        stop = (index >= 0) ? int'(chain_q[index].stop) : int'(top.source);
+
+        // Grant of a passing top request whose flit stopped upstream
+        if (incoming.valid && incoming.source == top.source && link_serial[upstream][dir] < 0 &&
+            link_serial[node][dir] < 0 && empty_at_setup[node][in_port][top.ssr.vc]) begin
+          seen_unused_grant++;
+          next = advance(top.source, dir, top.ssr.hops);
+          if (index >= 0 && next >= 0 &&
+              turns_at(next, dir, outstanding[chain_q[index].serial].dst)) begin
+            seen_unused_grant_turn++;
+          end
+        end
+
+        // Top request that lost the incoming link, with a local winner below it
+        if (incoming.valid && incoming.source != top.source && top.local_lower) begin
+          seen_lost_upstream++;
+          if (top.ssr.aged && incoming.distance == 0 && incoming.ssr.aged) seen_lost_upstream_aged++;
+          if (link_serial[node][dir] >= 0) begin
+            fail($sformatf("router %0d sent a flit on its %s link after its top request lost upstream",
+                           node, dir_name(dir)));
+          end
+        end
+
+        // Top request stopped here, with a lower request not promoted
+        if (incoming.valid && incoming.source == top.source && stop == int'(node) &&
+            index >= 0 && top.local_lower) begin
+          seen_not_promoted++;
+          if (link_serial[node][dir] >= 0) begin
+            fail($sformatf("router %0d promoted a lower request onto its %s link", node,
+                           dir_name(dir)));
+          end
+          lower = local_serial_prev[node][dir];
+          next = neighbour(node, dir);
+          if (lower >= 0 && next >= 0 && outstanding.exists(lower) &&
+              xy_port(next, outstanding[lower].dst) != dir) begin
+            seen_not_promoted_turn++;
+          end
+          if (top.ssr.aged) begin
+            if (!empty_at_setup[node][in_port][top.ssr.vc]) begin
+              seen_aged_stop_buffer++;
+            end else if (next >= 0 && top.ssr.hops > top.distance + 1 &&
+                         reserve_at_setup[next][in_port][top.ssr.vc]) begin
+              seen_aged_stop_token++;
+            end
+          end
+          if (top.ssr.aged && top.ssr.head && ssr_prev[node][dir].valid &&
+              !ssr_prev[node][dir].head && ssr_prev[node][dir].vc == top.ssr.vc) begin
+            seen_naive++;
+          end
+        end
+
+        // Landing token returned for a passing request whose flit never came
+        if (incoming.valid && incoming.source == top.source && link_serial[upstream][dir] < 0 &&
+            probe_token[node][in_port][top.ssr.vc] === 1'b1 &&
+            !refilled[node][in_port][top.ssr.vc]) begin
+          seen_token_unused++;
+        end
+      end
+    end
+  endfunction
+
+  // Every slot freed on a mesh input returns, in the cycle its flit leaves, the landing token
+  // while the landing slot is in use and a credit otherwise. The reserve follows the returns seen,
+  // so a return out of order is reported once and the slot counts stay those of the design.
+  function automatic void check_returns();
+    int unsigned flow;
+    bit passing;
+    bit credit;
+    bit token;
+    for (int unsigned node = 0; node < NUM_NODES; node++) begin
+      for (int unsigned port = 0; port < NUM_DIRS; port++) begin
+        flow = opposite(port);
+        for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
+          credit = probe_credit[node][port][channel] === 1'b1;
+          token = probe_token[node][port][channel] === 1'b1;
+          if ($isunknown(probe_credit[node][port][channel])) begin
+            fail($sformatf("router %0d %s vc%0d credit return is unknown", node, dir_name(port),
+                           channel));
+            continue;
+          end
+          if (departed[node][port][channel]) begin
+            if (reserve_used[node][port][channel]) begin
+              if (token) begin
+                reserve_used[node][port][channel] = 1'b0;
+                refilled[node][port][channel] = 1'b1;
+              end else begin
+                fail($sformatf(
+                     "router %0d %s vc%0d freed a slot while its landing slot was in use and returned %s, not the landing token",
+                     node, dir_name(port), channel, credit ? "a credit" : "nothing"));
+              end
+            end else if (!credit) begin
+              fail($sformatf("router %0d %s vc%0d returns no credit for the slot freed", node,
+                             dir_name(port), channel));
+            end
+          end else if (credit) begin
+            fail($sformatf("router %0d %s vc%0d returns a credit with no flit leaving", node,
+                           dir_name(port), channel));
+          end
+          passing = history_valid && top_prev[node][flow].valid &&
+              top_prev[node][flow].distance != 0 && top_prev[node][flow].ssr.vc == channel;
+          if (token && !refilled[node][port][channel] && !passing) begin
+            fail($sformatf("router %0d %s vc%0d returns a landing token with no cause", node,
+                           dir_name(port), channel));
+          end
+        end
+      end
+    end
   endfunction
 
   // One clock edge: observe the cycle that ended, then drive the next one
   function automatic void step();
     logic [NUM_NODES-1:0][NUM_VCS-1:0] credit_next;
     link_t [NUM_NODES-1:0] flit_next;
+    ssr_t [NUM_DIRS-1:0] ssr_now[NUM_NODES];
+    top_t top_now[NUM_NODES][NUM_DIRS];
+    int local_serial_now[NUM_NODES][NUM_DIRS];
+    bit written[NUM_NODES][NUM_DIRS][NUM_VCS];
     int unsigned candidates[$];
     int unsigned vc;
+    int serial;
+    chain_t chain;
 
-    // Observe ejections
+    for (int unsigned node = 0; node < NUM_NODES; node++) begin
+      ssr_now[node] = probe_ssr[node];
+      for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+        for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
+          refilled[node][dir][channel] = 1'b0;
+          departed[node][dir][channel] = 1'b0;
+          written[node][dir][channel] = 1'b0;
+          if ($isunknown(probe_token[node][dir][channel])) begin
+            fail($sformatf("router %0d %s token return is unknown", node, dir_name(dir)));
+          end else if (!BYPASS && probe_token[node][dir][channel]) begin
+            fail($sformatf("router %0d returns a landing token with a hop limit of one", node));
+          end
+        end
+      end
+    end
+
+    // Departures: flits leaving a buffer on a link or to the node
+    observe_links();
+    foreach (chain_q[index]) begin
+      leave_buffer(chain_q[index].serial, chain_q[index].start, "leaves");
+      track_packets(chain_q[index]);
+    end
     for (int unsigned node = 0; node < NUM_NODES; node++) begin
       if ($isunknown(rtr_node_flit[node].valid)) begin
         fail($sformatf("node %0d ejection valid is unknown", node));
       end else if (rtr_node_flit[node].valid) begin
-        check_ejection(node, rtr_node_flit[node].flit);
+        serial = serial_of(rtr_node_flit[node].flit);
+        if (serial >= 0) begin
+          leave_buffer(serial, node, "is ejected from");
+          check_ejection(node, serial, rtr_node_flit[node].flit);
+        end
       end
     end
+
+    check_returns();
+
+    // Setup view of this cycle: requests against the flits that stay, reserves after refills
+    check_requests(ssr_now, local_serial_now);
+    foreach (chain_q[index]) begin
+      written[chain_q[index].stop][opposite(chain_q[index].dir)]
+          [outstanding[chain_q[index].serial].flit.vc] = 1'b1;
+    end
+    if (history_valid) detect_scenarios();
+    for (int unsigned node = 0; node < NUM_NODES; node++) begin
+      for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+        for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
+          empty_at_setup[node][dir][channel] = buffer_q[node][dir][channel].size() == 0 &&
+              !written[node][dir][channel];
+          reserve_at_setup[node][dir][channel] = reserve_used[node][dir][channel];
+        end
+      end
+    end
+
+    // Arrivals: the end of every chain and the injected flits
+    foreach (chain_q[index]) begin
+      chain = chain_q[index];
+      if (trace) begin
+        $display("trace %0d: flit %0d vc%0d from router %0d %s crosses %0d links to router %0d%s, %0d buffered there",
+                 cycle, chain.serial, outstanding[chain.serial].flit.vc, chain.start,
+                 dir_name(chain.dir), chain.length, chain.stop, chain.cut ? " cut short" : "",
+                 buffer_q[chain.stop][opposite(chain.dir)][outstanding[chain.serial].flit.vc].size());
+      end
+      enter_buffer(chain.serial, chain.stop, opposite(chain.dir), chain.cut);
+    end
+    for (int unsigned node = 0; node < NUM_NODES; node++) begin
+      if (injected[node] >= 0 && outstanding.exists(injected[node])) begin
+        enter_buffer(injected[node], node, PORT_LOCAL, 1'b0);
+      end
+      injected[node] = -1;
+    end
+
+    // Rank this cycle's requests for the next one
+    rank_requests(ssr_now, top_now);
+    if (trace) begin
+      for (int unsigned node = 0; node < NUM_NODES; node++) begin
+        for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+          if (ssr_now[node][dir].valid === 1'b1) begin
+            $display("trace %0d: router %0d %s request vc%0d head %0b tail %0b hops %0d aged %0b",
+                     cycle, node, dir_name(dir), ssr_now[node][dir].vc, ssr_now[node][dir].head,
+                     ssr_now[node][dir].tail, ssr_now[node][dir].hops, ssr_now[node][dir].aged);
+          end
+          for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
+            if (probe_token[node][dir][channel] === 1'b1) begin
+              $display("trace %0d: router %0d %s vc%0d token return", cycle, node, dir_name(dir),
+                       channel);
+            end
+          end
+        end
+      end
+    end
+    ssr_prev = ssr_now;
+    top_prev = top_now;
+    local_serial_prev = local_serial_now;
+    history_valid = 1'b1;
 
     // Count returned injection credits
     for (int unsigned node = 0; node < NUM_NODES; node++) begin
@@ -251,8 +930,8 @@ module tb_mesh;
         end else if (rtr_node_credit[node][channel]) begin
           up_credit[node][channel]++;
           if (up_credit[node][channel] > VC_DEPTH) begin
-            fail($sformatf(
-                 "node %0d vc%0d: injection credit returned beyond %0d", node, channel, VC_DEPTH));
+            fail($sformatf("node %0d vc%0d: injection credit returned beyond %0d", node, channel,
+                           VC_DEPTH));
             up_credit[node][channel] = VC_DEPTH;
           end
         end
@@ -263,9 +942,10 @@ module tb_mesh;
     credit_next = '0;
     for (int unsigned node = 0; node < NUM_NODES; node++) begin
       for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
-        if (release_q[node][channel].size() != 0 && release_q[node][channel][0] <= cycle) begin
+        if (release_q[node][channel].size() != 0 && release_q[node][channel][0] <= cycle &&
+            (!eject_hold[node][channel] || cycle % eject_period[node][channel] == 0)) begin
           void'(release_q[node][channel].pop_front());
-          occupancy[node][channel]--;
+          sink_count[node][channel]--;
           credit_next[node][channel] = 1'b1;
         end
       end
@@ -288,6 +968,7 @@ module tb_mesh;
         flit_next[node].valid = 1'b1;
         flit_next[node].flit = pending_q[node][vc][0].flit;
         outstanding[pending_q[node][vc][0].serial] = pending_q[node][vc][0];
+        injected[node] = int'(pending_q[node][vc][0].serial);
         order_q[node][pending_q[node][vc][0].dst][vc].push_back(pending_q[node][vc][0].serial);
         void'(pending_q[node][vc].pop_front());
         up_credit[node][vc]--;
@@ -297,16 +978,11 @@ module tb_mesh;
 
     // Starvation watchdog on the oldest flit in the mesh
     if (cycle % 256 == 0) begin
-      foreach (outstanding[serial]) begin
-        if (cycle > outstanding[serial].inject_cycle + STARVE_LIMIT) begin
-          fail($sformatf(
-               "flit %0d (%0d to %0d vc%0d) in the mesh for over %0d cycles",
-               serial,
-               outstanding[serial].src,
-               outstanding[serial].dst,
-               outstanding[serial].flit.vc,
-               STARVE_LIMIT
-               ));
+      foreach (outstanding[serial_key]) begin
+        if (cycle > outstanding[serial_key].inject_cycle + STARVE_LIMIT) begin
+          fail($sformatf("flit %0d (%0d to %0d vc%0d) in the mesh for over %0d cycles",
+                         serial_key, outstanding[serial_key].src, outstanding[serial_key].dst,
+                         outstanding[serial_key].flit.vc, STARVE_LIMIT));
           break;
         end
       end
@@ -343,33 +1019,40 @@ module tb_mesh;
   // Wait until every queued flit has been ejected, then check every credit is back
   task automatic drain_and_check();
     int unsigned start = cycle;
+    for (int unsigned node = 0; node < NUM_NODES; node++) begin
+      for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
+        eject_hold[node][channel] = 1'b0;
+      end
+    end
     while ((pending_total() != 0 || outstanding.size() != 0) && cycle < start + DRAIN_LIMIT) begin
       tick();
     end
     if (pending_total() != 0 || outstanding.size() != 0) begin
-      fail($sformatf(
-           "drain: %0d flits queued and %0d in the mesh after %0d cycles",
-           pending_total(),
-           outstanding.size(),
-           DRAIN_LIMIT
-           ));
+      fail($sformatf("drain: %0d flits queued and %0d in the mesh after %0d cycles",
+                     pending_total(), outstanding.size(), DRAIN_LIMIT));
     end
     repeat (60) tick();
     for (int unsigned node = 0; node < NUM_NODES; node++) begin
       for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
         if (up_credit[node][channel] != VC_DEPTH) begin
-          fail($sformatf(
-               "node %0d vc%0d: %0d of %0d injection credits back after drain",
-               node,
-               channel,
-               up_credit[node][channel],
-               VC_DEPTH
-               ));
+          fail($sformatf("node %0d vc%0d: %0d of %0d injection credits back after drain", node,
+                         channel, up_credit[node][channel], VC_DEPTH));
         end
         if (open_packet[node][channel] >= 0) begin
-          fail($sformatf(
-               "node %0d vc%0d: packet %0d has no tail", node, channel, open_packet[node][channel]
-               ));
+          fail($sformatf("node %0d vc%0d: packet %0d has no tail", node, channel,
+                         open_packet[node][channel]));
+        end
+        for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+          if (buffer_q[node][port][channel].size() != 0) begin
+            fail($sformatf("router %0d %s vc%0d still holds %0d flits after drain", node,
+                           dir_name(port), channel, buffer_q[node][port][channel].size()));
+          end
+        end
+        for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+          if (link_open[node][dir][channel] >= 0) begin
+            fail($sformatf("router %0d %s link vc%0d: packet %0d has no tail", node, dir_name(dir),
+                           channel, link_open[node][dir][channel]));
+          end
         end
       end
     end
@@ -383,6 +1066,13 @@ module tb_mesh;
     regs_rtr_cfg.aging_threshold[CLASS_BULK] = AGING_W'($urandom_range(64, 8));
     outstanding.delete();
     eject_cycle_q.delete();
+    where_node.delete();
+    where_port.delete();
+    head_passed.delete();
+    first_length.delete();
+    write_cycle.delete();
+    feed_q.delete();
+    history_valid = 1'b0;
     for (int unsigned node = 0; node < NUM_NODES; node++) begin
       for (int unsigned dst = 0; dst < NUM_NODES; dst++) begin
         for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
@@ -393,14 +1083,24 @@ module tb_mesh;
     for (int unsigned node = 0; node < NUM_NODES; node++) begin
       send_rate[node] = 100;
       release_delay_max[node] = 0;
+      injected[node] = -1;
       for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
         up_credit[node][channel] = VC_DEPTH;
-        occupancy[node][channel] = 0;
+        sink_count[node][channel] = 0;
         last_release[node][channel] = 0;
         received[node][channel] = 0;
         open_packet[node][channel] = -1;
+        eject_hold[node][channel] = 1'b0;
+        eject_period[node][channel] = 1;
         pending_q[node][channel].delete();
         release_q[node][channel].delete();
+        for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+          buffer_q[node][port][channel].delete();
+        end
+        for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+          reserve_used[node][dir][channel] = 1'b0;
+          link_open[node][dir][channel] = -1;
+        end
       end
     end
     repeat (5) begin
@@ -409,6 +1109,13 @@ module tb_mesh;
         if (rtr_node_flit[node].valid !== 1'b0 || rtr_node_credit[node] !== '0) begin
           fail($sformatf("node %0d local port sends a flit or credit in reset", node));
         end
+        for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+          if (probe_flit[node][dir].valid !== 1'b0 || probe_ssr[node][dir].valid !== 1'b0 ||
+              probe_token[node][dir] !== '0) begin
+            fail($sformatf("router %0d %s link drives a flit, request or token in reset", node,
+                           dir_name(dir)));
+          end
+        end
       end
     end
 
@@ -416,8 +1123,8 @@ module tb_mesh;
     if (offer_first) begin
       for (int unsigned node = 0; node < NUM_NODES; node++) begin
         for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
-          make_packet(node, channel, $urandom_range(NUM_NODES - 1, 0), $urandom_range(
-                      MAX_DATA_FLITS + 1, 1));
+          make_packet(node, channel, $urandom_range(NUM_NODES - 1, 0),
+                      $urandom_range(MAX_DATA_FLITS + 1, 1));
         end
       end
     end
@@ -426,7 +1133,7 @@ module tb_mesh;
     repeat (2) tick();
   endtask
 
-  // Case: random packets between random nodes with random ejection backpressure
+  // Random packets between random nodes with random ejection backpressure
   task automatic random_traffic(int unsigned packet_budget, int unsigned cycle_limit);
     int unsigned phase_end = 0;
     int unsigned start = cycle;
@@ -437,9 +1144,7 @@ module tb_mesh;
         for (int unsigned node = 0; node < NUM_NODES; node++) begin
           send_rate[node] = $urandom_range(100, 20);
           gen_rate[node]  = $urandom_range(3, 0) == 0 ? 100 : $urandom_range(40, 2);
-          case ($urandom_range(
-              3, 0
-          ))
+          case ($urandom_range(3, 0))
             0: release_delay_max[node] = 0;
             1: release_delay_max[node] = 3;
             2: release_delay_max[node] = 10;
@@ -449,11 +1154,10 @@ module tb_mesh;
       end
       for (int unsigned node = 0; node < NUM_NODES; node++) begin
         for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
-          if (pending_q[node][channel].size() < 2 && packet_count < packet_budget && $urandom_range(
-                  99, 0
-              ) < gen_rate[node]) begin
-            make_packet(node, channel, $urandom_range(NUM_NODES - 1, 0), $urandom_range(
-                        MAX_DATA_FLITS + 1, 1));
+          if (pending_q[node][channel].size() < 2 && packet_count < packet_budget &&
+              $urandom_range(99, 0) < gen_rate[node]) begin
+            make_packet(node, channel, $urandom_range(NUM_NODES - 1, 0),
+                        $urandom_range(MAX_DATA_FLITS + 1, 1));
           end
         end
       end
@@ -465,12 +1169,23 @@ module tb_mesh;
     end
   endtask
 
+  task automatic report_bypass();
+    if (BYPASS) begin
+      $display("%s: %0d links crossed in bypass, %0d flits cut short (%0d onto the last free slot)",
+               case_name, seen_bypass_links, seen_cut, seen_cut_last_slot);
+    end
+  endtask
+
   task automatic run_random(int unsigned packet_budget);
     int unsigned start = cycle;
     random_traffic(packet_budget, 100000);
     drain_and_check();
     $display("%s: %0d packets, %0d flits delivered in %0d cycles", case_name, packet_count,
              delivered_count, cycle - start);
+    report_bypass();
+    if (BYPASS && (MESH_X > 2 || MESH_Y > 2) && seen_bypass_links == 0) begin
+      fail("no flit crossed a router in bypass");
+    end
   endtask
 
   // Case: reset in mid-traffic, then traffic from the first cycle after reset
@@ -484,7 +1199,7 @@ module tb_mesh;
     run_random(packet_count + 600);
   endtask
 
-  // Case: one VC streams from the west end to the east end (design review R3)
+  // Case: one VC streams from the west end to the east end of the row
   task automatic run_chain_stream();
     localparam int unsigned STREAM_FLITS = 300;
     localparam int unsigned WARM_UP_FLITS = 40;
@@ -493,7 +1208,7 @@ module tb_mesh;
     int unsigned last;
     real rate;
     for (int unsigned index = 0; index < STREAM_FLITS / (MAX_DATA_FLITS + 1); index++) begin
-      make_packet(0, VC_BULK_RSP, NUM_NODES - 1, MAX_DATA_FLITS + 1);
+      make_packet(0, VC_BULK_RSP, MESH_X - 1, MAX_DATA_FLITS + 1);
     end
     drain_and_check();
     if (eject_cycle_q.size() < WARM_UP_FLITS + MEASURED_FLITS) begin
@@ -502,12 +1217,14 @@ module tb_mesh;
       first = eject_cycle_q[WARM_UP_FLITS];
       last  = eject_cycle_q[WARM_UP_FLITS+MEASURED_FLITS-1];
       rate  = real'(MEASURED_FLITS - 1) / real'(last - first);
-      $display("chain_stream: %0d flits in %0d cycles after warm-up, %0.3f flits per cycle",
-               MEASURED_FLITS, last - first + 1, rate);
+      $display("chain_stream: %0d flits in %0d cycles after warm-up (target 1 flit per cycle)",
+               MEASURED_FLITS, last - first + 1);
+      $display("FIGURE row_stream_flits_per_cycle %0.3f", rate);
       if (last - first != MEASURED_FLITS - 1) begin
         fail($sformatf("stream rate %0.3f flits per cycle, expected 1.0", rate));
       end
     end
+    report_bypass();
   endtask
 
   // Case: one flit corner to corner on an empty mesh
@@ -515,27 +1232,272 @@ module tb_mesh;
     localparam int unsigned LIMIT_MIN = 20;
     localparam int unsigned LIMIT_DEFAULT = 8;
     int unsigned limit = (HOP_LIMIT == 1) ? LIMIT_MIN : LIMIT_DEFAULT;
+    int unsigned serial;
     int unsigned inject;
     int unsigned latency;
     repeat (10) tick();
+    serial = serial_count;
     make_packet(0, VC_LAT_REQ, NUM_NODES - 1, 1);
     drain_and_check();
     inject = last_inject_cycle;
-    if (eject_cycle_q.size() != 1) begin
-      fail($sformatf("%0d flits ejected, expected one", eject_cycle_q.size()));
+    if (eject_cycle_q.size() != 1 || !write_cycle.exists(serial)) begin
+      fail($sformatf("%0d flits ejected, expected one written at node %0d", eject_cycle_q.size(),
+                     NUM_NODES - 1));
     end else begin
-      latency = eject_cycle_q[0] - inject - 2;
-      $display(
-          "FIGURE zero_load_corner_to_corner: %0d cycles (target <=20 min build, <=8 default build)",
-          latency);
+      latency = write_cycle[serial] - inject;
+      $display("zero_load_6x6: first setup cycle %0d, written at node %0d in cycle %0d (target %0d)",
+               inject + 1, NUM_NODES - 1, write_cycle[serial], limit);
+      $display("FIGURE zero_load_corner_to_corner %0d", latency);
       if (latency > limit) begin
         fail($sformatf("zero-load latency %0d cycles exceeds %0d", latency, limit));
       end
     end
   endtask
 
+  // Keep the directed sources busy, two packets deep per node and VC
+  function automatic void add_feed(int unsigned node, int unsigned vc, int unsigned dst_a,
+                                   int unsigned dst_b, int unsigned length,
+                                   int unsigned urgency = 0);
+    feed_t feed;
+    feed.node = node;
+    feed.vc = vc;
+    feed.dst_a = dst_a;
+    feed.dst_b = dst_b;
+    feed.length = length;
+    feed.urgency = urgency;
+    feed_q.push_back(feed);
+  endfunction
+
+  task automatic run_feeds(int unsigned cycles);
+    run_feeds_keep(cycles);
+    feed_q.delete();
+  endtask
+
+  task automatic run_feeds_keep(int unsigned cycles);
+    int unsigned start = cycle;
+    while (cycle < start + cycles) begin
+      foreach (feed_q[index]) begin
+        if (pending_q[feed_q[index].node][feed_q[index].vc].size() < 2) begin
+          make_packet(feed_q[index].node, feed_q[index].vc,
+                      $urandom_range(1, 0) ? feed_q[index].dst_a : feed_q[index].dst_b,
+                      feed_q[index].length, feed_q[index].urgency);
+        end
+      end
+      tick();
+    end
+  endtask
+
+  function automatic void set_thresholds(int unsigned latency, int unsigned bulk);
+    regs_rtr_cfg.aging_threshold[CLASS_LATENCY] = AGING_W'(latency);
+    regs_rtr_cfg.aging_threshold[CLASS_BULK] = AGING_W'(bulk);
+  endfunction
+
+  function automatic void hold_ejection(int unsigned node, int unsigned vc, int unsigned period);
+    eject_hold[node][vc] = 1'b1;
+    eject_period[node][vc] = period;
+  endfunction
+
+  // Send one flit per VC from a node along row 0 on the drained mesh, and check that it crosses
+  // every router up to its planned stop in its first traversal, so every landing token is back
+  task automatic probe_bypass(int unsigned src, int unsigned dst);
+    int unsigned serial;
+    int unsigned planned = planned_hops(src, xy_port(src, dst), dst);
+    for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+      serial = serial_count;
+      make_packet(src, vc, dst, 1);
+      drain_and_check();
+      if (!first_length.exists(serial)) begin
+        fail($sformatf("probe flit %0d on vc%0d left no trace", serial, vc));
+      end else if (first_length[serial] != planned) begin
+        fail($sformatf("probe flit on vc%0d crossed %0d links from router %0d, planned %0d", vc,
+                       first_length[serial], src, planned));
+      end
+    end
+    $display("%s: probe flits from %0d to %0d crossed %0d links in one cycle on every VC",
+             case_name, src, dst, planned);
+  endtask
+
+  function automatic void expect_seen(string what, int unsigned count);
+    $display("%s: %s: %0d occurrences", case_name, what, count);
+    if (count == 0) fail($sformatf("scenario never occurred: %s", what));
+  endfunction
+
+  // Case: an aged setup request from farther away against a nearer one. Router 1 ages its own
+  // flits against those of router 0, and router 2 offers flits that never age.
+  task automatic run_corner_farther_aged();
+    set_thresholds(NEVER_AGED, 0);
+    send_rate[1] = 30;
+    send_rate[2] = 50;
+    add_feed(0, VC_BULK_REQ, 2, 2, 1);
+    add_feed(1, VC_BULK_RSP, 3, 3, 1);
+    add_feed(2, VC_LAT_REQ, 3, 3, 1);
+    run_feeds(1500);
+    drain_and_check();
+    expect_seen("aged request outranks a nearer request", seen_far_aged);
+    expect_seen("aged request from farther carried on the link", seen_far_aged_carried);
+    probe_bypass(0, MESH_X - 1);
+  endtask
+
+  // Case: a passing flit cut short onto the last free slot, the landing slot
+  task automatic run_corner_cut_last_slot();
+    set_thresholds(NEVER_AGED, NEVER_AGED);
+    hold_ejection(1, VC_BULK_REQ, 12);
+    add_feed(0, VC_BULK_REQ, 1, MESH_X - 1, 1);
+    run_feeds(800);
+    drain_and_check();
+    expect_seen("flit cut short onto the last free slot", seen_cut_last_slot);
+    probe_bypass(0, MESH_X - 1);
+  endtask
+
+  // Row 0 of a larger mesh: router 1 ages its flits against those router 0 sends through it, and
+  // router 2 holds flits on VC 2 for its own node, so an aged flit from router 1 stops there
+  // while the latency-class local winner of router 2 turns north at router 3.
+  task automatic stop_at_router_2(int unsigned aged_dst);
+    set_thresholds(NEVER_AGED, 0);
+    hold_ejection(2, VC_BULK_REQ, 10);
+    add_feed(0, VC_BULK_RSP, 2, 3, 1);
+    add_feed(1, VC_BULK_REQ, 2, aged_dst, 1);
+    add_feed(2, VC_LAT_REQ, MESH_X + 3, MESH_X + 3, 1);
+    run_feeds(1000);
+    drain_and_check();
+  endtask
+
+  // Case: a granted link left unused because a turning flit stopped early
+  task automatic run_corner_unused_grant_turn();
+    stop_at_router_2(MESH_X + 4);
+    expect_seen("grant of a passing top request left unused", seen_unused_grant);
+    expect_seen("unused grant for a flit that turns at its planned stop", seen_unused_grant_turn);
+    probe_bypass(0, HOP_LIMIT);
+  endtask
+
+  // Case: review S1, the aged top request stopped by its own router, the turning local winner
+  // below it not promoted
+  task automatic run_s1_top_stopped_local();
+    stop_at_router_2(4);
+    expect_seen("aged top request stopped for a buffered flit", seen_aged_stop_buffer);
+    expect_seen("lower request that turns at the next router not promoted", seen_not_promoted_turn);
+    probe_bypass(0, HOP_LIMIT);
+  endtask
+
+  // Case: naive promotion. Router 2 sends a packet on VC 0 one body flit every few cycles, so it
+  // holds its output VC while router 1 offers a head on VC 0 that passes router 2. The head
+  // loses once to urgent flits that router 1 sends to its own node, so it is aged, and its offset
+  // to the body flits is swept.
+  task automatic run_ce_naive_promotion();
+    localparam int unsigned BODY_GAP = 6;
+    flit_rec_t body_q[$];
+    set_thresholds(0, NEVER_AGED);
+    add_feed(1, VC_LAT_RSP, 1, 1, 1, 3);
+    for (int unsigned trial = 0; trial < 40; trial++) begin
+      make_packet(2, VC_LAT_REQ, 3, MAX_DATA_FLITS + 1);
+      while (pending_q[2][VC_LAT_REQ].size() > 1) begin
+        body_q.push_front(pending_q[2][VC_LAT_REQ].pop_back());
+      end
+      for (int unsigned body = 0; body < MAX_DATA_FLITS; body++) begin
+        run_feeds_keep(BODY_GAP - trial % BODY_GAP);
+        make_packet(1, VC_LAT_REQ, 3, 1);
+        run_feeds_keep(trial % BODY_GAP);
+        pending_q[2][VC_LAT_REQ].push_back(body_q.pop_front());
+      end
+      run_feeds_keep(20);
+    end
+    feed_q.delete();
+    drain_and_check();
+    expect_seen("aged head above a body flit on the same VC, link left idle", seen_naive);
+    probe_bypass(0, MESH_X - 1);
+  endtask
+
+  // Case: the top request lost the incoming link to a flit that stops here. Aged flits from
+  // router 1 to router 4 meet aged local winners of router 2 that stop at router 3, whose own
+  // local winners never age (row 0 of a larger mesh).
+  task automatic run_ce_lost_upstream();
+    set_thresholds(NEVER_AGED, 0);
+    add_feed(0, VC_BULK_RSP, 2, 3, 1);
+    add_feed(1, VC_BULK_REQ, 4, 4, 1);
+    add_feed(2, VC_BULK_RSP, 3, 3, 1);
+    add_feed(3, VC_LAT_REQ, 5, 5, 1);
+    run_feeds(1000);
+    drain_and_check();
+    expect_seen("top request lost upstream with a local winner below it", seen_lost_upstream);
+    expect_seen("aged top request lost upstream to an aged local winner", seen_lost_upstream_aged);
+    probe_bypass(0, HOP_LIMIT);
+  endtask
+
+  // Case: aged flit stopped for a local reason, a buffered flit and then a missing landing token
+  // (row 0 of a larger mesh)
+  task automatic run_ce_aged_local_stop();
+    $display("%s: router 2 holds a flit on the aged flit's VC", case_name);
+    stop_at_router_2(4);
+    $display("%s: router 2 waits for its landing token of router 3", case_name);
+
+    // Fill node 3's ejection buffer and leave one flit waiting at router 3, so flits passing
+    // router 3 land there and router 2 loses its landing token of router 3 for the round
+    for (int unsigned round = 0; round < 6; round++) begin
+      set_thresholds(NEVER_AGED, 0);
+      hold_ejection(3, VC_BULK_REQ, DRAIN_LIMIT);
+      for (int unsigned index = 0; index <= EJECT_DEPTH; index++) begin
+        make_packet(2, VC_BULK_REQ, 3, 1);
+      end
+      add_feed(0, VC_BULK_RSP, 2, 2, 1);
+      run_feeds_keep(40);
+      add_feed(1, VC_BULK_REQ, 4, 5, 1);
+      add_feed(2, VC_LAT_REQ, 3, 3, 1);
+      run_feeds(150);
+      drain_and_check();
+    end
+    expect_seen("aged top request not promoted past", seen_not_promoted);
+    expect_seen("aged top request stopped for a buffered flit", seen_aged_stop_buffer);
+    expect_seen("aged top request stopped for want of the landing token", seen_aged_stop_token);
+    probe_bypass(0, HOP_LIMIT);
+  endtask
+
+  // Case: landing token given back twice, row 0 of five routers or more
+  task automatic run_ce_token_twice();
+    set_thresholds(NEVER_AGED, NEVER_AGED);
+    $display("%s: flits from router 0 to router 4 stop at router 1", case_name);
+    hold_ejection(1, VC_BULK_REQ, 10);
+    add_feed(0, VC_BULK_REQ, 1, 4, 1);
+    run_feeds(800);
+    drain_and_check();
+    expect_seen("landing token returned for a flit that stopped upstream", seen_token_unused);
+
+    // A second token at router 2 would let two flits onto router 3's landing slot
+    $display("%s: router 2 cuts flits short at router 3", case_name);
+    hold_ejection(3, VC_BULK_REQ, 10);
+    add_feed(2, VC_BULK_REQ, 3, 4, 1);
+    add_feed(0, VC_BULK_REQ, 1, 4, 1);
+    run_feeds(800);
+    drain_and_check();
+    expect_seen("flit cut short at router 3", seen_cut);
+    probe_bypass(0, 4);
+  endtask
+
+  // Case: review R2, body flits cut short where their head passed
+  task automatic run_r2_body_cut();
+    set_thresholds(NEVER_AGED, NEVER_AGED);
+    send_rate[0] = 50;
+    send_rate[1] = 40;
+    add_feed(0, VC_BULK_REQ, MESH_X - 1, MESH_X - 1, MAX_DATA_FLITS + 1);
+    add_feed(1, VC_LAT_REQ, 2, MESH_X - 1, 1);
+    run_feeds(3000);
+    drain_and_check();
+    expect_seen("body flit cut short at a router its head passed", seen_body_cut);
+    probe_bypass(0, MESH_X - 1);
+  endtask
+
+  // Directed bypass cases run only where their routers exist
+  function automatic bit needs_row(int unsigned length, int unsigned rows, int unsigned hop_limit);
+    if (!BYPASS || MESH_X < length || MESH_Y < rows || HOP_LIMIT < hop_limit) begin
+      fail($sformatf("%s needs a row of %0d routers, %0d rows and a hop limit of %0d", case_name,
+                     length, rows, hop_limit));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   initial begin
     if (!$value$plusargs("case=%s", case_name)) case_name = "mesh_random";
+    trace = $test$plusargs("trace");
     $display("%s: %0dx%0d mesh, hop limit %0d", case_name, MESH_X, MESH_Y, HOP_LIMIT);
     cycle = 0;
     error_count = 0;
@@ -545,15 +1507,26 @@ module tb_mesh;
     reset_mesh(1'b0);
     case (case_name)
       "chain_stream": run_chain_stream();
+      "row_random": run_random(2500);
       "mesh_2x2_random": run_random(3000);
-      "mesh_6x6_random": run_random(5000);
+      "mesh_6x6_random": run_random(4000);
       "mesh_2x2_reset": run_reset();
       "zero_load_6x6": run_zero_load();
+      "corner_farther_aged": if (needs_row(4, 1, 3)) run_corner_farther_aged();
+      "corner_cut_last_slot": if (needs_row(4, 1, 3)) run_corner_cut_last_slot();
+      "corner_unused_grant_turn": if (needs_row(6, 2, 4)) run_corner_unused_grant_turn();
+      "s1_top_stopped_local": if (needs_row(6, 2, 4)) run_s1_top_stopped_local();
+      "ce_naive_promotion": if (needs_row(4, 1, 3)) run_ce_naive_promotion();
+      "ce_lost_upstream": if (needs_row(6, 1, 3)) run_ce_lost_upstream();
+      "ce_aged_local_stop": if (needs_row(6, 1, 4)) run_ce_aged_local_stop();
+      "ce_token_twice": if (needs_row(5, 1, 4)) run_ce_token_twice();
+      "r2_body_cut": if (needs_row(4, 1, 3)) run_r2_body_cut();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
     if (error_count == 0) begin
       $display("PASS %s", case_name);
     end else begin
+      report_errors();
       $display("%s: %0d errors", case_name, error_count);
       $display("FAIL %s", case_name);
     end

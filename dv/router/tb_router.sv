@@ -19,7 +19,10 @@ module tb_router;
   localparam int unsigned STARVE_LIMIT = 1000;
   localparam int unsigned HOTSPOT_CYCLES = 1500;
   localparam int unsigned DRAIN_LIMIT = 5000;
-  localparam int unsigned MAX_ERRORS_SHOWN = 20;
+  localparam int unsigned MAX_ERRORS_SHOWN = 40;
+  localparam bit BYPASS = HOP_LIMIT > 1;
+  localparam logic [AGING_W-1:0] NEVER_AGED = '1;
+  localparam int unsigned URGENCY_ROUNDS = 3;
 
   typedef struct packed {
     logic [31:0] serial;
@@ -27,6 +30,7 @@ module tb_router;
     logic [31:0] inject_cycle;
     logic [PORT_W-1:0] in_port;
     logic [PORT_W-1:0] out_port;
+    node_t dst;
     flit_t flit;
   } flit_rec_t;
 
@@ -37,21 +41,37 @@ module tb_router;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] rtr_link_credit;
   link_t [NUM_PORTS-1:0] rtr_link_flit;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] link_rtr_credit;
+  ssr_t [NUM_DIRS-1:0] rtr_link_ssr;
+  ssr_t [NUM_DIRS-1:0][HOP_LIMIT-1:0] link_rtr_ssr;
+  logic [NUM_DIRS-1:0][NUM_VCS-1:0] rtr_link_token;
+  logic [NUM_DIRS-1:0][NUM_VCS-1:0] link_rtr_token;
+  hint_t [NUM_DIRS-1:0] rtr_link_hint;
+  hint_t [NUM_DIRS-1:0][HOP_LIMIT-1:0] link_rtr_hint;
 
   wp_router #(
       .MESH_X(MESH_X),
       .MESH_Y(MESH_Y),
-      .NODE_ID(NODE_ID),
       .HOP_LIMIT(HOP_LIMIT)
   ) u_router (
       .clk_noc(clk_noc),
       .rst_noc_n(rst_noc_n),
+      .router_x(coord_t'(MY_X)),
+      .router_y(coord_t'(MY_Y)),
       .regs_rtr_cfg(regs_rtr_cfg),
       .link_rtr_flit(link_rtr_flit),
       .rtr_link_credit(rtr_link_credit),
       .rtr_link_flit(rtr_link_flit),
-      .link_rtr_credit(link_rtr_credit)
+      .link_rtr_credit(link_rtr_credit),
+      .rtr_link_ssr(rtr_link_ssr),
+      .link_rtr_ssr(link_rtr_ssr),
+      .rtr_link_token(rtr_link_token),
+      .link_rtr_token(link_rtr_token),
+      .rtr_link_hint(rtr_link_hint),
+      .link_rtr_hint(link_rtr_hint)
   );
+
+  // The neighbours upstream send no latency hints in these cases
+  assign link_rtr_hint = '0;
 
   // Clock
   initial clk_noc = 1'b0;
@@ -83,6 +103,21 @@ module tb_router;
   bit hold_credit[NUM_PORTS][NUM_VCS];
   int unsigned hold_allowance[NUM_PORTS][NUM_VCS];
   int unsigned received[NUM_PORTS][NUM_VCS];
+  int unsigned credit_used[NUM_PORTS][NUM_VCS];
+
+  // Landing tokens of the downstream routers, as the router under test holds them
+  bit token_held[NUM_DIRS][NUM_VCS];
+  bit token_at_setup[NUM_DIRS][NUM_VCS];
+  bit landing_used[NUM_DIRS][NUM_VCS];
+  bit pass_next[NUM_DIRS];
+  ssr_t [NUM_DIRS-1:0] ssr_prev;
+  bit ssr_prev_valid;
+  int unsigned seen_token_pass;
+  int unsigned seen_token_cut;
+  int unsigned leave_cycle[int unsigned];
+
+  // Upstream side: each flit is announced by a one-hop setup request in the cycle before it
+  link_t [NUM_PORTS-1:0] staged;
   int open_packet[NUM_PORTS][NUM_VCS];
 
   // Head-of-line bound: credits the router can see and eligible cycles lost per input VC
@@ -111,10 +146,25 @@ module tb_router;
     endcase
   endfunction
 
+  // Show the first few errors of every kind, where a kind is the message without its numbers
+  int unsigned kind_count[string];
+
   function automatic void fail(string message);
+    string kind = message;
     error_count++;
-    if (error_count <= MAX_ERRORS_SHOWN) begin
+    for (int index = 0; index < kind.len(); index++) begin
+      if (kind[index] >= "0" && kind[index] <= "9") kind[index] = "#";
+    end
+    if (!kind_count.exists(kind)) kind_count[kind] = 0;
+    kind_count[kind]++;
+    if (kind_count[kind] <= 3 && error_count <= MAX_ERRORS_SHOWN) begin
       $display("ERROR cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  function automatic void report_errors();
+    foreach (kind_count[kind]) begin
+      $display("%s: %0d errors: %s", case_name, kind_count[kind], kind);
     end
   endfunction
 
@@ -129,6 +179,25 @@ module tb_router;
     if (dst_y > here_y) return PORT_NORTH;
     if (dst_y < here_y) return PORT_SOUTH;
     return PORT_LOCAL;
+  endfunction
+
+  // Distance to the planned stop on a mesh output: hop limit, turn or destination
+  function automatic int unsigned planned_hops(int unsigned dir, int unsigned dst);
+    int x = MY_X;
+    int y = MY_Y;
+    int unsigned hops = 0;
+    int unsigned here;
+    do begin
+      case (dir)
+        PORT_NORTH: y++;
+        PORT_EAST: x++;
+        PORT_SOUTH: y--;
+        default: x--;
+      endcase
+      hops++;
+      here = y * MESH_X + x;
+    end while (hops < HOP_LIMIT && xy_port(here, dst) == dir);
+    return hops;
   endfunction
 
   // Pick a destination that XY routing can bring in on this input
@@ -171,6 +240,17 @@ module tb_router;
     return NODE_ID;
   endfunction
 
+  // Pick a destination on one output whose flit stops at the next router, so it needs a credit
+  function automatic int unsigned dst_next_stop(int unsigned in_port, int unsigned out_port);
+    int unsigned dst;
+    for (int unsigned attempt = 0; attempt < 1000; attempt++) begin
+      dst = dst_toward(in_port, out_port);
+      if (out_port == PORT_LOCAL || planned_hops(out_port, dst) == 1) return dst;
+    end
+    fail($sformatf("no one-hop destination toward %s", port_name(out_port)));
+    return dst;
+  endfunction
+
   function automatic logic [FLIT_DATA_W-1:0] random_payload();
     logic [FLIT_DATA_W-1:0] payload;
     for (int unsigned word = 0; word < FLIT_DATA_W / 32; word++) begin
@@ -181,7 +261,7 @@ module tb_router;
 
   // Queue one packet at an input
   function automatic void make_packet(int unsigned in_port, int unsigned vc, int unsigned dst,
-                                      int unsigned length);
+                                      int unsigned length, int unsigned urgency = 0);
     flit_rec_t record;
     head_t head;
     packet_count++;
@@ -191,6 +271,7 @@ module tb_router;
       record.packet = packet_count;
       record.in_port = PORT_W'(in_port);
       record.out_port = PORT_W'(xy_port(NODE_ID, dst));
+      record.dst = node_t'(dst);
       record.flit.vc = vc_t'(vc);
       record.flit.head = (index == 0);
       record.flit.tail = (index == length - 1);
@@ -201,6 +282,7 @@ module tb_router;
         head.tclass = class_of_vc(vc_t'(vc));
         head.mtype = msg_type_e'({vc[0], 1'($urandom_range(1, 0))});
         head.data_flits = DATA_FLITS_W'(length - 1);
+        head.urgency = URGENCY_W'(urgency);
         record.flit.payload = head_to_payload(head);
       end else begin
         record.flit.payload = random_payload();
@@ -307,10 +389,38 @@ module tb_router;
       if (flit.tail) open_packet[out_port][vc] = -1;
     end
 
+    leave_cycle[serial] = cycle;
+    received[out_port][vc]++;
+    delivered_count++;
+
+    // Check the setup request of the flit and take its credit or landing token
+    if (BYPASS && out_port < NUM_DIRS) begin
+      if (!ssr_prev_valid || ssr_prev[out_port].valid !== 1'b1) begin
+        fail($sformatf("flit %0d left on %s with no setup request", serial, port_name(out_port)));
+      end else if (ssr_prev[out_port].vc != flit.vc || ssr_prev[out_port].head != flit.head ||
+                   ssr_prev[out_port].tail != flit.tail) begin
+        fail($sformatf("flit %0d on %s does not match its setup request", serial,
+                       port_name(out_port)));
+      end else if (ssr_prev[out_port].hops > 1) begin
+        if (pass_next[out_port]) begin
+          seen_token_pass++;
+          return;
+        end
+        seen_token_cut++;
+        landing_used[out_port][vc] = 1'b1;
+        occupancy[out_port][vc]++;
+        release_at = cycle + $urandom_range(release_delay_max[out_port], 0);
+        if (release_at > last_release[out_port][vc]) last_release[out_port][vc] = release_at;
+        release_q[out_port][vc].push_back(last_release[out_port][vc]);
+        return;
+      end
+    end
+
     // Downstream buffer space
     occupancy[out_port][vc]++;
-    received[out_port][vc]++;
-    if (occupancy[out_port][vc] > advertised_out(out_port)) begin
+    credit_used[out_port][vc]++;
+    if (occupancy[out_port][vc] - ((out_port < NUM_DIRS) ? landing_used[out_port][vc] : 0) >
+        advertised_out(out_port)) begin
       fail($sformatf(
            "%s vc%0d: flit %0d arrived at a full buffer (%0d slots)",
            port_name(
@@ -326,8 +436,75 @@ module tb_router;
     release_at = cycle + $urandom_range(release_delay_max[out_port], 0);
     if (release_at > last_release[out_port][vc]) last_release[out_port][vc] = release_at;
     release_q[out_port][vc].push_back(last_release[out_port][vc]);
+  endfunction
 
-    delivered_count++;
+  // Check the setup requests of this cycle and act as the next router on each mesh output
+  function automatic void take_requests(output logic [NUM_DIRS-1:0][NUM_VCS-1:0] token_next);
+    int unsigned serial;
+    int unsigned planned;
+    bit matched;
+    bit hops_ok;
+    ssr_t request;
+    token_next = '0;
+    for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+      for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
+        token_at_setup[dir][channel] = token_held[dir][channel];
+      end
+      request = rtr_link_ssr[dir];
+      pass_next[dir] = 1'b0;
+      if ($isunknown(request.valid)) begin
+        fail($sformatf("%s setup request valid is unknown", port_name(dir)));
+        continue;
+      end
+      if (!request.valid) continue;
+      if (!BYPASS) begin
+        fail($sformatf("%s setup request driven with a hop limit of one", port_name(dir)));
+        continue;
+      end
+      if ($isunknown(request)) begin
+        fail($sformatf("%s setup request has unknown fields", port_name(dir)));
+        continue;
+      end
+
+      // The request belongs to a flit at the head of an input VC routed to this output, with
+      // its planned hops when the router holds the landing token and 1 hop otherwise
+      matched = 1'b0;
+      hops_ok = 1'b0;
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (order_q[port][request.vc].size() == 0) continue;
+        serial = order_q[port][request.vc][0];
+        if (!outstanding.exists(serial) || outstanding[serial].inject_cycle + 1 > cycle) continue;
+        if (outstanding[serial].out_port == dir && outstanding[serial].flit.head == request.head &&
+            outstanding[serial].flit.tail == request.tail) begin
+          matched = 1'b1;
+          planned = planned_hops(dir, outstanding[serial].dst);
+          if (planned > 1 && token_held[dir][request.vc]) begin
+            if (request.hops == planned) hops_ok = 1'b1;
+          end else if (request.hops == 1) begin
+            hops_ok = 1'b1;
+          end
+        end
+      end
+      if (!matched) begin
+        fail($sformatf("%s setup request vc%0d head %0b tail %0b matches no waiting flit",
+                       port_name(dir), request.vc, request.head, request.tail));
+        continue;
+      end
+      if (!hops_ok) begin
+        fail($sformatf("%s setup request vc%0d with %0d hops, landing token %0b", port_name(dir),
+                       request.vc, request.hops, token_held[dir][request.vc]));
+      end
+
+      // Passing the next router: let it pass and return the token at once, or cut it short
+      if (request.hops > 1) begin
+        token_held[dir][request.vc] = 1'b0;
+        if ($urandom_range(1, 0) == 1) begin
+          pass_next[dir] = 1'b1;
+          token_next[dir][request.vc] = 1'b1;
+          token_held[dir][request.vc] = 1'b1;
+        end
+      end
+    end
   endfunction
 
   // Replay the setup cycle before the one that ended: a head flit with a credit and a free or
@@ -355,8 +532,10 @@ module tb_router;
               granted = 1'b1;
             end
           end
-          eligible = record.inject_cycle + 1 <= setup && advertised_out(out_port) +
-              credit_seen[out_port][channel] > received[out_port][channel] &&
+          eligible = record.inject_cycle + 1 <= setup && (advertised_out(out_port) +
+              credit_seen[out_port][channel] > credit_used[out_port][channel] ||
+              (BYPASS && out_port < NUM_DIRS && planned_hops(out_port, record.dst) > 1 &&
+               token_at_setup[out_port][channel])) &&
               (open_packet[out_port][channel] < 0 ||
                open_packet[out_port][channel] == int'(record.packet));
           if (lost_serial[port][channel] != serial) lost_cycles[port][channel] = 0;
@@ -388,6 +567,8 @@ module tb_router;
   // One clock edge: observe the cycle that ended, then drive the next one
   function automatic void step();
     logic [NUM_PORTS-1:0][NUM_VCS-1:0] credit_next;
+    logic [NUM_DIRS-1:0][NUM_VCS-1:0] token_next;
+    ssr_t [NUM_DIRS-1:0][HOP_LIMIT-1:0] ssr_next;
     link_t [NUM_PORTS-1:0] flit_next;
     int unsigned candidates[$];
     int unsigned vc;
@@ -400,8 +581,27 @@ module tb_router;
         fail($sformatf("%s output valid is unknown", port_name(port)));
       end else if (rtr_link_flit[port].valid) begin
         check_output(port, rtr_link_flit[port].flit);
+      end else if (BYPASS && port < NUM_DIRS && ssr_prev_valid && ssr_prev[port].valid === 1'b1) begin
+        fail($sformatf("%s setup request with no upstream competitor was not granted",
+                       port_name(port)));
       end
     end
+
+    // No upstream neighbour spent a landing token, so none comes back
+    for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+      if ($isunknown(rtr_link_token[dir]) || $isunknown(rtr_link_hint[dir].valid)) begin
+        fail($sformatf("%s token return or hint is unknown", port_name(dir)));
+      end else if (rtr_link_token[dir] != '0) begin
+        fail($sformatf("%s input returns a landing token that was never spent", port_name(dir)));
+      end else if (!BYPASS && rtr_link_hint[dir].valid) begin
+        fail($sformatf("%s hint driven with a hop limit of one", port_name(dir)));
+      end
+    end
+
+    // Act as the next router for this cycle's setup requests
+    take_requests(token_next);
+    ssr_prev = rtr_link_ssr;
+    ssr_prev_valid = 1'b1;
 
     // Count returned credits
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
@@ -436,17 +636,28 @@ module tb_router;
           void'(release_q[port][channel].pop_front());
           if (hold_credit[port][channel]) hold_allowance[port][channel]--;
           occupancy[port][channel]--;
-          credit_next[port][channel] = 1'b1;
+
+          // Refill the landing reserve before returning a credit
+          if (port < NUM_DIRS && landing_used[port][channel]) begin
+            landing_used[port][channel] = 1'b0;
+            token_next[port][channel] = 1'b1;
+            token_held[port][channel] = 1'b1;
+          end else begin
+            credit_next[port][channel] = 1'b1;
+          end
         end
         credit_seen[port][channel] = credit_sent[port][channel];
         credit_sent[port][channel] += credit_next[port][channel];
       end
     end
     link_rtr_credit <= credit_next;
+    link_rtr_token  <= token_next;
 
-    // Send at most one flit per input, only with a credit
+    // Send the flits announced last cycle, then pick and announce at most one per input
+    flit_next = staged;
+    ssr_next  = '0;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      flit_next[port] = '0;
+      staged[port] = '0;
       candidates.delete();
       for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
         if (pending_q[port][channel].size() != 0 && up_credit[port][channel] != 0) begin
@@ -455,17 +666,25 @@ module tb_router;
       end
       if (candidates.size() != 0 && $urandom_range(99, 0) < send_rate[port]) begin
         vc = candidates[$urandom_range(candidates.size()-1, 0)];
-        pending_q[port][vc][0].inject_cycle = cycle + 1;
-        flit_next[port].valid = 1'b1;
-        flit_next[port].flit = pending_q[port][vc][0].flit;
+        pending_q[port][vc][0].inject_cycle = cycle + 2;
+        staged[port].valid = 1'b1;
+        staged[port].flit = pending_q[port][vc][0].flit;
+        if (BYPASS && port < NUM_DIRS) begin
+          ssr_next[port][0].valid = 1'b1;
+          ssr_next[port][0].hops = HOPS_W'(1);
+          ssr_next[port][0].vc = staged[port].flit.vc;
+          ssr_next[port][0].head = staged[port].flit.head;
+          ssr_next[port][0].tail = staged[port].flit.tail;
+        end
         outstanding[pending_q[port][vc][0].serial] = pending_q[port][vc][0];
-        if (order_q[port][vc].size() == 0) front_since[port][vc] = cycle + 1;
+        if (order_q[port][vc].size() == 0) front_since[port][vc] = cycle + 2;
         order_q[port][vc].push_back(pending_q[port][vc][0].serial);
         void'(pending_q[port][vc].pop_front());
         up_credit[port][vc]--;
       end
     end
     link_rtr_flit <= flit_next;
+    link_rtr_ssr  <= ssr_next;
 
     // Starvation watchdog per input VC
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
@@ -496,6 +715,8 @@ module tb_router;
     end else begin
       link_rtr_flit   <= '0;
       link_rtr_credit <= '0;
+      link_rtr_token  <= '0;
+      link_rtr_ssr    <= '0;
     end
   end
 
@@ -555,6 +776,10 @@ module tb_router;
                )
                ));
         end
+        if (port < NUM_DIRS && BYPASS && (!token_held[port][channel] || landing_used[port][channel])) begin
+          fail($sformatf("%s output vc%0d: landing token not back after drain", port_name(port),
+                         channel));
+        end
         if (occupancy[port][channel] != 0) begin
           fail($sformatf(
                "%s output vc%0d: %0d credits not returned by the testbench",
@@ -596,6 +821,7 @@ module tb_router;
         hold_credit[port][channel] = 1'b0;
         hold_allowance[port][channel] = 0;
         received[port][channel] = 0;
+        credit_used[port][channel] = 0;
         credit_seen[port][channel] = 0;
         credit_sent[port][channel] = 0;
         lost_cycles[port][channel] = 0;
@@ -606,8 +832,16 @@ module tb_router;
         order_q[port][channel].delete();
         release_q[port][channel].delete();
         starve_reported[port][channel] = 1'b0;
+        if (port < NUM_DIRS) begin
+          token_held[port][channel] = BYPASS;
+          token_at_setup[port][channel] = BYPASS;
+          landing_used[port][channel] = 1'b0;
+        end
       end
+      if (port < NUM_DIRS) pass_next[port] = 1'b0;
     end
+    ssr_prev_valid = 1'b0;
+    staged = '0;
     repeat (5) begin
       @(negedge clk_noc);
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
@@ -709,6 +943,11 @@ module tb_router;
              regs_rtr_cfg.aging_threshold[CLASS_BULK] + 21);
     $display("router_random: %0d packets, %0d flits delivered in %0d cycles", packet_count,
              delivered_count, cycle - start);
+    if (BYPASS) begin
+      $display("router_random: %0d flits let through the next router, %0d cut short onto its landing slot",
+               seen_token_pass, seen_token_cut);
+      if (seen_token_pass == 0 || seen_token_cut == 0) fail("landing tokens were not exercised");
+    end
   endtask
 
   // Wait for a number of flits on one output VC
@@ -745,15 +984,15 @@ module tb_router;
 
     // Use all but one credit
     for (int unsigned index = 0; index + 1 < credits; index++) begin
-      make_packet(first_in, vc, dst_toward(first_in, out_port), 1);
+      make_packet(first_in, vc, dst_next_stop(first_in, out_port), 1);
     end
     wait_received(out_port, vc, base + credits - 1, 100, name);
 
     // Offer two flits, the second one setup cycle after the first
-    make_packet(first_in, vc, dst_toward(first_in, out_port), first_length);
+    make_packet(first_in, vc, dst_next_stop(first_in, out_port), first_length);
     if (first_length == 1) begin
       repeat (gap) tick();
-      make_packet(second_in, vc, dst_toward(second_in, out_port), 1);
+      make_packet(second_in, vc, dst_next_stop(second_in, out_port), 1);
     end
     expected = base + credits;
     repeat (30) tick();
@@ -838,6 +1077,95 @@ module tb_router;
     final_checks();
   endtask
 
+  // Two single flits to the local output in one cycle, and the input whose flit left first
+  task automatic urgency_trial(int unsigned first_in, int unsigned first_vc, int unsigned first_urgency,
+                               int unsigned second_in, int unsigned second_vc,
+                               int unsigned second_urgency, output int unsigned winner);
+    int unsigned first_serial = serial_count;
+    int unsigned second_serial = serial_count + 1;
+    make_packet(first_in, first_vc, NODE_ID, 1, first_urgency);
+    make_packet(second_in, second_vc, NODE_ID, 1, second_urgency);
+    drain("urgency trial");
+    repeat (5) tick();
+    winner = first_in;
+    if (!leave_cycle.exists(first_serial) || !leave_cycle.exists(second_serial)) begin
+      fail("urgency trial: a flit did not leave");
+    end else if (outstanding.exists(first_serial) || outstanding.exists(second_serial)) begin
+      fail("urgency trial: a flit is still in the router");
+    end else begin
+      if (leave_cycle[first_serial] == leave_cycle[second_serial]) begin
+        fail("urgency trial: both flits left on the local output in one cycle");
+      end
+      if (leave_cycle[second_serial] < leave_cycle[first_serial]) winner = second_in;
+    end
+  endtask
+
+  // Case: a head of higher urgency wins over an equal competitor that round robin would pick
+  task automatic run_router_urgency();
+    int unsigned pair_in[4][2] = '{
+        '{PORT_WEST, PORT_SOUTH},
+        '{PORT_NORTH, PORT_EAST},
+        '{PORT_LOCAL, PORT_WEST},
+        '{PORT_EAST, PORT_SOUTH}
+    };
+    int unsigned pair_vc[4][2] = '{
+        '{VC_LAT_REQ, VC_LAT_RSP},
+        '{VC_LAT_REQ, VC_LAT_RSP},
+        '{VC_BULK_REQ, VC_BULK_RSP},
+        '{VC_BULK_REQ, VC_BULK_RSP}
+    };
+    int unsigned levels[URGENCY_ROUNDS][2] = '{'{0, 3}, '{1, 2}, '{2, 3}};
+    int unsigned first_winner;
+    int unsigned second_winner;
+    int unsigned winner;
+    int unsigned loser;
+    int unsigned low;
+    int unsigned high;
+    int unsigned overrides = 0;
+    regs_rtr_cfg.aging_threshold[CLASS_LATENCY] = NEVER_AGED;
+    regs_rtr_cfg.aging_threshold[CLASS_BULK] = NEVER_AGED;
+    for (int unsigned pair = 0; pair < 4; pair++) begin
+      for (int unsigned round = 0; round < URGENCY_ROUNDS; round++) begin
+        low  = levels[round][0];
+        high = levels[round][1];
+
+        // Two equal rounds: both flits are granted in each, so the pointer ends past the loser
+        // and round robin picks the same winner again
+        urgency_trial(pair_in[pair][0], pair_vc[pair][0], low, pair_in[pair][1], pair_vc[pair][1],
+                      low, first_winner);
+        urgency_trial(pair_in[pair][0], pair_vc[pair][0], low, pair_in[pair][1], pair_vc[pair][1],
+                      low, second_winner);
+        loser = pair_in[pair][0] + pair_in[pair][1] - second_winner;
+        if (first_winner != second_winner) begin
+          fail($sformatf("equal rounds of %s and %s went to different inputs", port_name(
+                         pair_in[pair][0]), port_name(pair_in[pair][1])));
+          continue;
+        end
+
+        // Round robin would pick the same winner again: give the other input the higher urgency
+        if (loser == pair_in[pair][0]) begin
+          urgency_trial(pair_in[pair][0], pair_vc[pair][0], high, pair_in[pair][1],
+                        pair_vc[pair][1], low, winner);
+        end else begin
+          urgency_trial(pair_in[pair][0], pair_vc[pair][0], low, pair_in[pair][1],
+                        pair_vc[pair][1], high, winner);
+        end
+        $display("router_urgency: %s urgency %0d against the round-robin pick %s urgency %0d, %s first",
+                 port_name(loser), high, port_name(second_winner), low, port_name(winner));
+        if (winner != loser) begin
+          fail($sformatf("%s with urgency %0d lost to %s with urgency %0d", port_name(loser), high,
+                         port_name(winner), low));
+        end else begin
+          overrides++;
+        end
+      end
+    end
+    $display("router_urgency: higher urgency beat the round-robin pick in %0d of %0d rounds",
+             overrides, 4 * URGENCY_ROUNDS);
+    if (overrides == 0) fail("no round where urgency overrode round robin");
+    final_checks();
+  endtask
+
   // Case: reset in mid-traffic, then traffic from the first cycle after reset
   task automatic run_router_reset();
     for (int unsigned round = 0; round < 3; round++) begin
@@ -865,11 +1193,13 @@ module tb_router;
       "router_random": run_router_random();
       "router_last_credit": run_router_last_credit();
       "router_reset": run_router_reset();
+      "router_urgency": run_router_urgency();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
     if (error_count == 0) begin
       $display("PASS %s", case_name);
     end else begin
+      report_errors();
       $display("%s: %0d errors", case_name, error_count);
       $display("FAIL %s", case_name);
     end
