@@ -19,8 +19,9 @@ Units
      - AR queue (2 entries), address decode, traffic class, 64-entry read
        table with ID links, selection of the next transaction for R
    * - ``wp_ni_rob_rd_chunk``
-     - queue of accepted reads in acceptance order (64 entries), chunk walk,
-       slot allocation, one 2-entry chunk queue per class
+     - one queue of accepted reads per class in acceptance order (64 entries
+       each), one chunk walk per class, slot allocation, one 2-entry chunk
+       queue per class
    * - ``wp_ni_rob_slots``
      - state of the 64 data slots: free, filled, in flight, orphaned, drain
        mark, chunk beat plan, link to the next slot, per-word response codes
@@ -44,6 +45,8 @@ Units
        16-region firewall check
    * - ``wp_ni_init_stat``
      - completion queue and stall pulse of one class
+   * - ``wp_qos_reg``
+     - token bucket and urgency of each class (only with ``HAS_REGULATORS``)
    * - ``wp_ram_1r1w``
      - data array, 256 words of 256 bits, read data registered one cycle
        after the address
@@ -68,7 +71,8 @@ Tables and storage
      - when the last beat of the read is issued toward R
    * - Data slots
      - 64 of 128 bytes (four RAM words each)
-     - per read chunk, lowest free slot, in AR acceptance order
+     - per read chunk, lowest free slot, in AR acceptance order within a
+       class
      - when the last beat of the chunk is issued toward R, or when the
        response to an orphaned slot arrives
    * - Write table
@@ -97,11 +101,13 @@ Reads pass through these stages:
 2. At the queue head the start address is decoded, AxQOS is compared with the
    class threshold, and a free entry and the youngest live entry of the same
    ID are found. The entry is written and the request is queued for chunking.
-3. The chunker takes one chunk per cycle from the oldest request, allocates
-   the lowest free slot, records the chunk's beat plan in the slot, links the
-   slot to the previous chunk of the read and queues the chunk for its class.
-4. The injection stage of the class checks the firewall and either loads the
-   head flit into its output register or answers the chunk locally.
+3. Each class has its own chunk walk over its oldest request. One walk per
+   cycle takes a chunk, alternating when both are ready. It allocates the
+   lowest free slot, records the chunk's beat plan in the slot, links the slot
+   to the previous chunk of the read and queues the chunk for its class.
+4. The injection stage of the class waits for the regulator's pass, checks
+   the firewall and either loads the head flit into its output register or
+   answers the chunk locally.
 5. Response data flits are written into the slot's RAM words. The slot is
    filled when the tail flit is written.
 6. The R sequencer walks the slots of a selected read, one beat per cycle,
@@ -119,12 +125,16 @@ Ordering and allocation rules
   comparing the 64 ID fields with the ID at the queue head. It becomes
   eligible for R only after its predecessor has issued its last beat. Writes
   do the same over 32 entries for B.
-* A read becomes eligible for R when all of its chunks hold slots, its first
-  chunk is filled and it has no live predecessor. One read at a time is
-  sequenced and its beats are never interleaved with another read's. A read
-  of up to 4 KiB needs at most 32 slots, so a read that waits for slots only
-  waits on reads that are older and fully allocated, and the slots cannot
-  deadlock.
+* A read becomes eligible for R when all of its chunks have left the
+  injection stage, its first chunk is filled and it has no live predecessor.
+  One read at a time is sequenced and its beats are never interleaved with
+  another read's. A read that is held by its regulator part-way therefore
+  never stops R.
+* A chunk walk starts a new read only when its class's chunk queue is empty.
+  A class then holds slots for unsent chunks of one read at most, and a read
+  of up to 4 KiB needs at most 32 slots, so each class can always gather the
+  slots of its largest read and the slots cannot deadlock, even while the
+  other class is held.
 * Among eligible reads (or writes for B) the next one is chosen by round
   robin over the table entries.
 * When the live entries of an ID belong to the other traffic class, the
@@ -143,7 +153,8 @@ access within the AXI limits always fits one 128-byte window and therefore
 travels as one chunk. An exclusive FIXED burst of more than four beats is
 split like any FIXED burst. The head carries AxQOS with bit 3 set for the
 latency class, and ``inject_time`` is the network cycle in which the head was
-loaded into the output register. Urgency is 0.
+loaded into the output register. The urgency is the regulator's in that
+cycle, or 0 without regulators.
 
 Errors and the firewall
 -----------------------
@@ -180,6 +191,65 @@ in flight. Responses to orphaned slots and entries are discarded and free
 them. The ports open in the first cycle in which ``tile_rst_sync_n`` is high
 after the flush. A network reset clears everything.
 
+Regulator
+---------
+
+With ``HAS_REGULATORS`` set, ``wp_qos_reg`` keeps one token bucket per class
+as the interface specification states (Regulators). Without it no regulator
+is elaborated, every chunk passes and the urgency is 0.
+
+The injection stage of a class offers the regulator the chunk at its head.
+In limit mode a chunk that would enter the mesh is picked only while the
+class's pass bit is high, so a held chunk waits in the chunk queue or the
+write buffer, never in the output register or the mesh. A decode error
+chunk, and a later chunk of a write the firewall has already refused, are
+answered at once without a pass. A chunk that the firewall refuses is only
+known when it is loaded, so it waits for the pass like the others and then
+spends nothing.
+
+A packet counts as entering the mesh in the cycle its head is loaded into
+the output register, because from there it is always sent, also across a
+tile reset. In that cycle it spends ``(len + 1) << size`` bytes of its chunk
+and its head takes the class's urgency. Chunks dropped by a tile reset were
+never loaded and spend nothing.
+
+A held class never stops the other class's reads or any response. Note that
+AXI W beats follow AW order, so a held write also holds the W beats of every
+later write, of either class, once both chunk buffers are full. The read and
+write tables are shared as well, so a held class that fills a table stops new
+ARs or AWs of both classes until its own packets leave.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Value
+   * - Refill and spend in one cycle
+     - the balance is raised by RATE and lowered by the spend, then clipped
+       to DEPTH, so the refill of a spend cycle is never lost
+   * - Lowest balance
+     - -128 bytes. In soft mode a spend that would go lower leaves the
+       balance at -128 bytes
+   * - Fill
+     - after a network reset, and in the first cycle with ENABLE set, the
+       balance is the DEPTH of that cycle
+   * - Escalation wait
+     - counts the cycles in which a packet waited at the head of the class
+       with the pass bit high (held by the network), saturating at 8191. Cycles
+       held by its own bucket neither count nor restart the count. It
+       restarts when a packet is loaded or the head empties
+   * - Settings
+     - the balance follows a setting from the first cycle the register block
+       presents it. The pass and urgency are registered from the balance and
+       settings of the cycle before, so they show a new setting one cycle
+       later, and a packet can still leave on the pass of the old mode in the
+       cycle a mode write lands
+
+The pass and urgency come straight from flops. The balance is 26 bits in
+1/16 byte, and the next balance is chosen from candidates formed side by
+side (refilled, and refilled and spent, each compared with DEPTH, DEPTH/2
+and the floor), so the late spend and the DEPTH clip only steer muxes.
+
 Statistics
 ----------
 
@@ -187,7 +257,8 @@ Each class has a completion queue of eight latencies, because a read and a
 write can finish in the same cycle. A read's last beat and a B are only
 started while the queue of their class holds at most one entry. The stall
 pulse of a class is high in each cycle in which its stream is valid and not
-ready.
+ready, and in each cycle in which a chunk of the class is ready at a free
+injection stage and held by its regulator.
 
 Checkers
 --------
@@ -213,6 +284,11 @@ Checkers
        of the class
    * - ``rsp_sinks``, ``rsp_ready_only_with_valid``
      - a waiting response flit is taken every cycle by one of the streams
+   * - ``reg_limit_pass``, ``reg_known``, ``reg_head_urgency``,
+       ``reg_urgency_zero``
+     - no packet enters the mesh in limit mode without the pass, pass and
+       urgency known after reset, the head carries the urgency of its
+       loading cycle, and urgency 0 without regulators
    * - ``in_flight_not_free``, ``no_rsp_to_free_slot``,
        ``no_codes_to_free_slot``, ``alloc_only_free``, ``read_only_filled``,
        ``rd_alloc_only_free``, ``wr_alloc_only_free``,
@@ -221,6 +297,23 @@ Checkers
        unfilled slot, allocation only of a free slot or table entry, no write
        response for a free entry
 
+``wp_qos_reg_checker`` is bound into every ``wp_qos_reg`` and asserts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``limit_never_negative``, ``limit_pass_follows_balance``
+     - in limit mode (as set in the cycle before) a packet spends only from a
+       balance of zero or more, and the pass is high exactly when the balance
+       is zero or more
+   * - ``balance_floor``, ``balance_depth``
+     - the balance stays within -128 bytes and the DEPTH it was clipped to
+   * - ``outputs_known``, ``disabled_urgency``
+     - pass and urgency are known after reset, and a bucket disabled in the
+       cycle before passes with urgency 0
+
 Testbench
 ---------
 
@@ -228,7 +321,10 @@ Testbench
 interface specification. A target model answers request packets in random
 order after random delays, holds the memory and checks every head (source,
 destination, tenant, class, chunk window, data flit count). Expected R data,
-codes and order and B codes come from the model. Run it with
+codes and order and B codes come from the model. A bucket model of each class,
+written from the interface specification, follows every settings write and
+every head seen at the node. It checks that no head leaves in limit mode with
+a negative balance and that each head carries the urgency of its balance. Run it with
 ``make test-ni_init`` (``SEED`` selects the seed).
 
 .. list-table::
@@ -264,3 +360,28 @@ codes and order and B codes come from the model. Run it with
      - tile reset in mid-traffic with a read waiting before its table entry
        and a write without W data, then an access in the first cycle after
        the release
+   * - ``reg_limit``
+     - bulk reads and writes in limit mode (4 bytes per cycle, DEPTH 1024)
+       with a backlog, then 40 latency reads that must finish while the bulk
+       class is held. The bulk bytes must reach 80% of the budget and stay
+       within it over every window
+   * - ``reg_soft``
+     - both classes in soft mode at low rates. Nothing is held, and bulk
+       packets sent below zero carry urgency 0
+   * - ``reg_rate_zero``
+     - RATE 0 with DEPTH 300 and a four-chunk read first. Exactly three
+       chunks leave, the stall counter counts every held cycle, latency reads
+       finish, and raising RATE, soft mode or ENABLE 0 each release the rest
+   * - ``reg_large``
+     - 128-byte chunks with DEPTH 0 and 64 at 4 bytes per cycle. The class
+       keeps its rate within 10%
+   * - ``reg_settings``
+     - random traffic while both buckets are rewritten 24 times (RATE, DEPTH
+       smaller and larger, mode, ENABLE, ESCALATE)
+   * - ``reg_tile_reset``
+     - tile reset with a read and a write held at RATE 0. They never reach
+       the node, the balance is not refilled, and an access in the first
+       cycle after the release goes through
+   * - ``reg_escalate``
+     - packets held by their own bucket never escalate, and a packet held
+       behind a blocked stream with the pass reaches urgency 3

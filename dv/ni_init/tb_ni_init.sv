@@ -60,7 +60,7 @@ module tb_ni_init;
       .MESH_X(2),
       .MESH_Y(2),
       .NODE_TABLE(NodeTable),
-      .HAS_REGULATORS(1'b0)
+      .HAS_REGULATORS(1'b1)
   ) dut (
       .clk_noc           (clk),
       .rst_noc_n         (rst_noc_n),
@@ -512,6 +512,7 @@ module tb_ni_init;
     for (int c = 0; c < 2; c++) begin
       if (req_valid[c] && req_ready[c]) begin
         collect[c].push_back(req_flit[c]);
+        if (req_flit[c].head) model_head(c, payload_to_head(req_flit[c].payload));
         if (req_flit[c].head != (collect[c].size() == 1)) fail("head flit out of place");
         if (req_flit[c].vc != vc_of(traffic_class_e'(c), MSG_REQUEST)) fail("request VC");
         if (req_flit[c].tail) begin
@@ -530,6 +531,7 @@ module tb_ni_init;
     end
     // Register events
     for (int c = 0; c < 2; c++) if (stat[c].done) stat_by_class[c]++;
+    for (int c = 0; c < 2; c++) if (stat[c].stall) stall_by_class[c]++;
     if (err.valid) begin
       err_by_kind[err.kind]++;
       if (err.tenant != Tenant) fail("error event tenant");
@@ -556,7 +558,7 @@ module tb_ni_init;
     if (outstanding() != 0) begin
       fail($sformatf("time-out with %0d items outstanding", outstanding()));
       $display("debug rd valid %h done %h first %h wait %h active %h rstate %0d",
-               dut.rd_table_i.valid_q, dut.rd_table_i.alloc_done_q, dut.rd_table_i.first_filled_q,
+               dut.rd_table_i.valid_q, dut.rd_table_i.sent_q, dut.rd_table_i.first_filled_q,
                dut.rd_table_i.wait_q, dut.rd_table_i.active_q, dut.rpath_i.state_q);
       $display("debug slots free %h filled %h inflight %h wr valid %h", dut.slots_i.free_q,
                dut.slots_i.filled_q, dut.slots_i.in_flight_q, dut.wr_table_i.valid_q);
@@ -606,6 +608,168 @@ module tb_ni_init;
         fail($sformatf(
              "class %0d completions %0d counted %0d", c, done_by_class[c], stat_by_class[c]));
     end
+  endtask
+
+  // Regulator reference model, kept per class from the head flits seen at the node
+  localparam longint MaxDebt = 128 * 16;
+
+  longint net_time = 0;
+  longint cfg_log_time[$];
+  ini_cfg_t cfg_log[$];
+  longint model_time[2] = '{0, 0};
+  longint model_balance[2] = '{0, 0};
+  bit model_enabled[2] = '{0, 0};
+  longint inject_time_log[2][$];
+  longint inject_bytes_log[2][$];
+  int urgency_seen[2][4] = '{default: 0};
+  int stall_by_class[2] = '{0, 0};
+  int heads_by_class[2] = '{0, 0};
+  longint bytes_by_class[2] = '{0, 0};
+  bit urgency_exact = 1;
+
+  always @(posedge clk or negedge rst_noc_n) begin
+    if (!rst_noc_n) net_time <= 0;
+    else net_time <= net_time + 1;
+  end
+
+  function automatic ini_cfg_t cfg_at(longint t);
+    for (int i = cfg_log.size() - 1; i >= 0; i--) begin
+      if (cfg_log_time[i] <= t) return cfg_log[i];
+    end
+    return cfg_log[0];
+  endfunction
+
+  function automatic longint last_cfg_change(longint t);
+    for (int i = cfg_log.size() - 1; i >= 0; i--) begin
+      if (cfg_log_time[i] <= t) return cfg_log_time[i];
+    end
+    return 0;
+  endfunction
+
+  // Settings take effect in the cycle they are written
+  task automatic set_bucket(int c, bit enable, reg_mode_e mode, int rate, int depth,
+                            int escalate = 0);
+    @(negedge clk);
+    cfg.bucket[c].enable = enable;
+    cfg.bucket[c].mode = mode;
+    cfg.bucket[c].rate = RATE_W'(rate);
+    cfg.bucket[c].depth = DEPTH_W'(depth);
+    cfg.bucket[c].escalate = ESCALATE_W'(escalate);
+    cfg_log_time.push_back(net_time);
+    cfg_log.push_back(cfg);
+    $display(
+        "ni_init: cycle %0d class %0d bucket enable %0d mode %0d rate %0d depth %0d escalate %0d",
+        net_time, c, enable, mode, rate, depth, escalate);
+  endtask
+
+  // Balance at the start of the model's cycle: a network reset or a disabled bucket fills it
+  function automatic longint model_start_balance(int c);
+    ini_cfg_t k = cfg_at(model_time[c]);
+    if (!model_enabled[c]) return longint'(k.bucket[c].depth) * 16;
+    return model_balance[c];
+  endfunction
+
+  // One network cycle of a bucket: refill and spend, then clip to DEPTH
+  function automatic void model_step(int c, longint spend_bytes);
+    ini_cfg_t k = cfg_at(model_time[c]);
+    longint   depth = longint'(k.bucket[c].depth) * 16;
+    model_balance[c] = model_start_balance(c);
+    model_enabled[c] = k.bucket[c].enable;
+    if (k.bucket[c].enable) begin
+      longint v = model_balance[c] + longint'(k.bucket[c].rate) - spend_bytes * 16;
+      if (v > depth) v = depth;
+      if (v < -MaxDebt) v = -MaxDebt;
+      model_balance[c] = v;
+    end
+    model_time[c]++;
+  endfunction
+
+  function automatic int base_urgency(bucket_cfg_t b, longint balance);
+    if (!b.enable) return 0;
+    if (b.mode == REG_MODE_SOFT && balance < 0) return 0;
+    return (balance >= longint'(b.depth) * 8) ? 2 : 1;
+  endfunction
+
+  // Check a head against the bucket in the cycle it was injected, then spend its bytes
+  function automatic void model_head(int c, head_t h);
+    longint t = net_time - longint'(16'(net_time[15:0] - h.inject_time));
+    ini_cfg_t k;
+    ini_cfg_t k_before;
+    bucket_cfg_t b;
+    longint bytes = longint'(h.len + 1) << h.size;
+    int expected;
+    if (t < model_time[c]) begin
+      fail($sformatf("class %0d head injected at %0d, before the last one", c, t));
+      return;
+    end
+    while (model_time[c] < t) model_step(c, 0);
+    k = cfg_at(t);
+    b = k.bucket[c];
+    model_balance[c] = model_start_balance(c);
+    // The pass of a cycle follows the settings of the cycle before
+    k_before = cfg_at(t - 1);
+    if (b.enable && b.mode == REG_MODE_LIMIT && k_before.bucket[c].enable &&
+        k_before.bucket[c].mode == REG_MODE_LIMIT && model_balance[c] < 0)
+      fail($sformatf(
+           "class %0d injected at %0d with balance %0d/16 in limit mode", c, t, model_balance[c]));
+    expected = base_urgency(b, model_balance[c]);
+    if (t >= last_cfg_change(t) + 2) begin
+      if (b.escalate == 0 || urgency_exact || expected == 0) begin
+        if (int'(h.urgency) != expected)
+          fail($sformatf(
+               "class %0d urgency %0d at %0d, expected %0d (balance %0d/16)",
+               c,
+               h.urgency,
+               t,
+               expected,
+               model_balance[c]
+               ));
+      end else if (int'(h.urgency) != expected && int'(h.urgency) != expected + 1) begin
+        fail($sformatf(
+             "class %0d urgency %0d at %0d, expected %0d or escalated", c, h.urgency, t, expected));
+      end
+    end
+    urgency_seen[c][h.urgency]++;
+    heads_by_class[c]++;
+    bytes_by_class[c] += bytes;
+    inject_time_log[c].push_back(t);
+    inject_bytes_log[c].push_back(bytes);
+    model_step(c, bytes);
+  endfunction
+
+  // Limit-mode budget over every window between two injections of a class
+  function automatic void check_windows(int c, int rate, int depth);
+    int n = inject_time_log[c].size();
+    for (int i = 0; i < n; i++) begin
+      longint sum = 0;
+      for (int j = i; j < n; j++) begin
+        longint span = inject_time_log[c][j] - inject_time_log[c][i] + 1;
+        sum += inject_bytes_log[c][j];
+        if (sum * 16 > longint'(depth) * 16 + longint'(rate) * span + 128 * 16) begin
+          fail(
+              $sformatf(
+              "class %0d sent %0d bytes in %0d cycles from %0d", c, sum, span, inject_time_log[c][i]
+              ));
+          return;
+        end
+      end
+    end
+  endfunction
+
+  function automatic ini_ax_t simple_ax(int id, longint addr, int beats, int qos);
+    ini_ax_t ax = '0;
+    ax.id = 8'(id);
+    ax.addr = 40'(addr);
+    ax.len = 8'(beats - 1);
+    ax.size = 3'd5;
+    ax.burst = BURST_INCR;
+    ax.qos = 4'(qos);
+    return ax;
+  endfunction
+
+  task automatic wait_class_done(int c, int count, int limit);
+    longint start = cycle;
+    while (done_by_class[c] < count && cycle - start < limit) @(negedge clk);
   endtask
 
   // Cases
@@ -988,6 +1152,242 @@ module tb_ni_init;
     if (dut.wr_table_i.valid_q != '0) fail("write entries live after the test");
   endtask
 
+  // Limit mode: a held bulk class lets latency reads and every response through
+  task automatic case_reg_limit();
+    int bulk_reads = 60;
+    int lat_reads = 40;
+    longint start;
+    longint elapsed;
+    longint budget;
+    req_pct   = 100;
+    rsp_delay = 20;
+    set_bucket(1, 1'b1, REG_MODE_LIMIT, 64, 1024);
+    for (int n = 0; n < bulk_reads; n++)
+      ar_queue.push_back(simple_ax(n % 4, 'h1_0000 + n * 512, 16, 2));
+    for (int n = 0; n < 8; n++) issue_write(simple_ax(8 + n % 2, 'h2_0000 + n * 256, 8, 1));
+    repeat (1500) @(negedge clk);
+    start = cycle;
+    for (int n = 0; n < lat_reads; n++)
+      ar_queue.push_back(simple_ax(20 + n % 3, 'h40_0000_4000 + n * 128, 4, 12));
+    wait_class_done(0, lat_reads, 3000);
+    $display("ni_init: %0d latency reads done in %0d cycles, %0d bulk reads and writes done",
+             done_by_class[0], cycle - start, done_by_class[1]);
+    if (done_by_class[0] != lat_reads) fail("latency reads held behind the regulated bulk class");
+    if (done_by_class[1] >= bulk_reads / 2)
+      fail("bulk class was not held, so the case proves nothing");
+    wait_idle(Timeout);
+    elapsed = inject_time_log[1][$] - inject_time_log[1][0];
+    budget  = 1024 + 64 * elapsed / 16 + 128;
+    $display("FIGURE ni_init_reg_limit bulk bytes %0d in %0d cycles, budget %0d",
+             bytes_by_class[1], elapsed, budget);
+    if (bytes_by_class[1] * 10 < budget * 8) fail("bulk class sent far below its rate");
+    check_windows(1, 64, 1024);
+    if (urgency_seen[1][1] == 0 || urgency_seen[1][2] == 0) fail("urgency 1 and 2 not both seen");
+    check_memory();
+    check_stats();
+  endtask
+
+  // Soft mode never holds and marks packets sent below zero with urgency 0
+  task automatic case_reg_soft();
+    longint start;
+    req_pct   = 100;
+    rsp_delay = 10;
+    set_bucket(1, 1'b1, REG_MODE_SOFT, 16, 512);
+    set_bucket(0, 1'b1, REG_MODE_SOFT, 64, 256);
+    start = cycle;
+    for (int n = 0; n < 60; n++) ar_queue.push_back(simple_ax(n % 4, 'h1_0000 + n * 256, 8, 3));
+    for (int n = 0; n < 20; n++) ar_queue.push_back(simple_ax(5, 'h40_0000_8000 + n * 128, 4, 9));
+    wait_idle(20000);
+    $display("FIGURE ni_init_reg_soft 80 reads in %0d cycles, bulk urgency 0/1/2: %0d/%0d/%0d",
+             cycle - start, urgency_seen[1][0], urgency_seen[1][1], urgency_seen[1][2]);
+    if (cycle - start > 4000) fail("soft mode held packets");
+    if (urgency_seen[1][0] == 0 || urgency_seen[1][2] == 0)
+      fail("soft urgencies 0 and 2 not both seen");
+    if (urgency_seen[1][3] != 0) fail("urgency 3 without escalation");
+    check_stats();
+  endtask
+
+  // RATE 0: the class sends until its balance is below zero and waits for a settings change
+  task automatic case_reg_rate_zero();
+    int stalls;
+    int release_mode;
+    req_pct   = 100;
+    rsp_delay = 10;
+    for (release_mode = 0; release_mode < 3; release_mode++) begin
+      int heads = heads_by_class[1];
+      int lat_done = done_by_class[0];
+      set_bucket(1, 1'b0, REG_MODE_LIMIT, 0, 300);
+      set_bucket(1, 1'b1, REG_MODE_LIMIT, 0, 300);
+      // A four-chunk read first, so that R would stop inside it if it started too early
+      ar_queue.push_back(simple_ax(0, 'h3_0000, 16, 0));
+      for (int n = 0; n < 11; n++) ar_queue.push_back(simple_ax(n % 2, 'h3_1000 + n * 128, 4, 0));
+      repeat (400) @(negedge clk);
+      // 300 bytes allow three chunks of 128, which leaves -84
+      if (heads_by_class[1] - heads != 3)
+        fail(
+            $sformatf(
+            "%0d bulk packets sent with RATE 0 and DEPTH 300, expected 3", heads_by_class[1] - heads
+            ));
+      stalls = stall_by_class[1];
+      for (int n = 0; n < 10; n++)
+      ar_queue.push_back(simple_ax(6, 'h40_0000_c000 + n * 128, 4, 15));
+      repeat (200) @(negedge clk);
+      stalls = stall_by_class[1] - stalls;
+      if (stalls != 200) fail($sformatf("bulk stall counted %0d of 200 held cycles", stalls));
+      if (done_by_class[0] - lat_done != 10) fail("latency reads held behind a RATE 0 bulk class");
+      case (release_mode)
+        0: set_bucket(1, 1'b1, REG_MODE_LIMIT, 256, 300);
+        1: set_bucket(1, 1'b1, REG_MODE_SOFT, 0, 300);
+        default: set_bucket(1, 1'b0, REG_MODE_LIMIT, 0, 300);
+      endcase
+      wait_idle(20000);
+      if (heads_by_class[1] - heads != 15) fail("bulk reads not released by the settings change");
+    end
+    check_stats();
+  endtask
+
+  // Packets larger than DEPTH wait only for a balance of zero
+  task automatic case_reg_large();
+    int depths[2] = '{0, 64};
+    req_pct   = 100;
+    rsp_delay = 10;
+    foreach (depths[i]) begin
+      longint start_bytes = bytes_by_class[1];
+      int first = inject_time_log[1].size();
+      longint elapsed;
+      longint expect_bytes;
+      set_bucket(1, 1'b1, REG_MODE_LIMIT, 64, depths[i]);
+      for (int n = 0; n < 40; n++) ar_queue.push_back(simple_ax(n % 3, 'h5_0000 + n * 128, 4, 1));
+      for (int n = 0; n < 4; n++) issue_write(simple_ax(3, 'h6_0000 + n * 128, 4, 1));
+      wait_idle(20000);
+      elapsed = inject_time_log[1][$] - inject_time_log[1][first];
+      expect_bytes = 64 * elapsed / 16;
+      $display("FIGURE ni_init_reg_large depth %0d: %0d bytes in %0d cycles at 4 bytes per cycle",
+               depths[i], bytes_by_class[1] - start_bytes, elapsed);
+      if ((bytes_by_class[1] - start_bytes) * 10 < expect_bytes * 9)
+        fail("DEPTH below the packet size lost rate");
+      if ((bytes_by_class[1] - start_bytes) > expect_bytes + depths[i] + 128 + 128)
+        fail("DEPTH below the packet size exceeded the rate");
+    end
+    check_memory();
+    check_stats();
+  endtask
+
+  // Settings written in mid-traffic on both classes
+  task automatic case_reg_settings();
+    urgency_exact = 0;
+    set_bucket(0, 1'b1, REG_MODE_LIMIT, 256, 2048, 40);
+    set_bucket(1, 1'b1, REG_MODE_LIMIT, 128, 4096, 0);
+    for (int n = 0; n < 600; n++) begin
+      if ($urandom_range(1)) ar_queue.push_back(random_ax(0, 6, 3));
+      else issue_write(random_ax(1, 6, 3));
+    end
+    for (int step = 0; step < 24; step++) begin
+      int c = step % 2;
+      repeat ($urandom_range(100, 400)) @(negedge clk);
+      case ($urandom_range(
+          5
+      ))
+        0: set_bucket(c, 1'b1, REG_MODE_LIMIT, $urandom_range(16, 512), $urandom_range(0, 256));
+        1:
+        set_bucket(c, 1'b1, REG_MODE_LIMIT, $urandom_range(64, 512), $urandom_range(512, 8192),
+                   $urandom_range(0, 60));
+        2: set_bucket(c, 1'b1, REG_MODE_SOFT, $urandom_range(0, 64), $urandom_range(0, 1024));
+        3: set_bucket(c, 1'b0, REG_MODE_LIMIT, 0, $urandom_range(0, 1024));
+        4:
+        set_bucket(c, cfg.bucket[c].enable, cfg.bucket[c].mode, cfg.bucket[c].rate,
+                   cfg.bucket[c].depth / 4, cfg.bucket[c].escalate);
+        default: set_bucket(c, 1'b1, cfg.bucket[c].mode, 0, cfg.bucket[c].depth);
+      endcase
+    end
+    set_bucket(0, 1'b1, REG_MODE_LIMIT, 512, 1024);
+    set_bucket(1, 1'b1, REG_MODE_LIMIT, 512, 1024);
+    wait_idle(Timeout);
+    $display("ni_init: %0d latency and %0d bulk packets", heads_by_class[0], heads_by_class[1]);
+    check_memory();
+    check_stats();
+  endtask
+
+  // Tile reset with packets held by the regulator: they are dropped and spend nothing
+  task automatic case_reg_tile_reset();
+    int heads;
+    ini_ax_t rd;
+    ini_ax_t wr;
+    req_pct   = 100;
+    rsp_delay = 10;
+    set_bucket(1, 1'b1, REG_MODE_LIMIT, 0, 200);
+    for (int n = 0; n < 10; n++) ar_queue.push_back(simple_ax(n % 2, 'h7_0000 + n * 128, 4, 0));
+    issue_write(simple_ax(4, 'h8_0000, 4, 0));
+    repeat (300) @(negedge clk);
+    heads = heads_by_class[1];
+    if (heads != 2) fail($sformatf("%0d bulk packets before the reset, expected 2", heads));
+    for (int n = 0; n < 6; n++) ar_queue.push_back(simple_ax(9, 'h40_0000_2000 + n * 128, 4, 14));
+    repeat (200) @(negedge clk);
+    if (done_by_class[0] != 6) fail("latency reads held behind the held bulk class");
+    tile_rst_sync_n = 1'b0;
+    ar_queue.delete();
+    aw_queue.delete();
+    w_queue.delete();
+    w_shadow.delete();
+    ar_valid_q = 0;
+    aw_valid_q = 0;
+    w_valid_q  = 0;
+    for (int i = 0; i < 256; i++) begin
+      read_exp[i].delete();
+      write_exp[i].delete();
+    end
+    ref_mem.delete();
+    repeat (100) @(negedge clk);
+    // Access in the first cycle after the release, with a small rate so the balance shows
+    ar_pct = 100;
+    aw_pct = 100;
+    w_pct  = 100;
+    set_bucket(1, 1'b1, REG_MODE_LIMIT, 8, 200);
+    rd = simple_ax(0, 'h7_0000, 4, 0);
+    wr = simple_ax(4, 'h8_0000, 4, 0);
+    ar_queue.push_back(rd);
+    issue_write(wr);
+    @(posedge clk);
+    tile_rst_sync_n <= 1'b1;
+    @(negedge clk);
+    #2;
+    if (!(axi_rsp.ar_ready && axi_req.ar_valid))
+      fail("AR not accepted in the first cycle after reset");
+    if (!(axi_rsp.aw_ready && axi_req.aw_valid))
+      fail("AW not accepted in the first cycle after reset");
+    wait_idle(20000);
+    if (heads_by_class[1] != heads + 2) fail("dropped bulk packets reached the node");
+    if (axi_active_in_reset != 0)
+      fail($sformatf("AXI ready or valid high in %0d reset cycles", axi_active_in_reset));
+    check_memory();
+    if (dut.slots_i.free_q != '1) fail("slots not all free after the test");
+  endtask
+
+  // Escalation counts waits with a pass only
+  task automatic case_reg_escalate();
+    int heads;
+    req_pct   = 100;
+    rsp_delay = 10;
+    // Held by its own bucket only: never escalates
+    set_bucket(1, 1'b1, REG_MODE_LIMIT, 16, 256, 20);
+    for (int n = 0; n < 16; n++) ar_queue.push_back(simple_ax(n % 2, 'h9_0000 + n * 128, 4, 0));
+    wait_idle(20000);
+    if (urgency_seen[1][3] != 0) fail("urgency 3 from a wait on the own bucket");
+    // Held by the network with a pass: escalates
+    urgency_exact = 0;
+    set_bucket(1, 1'b1, REG_MODE_LIMIT, 256, 4096, 20);
+    repeat (300) @(negedge clk);
+    hold_req[1] = 1'b1;
+    for (int n = 0; n < 4; n++) ar_queue.push_back(simple_ax(2, 'ha_0000 + n * 128, 4, 0));
+    repeat (100) @(negedge clk);
+    hold_req[1] = 1'b0;
+    wait_idle(20000);
+    $display("ni_init: bulk urgency 1/2/3: %0d/%0d/%0d", urgency_seen[1][1], urgency_seen[1][2],
+             urgency_seen[1][3]);
+    if (urgency_seen[1][3] == 0) fail("no escalation after a wait of 100 cycles with a pass");
+    check_stats();
+  endtask
+
   initial begin
     if (!$value$plusargs("case=%s", case_name)) case_name = "random";
     rst_noc_n = 1'b0;
@@ -997,6 +1397,8 @@ module tb_ni_init;
     cfg.tenant = Tenant;
     cfg.class_threshold = Threshold;
     allow_all();
+    cfg_log_time.push_back(0);
+    cfg_log.push_back(cfg);
     for (int c = 0; c < 2; c++) sending[c] = null;
     repeat (5) @(posedge clk);
     rst_noc_n <= 1'b1;
@@ -1014,6 +1416,13 @@ module tb_ni_init;
       "fw_write": case_fw_write();
       "fw_read_held": case_fw_read_held();
       "tile_reset": case_tile_reset();
+      "reg_limit": case_reg_limit();
+      "reg_soft": case_reg_soft();
+      "reg_rate_zero": case_reg_rate_zero();
+      "reg_large": case_reg_large();
+      "reg_settings": case_reg_settings();
+      "reg_tile_reset": case_reg_tile_reset();
+      "reg_escalate": case_reg_escalate();
       default: fail({"unknown case ", case_name});
     endcase
     $display("ni_init: %0d reads, %0d writes, %0d request packets", reads_done, writes_done,

@@ -1,6 +1,8 @@
 // Initiator interface checker binding
 
-bind wp_ni_init wp_ni_init_checker ni_init_checker_i (
+bind wp_ni_init wp_ni_init_checker #(
+    .HAS_REGULATORS(HAS_REGULATORS)
+) ni_init_checker_i (
     .clk_noc          (clk_noc),
     .rst_noc_n        (rst_noc_n),
     .tile_rst_sync_n  (tile_rst_sync_n),
@@ -30,5 +32,9 @@ bind wp_ni_init wp_ni_init_checker ni_init_checker_i (
     .rd_alloc_entry   (rd_table_i.new_entry),
     .wr_alloc_valid   (wr_table_i.accept),
     .wr_alloc_entry   (wr_table_i.new_entry),
-    .w_last_expected  (wbuf_i.last_chunk_q && (wbuf_i.beats_left_q == 8'd1))
+    .w_last_expected  (wbuf_i.last_chunk_q && (wbuf_i.beats_left_q == 8'd1)),
+    .regs_ni_cfg      (regs_ni_cfg),
+    .reg_pass         (reg_pass),
+    .reg_urgency      (reg_urgency),
+    .reg_spend        (reg_spend)
 );

@@ -4,7 +4,9 @@ module wp_ni_init_checker
   import wp_pkg::*;
   import wp_axi_pkg::*;
   import wp_ni_init_pkg::*;
-(
+#(
+    parameter bit HAS_REGULATORS = 1'b0
+) (
     input logic clk_noc,
     input logic rst_noc_n,
     input logic tile_rst_sync_n,
@@ -34,7 +36,11 @@ module wp_ni_init_checker
     input rd_idx_t rd_alloc_entry,
     input logic wr_alloc_valid,
     input wr_idx_t wr_alloc_entry,
-    input logic w_last_expected
+    input logic w_last_expected,
+    input ini_cfg_t regs_ni_cfg,
+    input logic [NUM_CLASSES-1:0] reg_pass,
+    input logic [NUM_CLASSES-1:0][URGENCY_W-1:0] reg_urgency,
+    input logic [NUM_CLASSES-1:0] reg_spend
 );
 
   logic live;
@@ -115,6 +121,30 @@ module wp_ni_init_checker
     rsp_ready_only_with_valid :
     assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
       ni_node_rsp_ready[c] |-> node_ni_rsp_valid[c]);
+
+    // Regulator: no packet leaves in limit mode without a pass, and the head carries the urgency
+    reg_limit_pass :
+    assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+      reg_spend[c] && regs_ni_cfg.bucket[c].enable &&
+        (regs_ni_cfg.bucket[c].mode == REG_MODE_LIMIT) |-> reg_pass[c]);
+    reg_known :
+    assert property (@(posedge clk_noc) disable iff (!rst_noc_n) !$isunknown(
+        {reg_pass[c], reg_urgency[c]}
+    ));
+    reg_head_urgency :
+    assert property (@(posedge clk_noc) disable iff (!rst_noc_n) reg_spend[c] |=> payload_to_head(
+        ni_node_req_flit[c].payload
+    ).urgency == $past(
+        reg_urgency[c]
+    ));
+    if (!HAS_REGULATORS) begin : g_no_regulator
+      reg_urgency_zero :
+      assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+        ni_node_req_valid[c] && ni_node_req_flit[c].head |->
+          payload_to_head(
+          ni_node_req_flit[c].payload
+      ).urgency == '0);
+    end
   end
 
   // A response sinks in one cycle unless the other stream is served

@@ -1,6 +1,7 @@
 rtl/common/wp_ram_1r1w.sv
 rtl/ni/wp_ni_init_decode.sv
 rtl/ni/wp_ni_init_fw.sv
+rtl/ni/wp_qos_reg.sv
 rtl/ni/wp_ni_init_inject.sv
 rtl/ni/wp_ni_init_wbuf.sv
 rtl/ni/wp_ni_init_stat.sv

@@ -39,10 +39,6 @@ module wp_ni_init
 
   localparam int unsigned NUM_ERR_SOURCES = 4;
 
-  // Regulator settings are not used until the regulator is attached
-  logic unused_regulator_cfg;
-  assign unused_regulator_cfg = ^{regs_ni_cfg.bucket, HAS_REGULATORS};
-
   // Network cycle counter
   logic [TIME_W-1:0] time_q;
 
@@ -111,8 +107,8 @@ module wp_ni_init
   logic rd_req_ready;
   logic alloc_first_valid;
   rd_idx_t alloc_first_entry;
-  logic alloc_done_valid;
-  rd_idx_t alloc_done_entry;
+  logic [NUM_CLASSES-1:0] rd_sent_valid;
+  rd_idx_t [NUM_CLASSES-1:0] rd_sent_entry;
   logic [2:0] first_filled_valid;
   rd_idx_t [2:0] first_filled_entry;
   logic pick_valid;
@@ -151,8 +147,8 @@ module wp_ni_init
       .alloc_first_valid (alloc_first_valid),
       .alloc_first_entry (alloc_first_entry),
       .alloc_first_slot  (alloc_slot),
-      .alloc_done_valid  (alloc_done_valid),
-      .alloc_done_entry  (alloc_done_entry),
+      .sent_valid        (rd_sent_valid),
+      .sent_entry        (rd_sent_entry),
       .first_filled_valid(first_filled_valid),
       .first_filled_entry(first_filled_entry),
       .pick_valid        (pick_valid),
@@ -200,8 +196,6 @@ module wp_ni_init
       .link_slot        (link_slot),
       .alloc_first_valid(alloc_first_valid),
       .alloc_first_entry(alloc_first_entry),
-      .alloc_done_valid (alloc_done_valid),
-      .alloc_done_entry (alloc_done_entry),
       .chunk_valid      (rd_chunk_valid),
       .chunk            (rd_chunk),
       .chunk_ready      (rd_chunk_ready)
@@ -369,6 +363,12 @@ module wp_ni_init
   wr_idx_t [NUM_CLASSES-1:0] inj_wr_drop_entry;
   logic [NUM_CLASSES-1:0][1:0] inj_wr_drop_resp;
   logic [NUM_CLASSES-1:0] inj_wr_fail_valid;
+  logic [NUM_CLASSES-1:0] reg_pass;
+  logic [NUM_CLASSES-1:0][URGENCY_W-1:0] reg_urgency;
+  logic [NUM_CLASSES-1:0] reg_wait;
+  logic [NUM_CLASSES-1:0] reg_spend;
+  logic [NUM_CLASSES-1:0][BYTES_W-1:0] reg_bytes;
+  logic [NUM_CLASSES-1:0] reg_hold;
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_inject
     wp_ni_init_inject #(
@@ -381,6 +381,12 @@ module wp_ni_init
         .fw_cfg         (regs_ni_fw),
         .tenant         (regs_ni_cfg.tenant),
         .time_now       (time_q),
+        .reg_pass       (reg_pass[c]),
+        .reg_urgency    (reg_urgency[c]),
+        .reg_wait       (reg_wait[c]),
+        .reg_spend      (reg_spend[c]),
+        .reg_bytes      (reg_bytes[c]),
+        .reg_hold       (reg_hold[c]),
         .rd_valid       (rd_chunk_valid[c]),
         .rd_chunk       (rd_chunk[c]),
         .rd_ready       (rd_chunk_ready[c]),
@@ -401,6 +407,8 @@ module wp_ni_init
         .rd_local_resp  (rd_local_resp[c]),
         .rd_fw_log_valid(rd_fw_log_valid[c]),
         .rd_fw_log_entry(rd_fw_log_entry[c]),
+        .rd_sent_valid  (rd_sent_valid[c]),
+        .rd_sent_entry  (rd_sent_entry[c]),
         .wr_offer_valid (inj_wr_offer_valid[c]),
         .wr_offer_entry (inj_wr_offer_entry[c]),
         .wr_drop_valid  (inj_wr_drop_valid[c]),
@@ -412,6 +420,26 @@ module wp_ni_init
         .err_ready      (err_ready[2+c]),
         .busy           (inject_busy[c])
     );
+  end
+
+  // Token-bucket regulators
+  if (HAS_REGULATORS) begin : g_regulator
+    wp_qos_reg qos_reg_i (
+        .clk_noc       (clk_noc),
+        .rst_noc_n     (rst_noc_n),
+        .regs_reg_cfg  (regs_ni_cfg.bucket),
+        .ni_reg_wait   (reg_wait),
+        .ni_reg_spend  (reg_spend),
+        .ni_reg_bytes  (reg_bytes),
+        .reg_ni_pass   (reg_pass),
+        .reg_ni_urgency(reg_urgency)
+    );
+  end else begin : g_no_regulator
+    logic unused_regulator;
+
+    assign reg_pass = '1;
+    assign reg_urgency = '0;
+    assign unused_regulator = ^{regs_ni_cfg.bucket, reg_wait, reg_spend, reg_bytes};
   end
 
   // Only the stream of the head chunk's class acts on the write buffer
@@ -576,7 +604,7 @@ module wp_ni_init
         .write_done(ni_tile_axi_rsp.b_valid && tile_ni_axi_req.b_ready &&
                     (b_class == traffic_class_e'(c))),
         .write_time(b_time),
-        .stall(ni_node_req_valid[c] && !node_ni_req_ready[c]),
+        .stall((ni_node_req_valid[c] && !node_ni_req_ready[c]) || reg_hold[c]),
         .ready(stat_ready[c]),
         .stat(ni_regs_stat[c])
     );

@@ -14,6 +14,14 @@ module wp_ni_init_inject
     input logic [TENANT_W-1:0] tenant,
     input logic [TIME_W-1:0] time_now,
 
+    // Regulator of this class
+    input  logic                 reg_pass,
+    input  logic [URGENCY_W-1:0] reg_urgency,
+    output logic                 reg_wait,
+    output logic                 reg_spend,
+    output logic [  BYTES_W-1:0] reg_bytes,
+    output logic                 reg_hold,
+
     // Read chunks
     input  logic                       rd_valid,
     input  rd_chunk_t                  rd_chunk,
@@ -41,6 +49,8 @@ module wp_ni_init_inject
     output logic    [1:0] rd_local_resp,
     output logic          rd_fw_log_valid,
     output rd_idx_t       rd_fw_log_entry,
+    output logic          rd_sent_valid,
+    output rd_idx_t       rd_sent_entry,
 
     // Write events
     output logic          wr_offer_valid,
@@ -68,13 +78,22 @@ module wp_ni_init_inject
 
   logic load;
   logic in_body;
+  logic free;
+  logic rd_allowed;
+  logic wr_allowed;
   logic pick_wr;
   logic pick_rd;
 
+  // Hold chunks that would enter the mesh until the regulator passes them. A chunk the firewall
+  // refuses is only known at loading, so it waits like the others and then spends nothing.
+  assign rd_allowed = rd_valid && (reg_pass || rd_chunk.decode_err);
+  assign wr_allowed = wr_valid && (reg_pass || wr_chunk.decode_err || wr_fw_failed[wr_chunk.entry]);
+
   assign load = !out_valid_q || out_ready;
   assign in_body = (body_left_q != '0);
-  assign pick_wr = load && !in_body && !halt && wr_valid && (!rd_valid || prefer_write_q);
-  assign pick_rd = load && !in_body && !halt && rd_valid && !pick_wr;
+  assign free = load && !in_body && !halt;
+  assign pick_wr = free && wr_allowed && (!rd_allowed || prefer_write_q);
+  assign pick_rd = free && rd_allowed && !pick_wr;
 
   // Check the candidate against the regions in force now
   logic fw_pass;
@@ -105,6 +124,8 @@ module wp_ni_init_inject
   assign rd_local_resp = rd_chunk.decode_err ? wp_axi_pkg::RESP_DECERR : wp_axi_pkg::RESP_SLVERR;
   assign rd_fw_log_valid = rd_go && rd_need_log;
   assign rd_fw_log_entry = rd_chunk.entry;
+  assign rd_sent_valid = rd_go && rd_chunk.last;
+  assign rd_sent_entry = rd_chunk.entry;
 
   // Write decision; later chunks of a refused write are dropped without a new log
   logic wr_need_log;
@@ -145,6 +166,18 @@ module wp_ni_init_inject
   logic unused_wr_class;
   assign unused_wr_class = wr_chunk.tclass;
 
+  // Regulator events; a packet spends the bytes its chunk moves as its head is loaded
+  logic [BYTES_W:0] rd_bytes;
+  logic [BYTES_W:0] wr_bytes;
+
+  assign rd_bytes  = (BYTES_W + 1)'(rd_chunk.ax.len + 8'd1) << rd_chunk.ax.size;
+  assign wr_bytes  = (BYTES_W + 1)'(wr_chunk.ax.len + 8'd1) << wr_chunk.ax.size;
+
+  assign reg_wait  = !halt && (rd_valid || (wr_valid && !in_body));
+  assign reg_spend = rd_offer_valid || wr_offer_valid;
+  assign reg_bytes = BYTES_W'(pick_wr ? wr_bytes : rd_bytes);
+  assign reg_hold  = free && (rd_valid || wr_valid) && !pick_rd && !pick_wr;
+
   // Head flits
   head_t rd_head;
   head_t wr_head;
@@ -155,6 +188,7 @@ module wp_ni_init_inject
     rd_head.src = node_id;
     rd_head.mtype = MSG_RD_REQ;
     rd_head.tclass = CLASS;
+    rd_head.urgency = reg_urgency;
     rd_head.tenant = tenant;
     rd_head.tag = TAG_W'(rd_chunk.slot);
     rd_head.axi_id = rd_chunk.ax.id;
@@ -174,6 +208,7 @@ module wp_ni_init_inject
     wr_head.src = node_id;
     wr_head.mtype = MSG_WR_REQ;
     wr_head.tclass = CLASS;
+    wr_head.urgency = reg_urgency;
     wr_head.tenant = tenant;
     wr_head.tag = TAG_W'(wr_chunk.entry);
     wr_head.axi_id = wr_chunk.ax.id;

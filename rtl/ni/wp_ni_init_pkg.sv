@@ -80,6 +80,7 @@ package wp_ni_init_pkg;
   typedef struct packed {
     slot_t slot;
     rd_idx_t entry;
+    logic last;
     logic decode_err;
     node_t dst;
     wp_axi_pkg::ini_ax_t ax;

@@ -28,8 +28,6 @@ module wp_ni_rob_rd_chunk
     // Table events
     output logic    alloc_first_valid,
     output rd_idx_t alloc_first_entry,
-    output logic    alloc_done_valid,
-    output rd_idx_t alloc_done_entry,
 
     // Chunks toward injection, one queue per class
     output logic      [NUM_CLASSES-1:0] chunk_valid,
@@ -37,124 +35,159 @@ module wp_ni_rob_rd_chunk
     input  logic      [NUM_CLASSES-1:0] chunk_ready
 );
 
-  typedef struct packed {
-    req_t req;
-    rd_idx_t entry;
-  } pending_t;
+  localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
-  // Accepted requests in acceptance order; the queue holds every table entry, so it never fills
-  logic pending_valid;
-  logic [RD_IDX_W:0] unused_pending_count;
-  logic [NUM_CLASSES-1:0][1:0] unused_queue_count;
-  logic pending_pop;
-  pending_t pending_head;
-  pending_t pending_push;
+  // Requests by table entry; an entry is reused only after its read has left the walk
+  req_t req_q[RD_ENTRIES];
 
-  assign pending_push = '{req: req, entry: req_entry};
-
-  wp_fifo #(
-      .data_t(pending_t),
-      .DEPTH (RD_ENTRIES)
-  ) pending_fifo_i (
-      .clk       (clk_noc),
-      .rst_n     (rst_noc_n),
-      .flush     (flush),
-      .push_valid(req_valid),
-      .push_ready(req_ready),
-      .push_data (pending_push),
-      .pop_valid (pending_valid),
-      .pop_ready (pending_pop),
-      .pop_data  (pending_head),
-      .count     (unused_pending_count)
-  );
-
-  // Burst walk of the request at the head
-  logic walk_active_q;
-  burst_walk_t walk_q;
-  slot_t prev_slot_q;
-  burst_walk_t walk;
-  chunk_t next_chunk;
-  traffic_class_e chunk_class;
-  logic queue_ready;
-  logic step;
-
-  assign walk = walk_active_q ? walk_q : burst_walk_init(
-      pending_head.req.ax.addr,
-      pending_head.req.ax.len,
-      pending_head.req.ax.size,
-      pending_head.req.ax.burst
-  );
-  assign next_chunk = chunk_of(walk);
-  assign chunk_class = pending_head.req.tclass;
-
-  // Per-class queues toward injection
-  logic [NUM_CLASSES-1:0] queue_push_ready;
-  rd_chunk_t queue_push;
-
-  always_comb begin
-    queue_push = '0;
-    queue_push.slot = alloc_slot;
-    queue_push.entry = pending_head.entry;
-    queue_push.decode_err = pending_head.req.decode_err;
-    queue_push.dst = pending_head.req.dst;
-    queue_push.ax = pending_head.req.ax;
-    queue_push.ax.addr = next_chunk.addr;
-    queue_push.ax.len = next_chunk.len;
-    queue_push.ax.burst = next_chunk.burst;
-    queue_push.data_flits = next_chunk.data_flits;
+  always_ff @(posedge clk_noc) begin
+    if (req_valid && req_ready) begin
+      req_q[req_entry] <= req;
+    end
   end
 
-  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_queue
+  // Walk each class on its own, so a class held at injection never stops the other
+  logic [NUM_CLASSES-1:0] want;
+  logic [NUM_CLASSES-1:0] step;
+  logic [NUM_CLASSES-1:0] pending_push_ready;
+  logic [NUM_CLASSES-1:0] walk_active_q;
+  rd_chunk_t [NUM_CLASSES-1:0] queue_push;
+  chunk_t [NUM_CLASSES-1:0] next_chunk;
+  slot_t [NUM_CLASSES-1:0] prev_slot_q;
+  rd_idx_t [NUM_CLASSES-1:0] walk_entry;
+
+  assign req_ready = pending_push_ready[req.tclass];
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+    // Accepted entries of this class in acceptance order; the queue holds every table entry
+    logic pending_valid;
+    logic [RD_IDX_W:0] unused_pending_count;
+    rd_idx_t pending_head;
+    req_t walk_req;
+
+    wp_fifo #(
+        .data_t(rd_idx_t),
+        .DEPTH (RD_ENTRIES)
+    ) pending_fifo_i (
+        .clk       (clk_noc),
+        .rst_n     (rst_noc_n),
+        .flush     (flush),
+        .push_valid(req_valid && (req.tclass == traffic_class_e'(c))),
+        .push_ready(pending_push_ready[c]),
+        .push_data (req_entry),
+        .pop_valid (pending_valid),
+        .pop_ready (step[c] && next_chunk[c].last),
+        .pop_data  (pending_head),
+        .count     (unused_pending_count)
+    );
+
+    assign walk_entry[c] = pending_head;
+    assign walk_req = req_q[pending_head];
+
+    // The class of the walk is this queue's own
+    logic unused_walk_class;
+    assign unused_walk_class = walk_req.tclass;
+
+    // Burst walk of the request at the head
+    burst_walk_t walk_q;
+    burst_walk_t walk;
+
+    assign walk = walk_active_q[c] ? walk_q : burst_walk_init(
+        walk_req.ax.addr, walk_req.ax.len, walk_req.ax.size, walk_req.ax.burst
+    );
+    assign next_chunk[c] = chunk_of(walk);
+
+    always_comb begin
+      queue_push[c] = '0;
+      queue_push[c].slot = alloc_slot;
+      queue_push[c].entry = pending_head;
+      queue_push[c].last = next_chunk[c].last;
+      queue_push[c].decode_err = walk_req.decode_err;
+      queue_push[c].dst = walk_req.dst;
+      queue_push[c].ax = walk_req.ax;
+      queue_push[c].ax.addr = next_chunk[c].addr;
+      queue_push[c].ax.len = next_chunk[c].len;
+      queue_push[c].ax.burst = next_chunk[c].burst;
+      queue_push[c].data_flits = next_chunk[c].data_flits;
+    end
+
+    // Chunk queue toward injection
+    logic queue_push_ready;
+    logic [QUEUE_COUNT_W-1:0] queue_count;
+
     wp_fifo #(
         .data_t(rd_chunk_t),
-        .DEPTH (2)
+        .DEPTH (QUEUE_DEPTH)
     ) queue_i (
         .clk       (clk_noc),
         .rst_n     (rst_noc_n),
         .flush     (flush),
-        .push_valid(step && (chunk_class == traffic_class_e'(c))),
-        .push_ready(queue_push_ready[c]),
-        .push_data (queue_push),
+        .push_valid(step[c]),
+        .push_ready(queue_push_ready),
+        .push_data (queue_push[c]),
         .pop_valid (chunk_valid[c]),
         .pop_ready (chunk_ready[c]),
         .pop_data  (chunk[c]),
-        .count     (unused_queue_count[c])
+        .count     (queue_count)
     );
+
+    // Start a read only once the queue has emptied. A held class then keeps slots for one read
+    // at most, and the other class can always gather the 32 slots of its largest read.
+    assign want[c] = pending_valid && !halt && queue_push_ready &&
+        (walk_active_q[c] || (queue_count == '0));
+
+    // Advance the walk
+    always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+      if (!rst_noc_n) begin
+        walk_active_q[c] <= 1'b0;
+      end else if (flush) begin
+        walk_active_q[c] <= 1'b0;
+      end else if (step[c]) begin
+        walk_active_q[c] <= !next_chunk[c].last;
+      end
+    end
+
+    always_ff @(posedge clk_noc) begin
+      if (step[c]) begin
+        walk_q <= next_chunk[c].next;
+        prev_slot_q[c] <= alloc_slot;
+      end
+    end
   end
 
-  assign queue_ready = queue_push_ready[chunk_class];
-  assign step = pending_valid && !halt && alloc_ready && queue_ready;
-  assign pending_pop = step && next_chunk.last;
+  // One slot per cycle, alternating between the classes when both walk
+  logic prefer_bulk_q;
+  logic pick_bulk;
 
-  // Slot allocation in acceptance order
-  assign alloc_valid = step;
-  assign alloc_desc = '{plan: next_chunk.plan, last: next_chunk.last, next: '0};
-  assign alloc_first = !walk_active_q;
-  assign alloc_owner = pending_head.entry;
-  assign link_valid = step && walk_active_q;
-  assign link_slot = prev_slot_q;
+  assign pick_bulk = want[CLASS_BULK] && (!want[CLASS_LATENCY] || prefer_bulk_q);
+  assign step[CLASS_BULK] = alloc_ready && pick_bulk;
+  assign step[CLASS_LATENCY] = alloc_ready && want[CLASS_LATENCY] && !pick_bulk;
 
-  assign alloc_first_valid = step && !walk_active_q;
-  assign alloc_first_entry = pending_head.entry;
-  assign alloc_done_valid = step && next_chunk.last;
-  assign alloc_done_entry = pending_head.entry;
-
-  // Advance the walk
   always_ff @(posedge clk_noc or negedge rst_noc_n) begin
     if (!rst_noc_n) begin
-      walk_active_q <= 1'b0;
-    end else if (flush) begin
-      walk_active_q <= 1'b0;
-    end else if (step) begin
-      walk_active_q <= !next_chunk.last;
+      prefer_bulk_q <= 1'b0;
+    end else if (step != '0) begin
+      prefer_bulk_q <= step[CLASS_LATENCY];
     end
   end
 
-  always_ff @(posedge clk_noc) begin
-    if (step) begin
-      walk_q <= next_chunk.next;
-      prev_slot_q <= alloc_slot;
-    end
-  end
+  // Slot allocation
+  traffic_class_e alloc_class;
+
+  assign alloc_class = pick_bulk ? CLASS_BULK : CLASS_LATENCY;
+  assign alloc_valid = step != '0;
+  assign alloc_desc = '{
+          plan: next_chunk[alloc_class].plan,
+          last: next_chunk[alloc_class].last,
+          next: '0
+      };
+  assign alloc_first = !walk_active_q[alloc_class];
+  assign alloc_owner = walk_entry[alloc_class];
+  assign link_valid = alloc_valid && walk_active_q[alloc_class];
+  assign link_slot = prev_slot_q[alloc_class];
+
+  assign alloc_first_valid = alloc_valid && !walk_active_q[alloc_class];
+  assign alloc_first_entry = walk_entry[alloc_class];
 
 endmodule

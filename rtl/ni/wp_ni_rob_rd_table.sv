@@ -30,13 +30,13 @@ module wp_ni_rob_rd_table
     input  logic    req_ready,
 
     // Chunker and slot events
-    input logic          alloc_first_valid,
-    input rd_idx_t       alloc_first_entry,
-    input slot_t         alloc_first_slot,
-    input logic          alloc_done_valid,
-    input rd_idx_t       alloc_done_entry,
-    input logic    [2:0] first_filled_valid,
-    input rd_idx_t [2:0] first_filled_entry,
+    input logic                      alloc_first_valid,
+    input rd_idx_t                   alloc_first_entry,
+    input slot_t                     alloc_first_slot,
+    input logic    [NUM_CLASSES-1:0] sent_valid,
+    input rd_idx_t [NUM_CLASSES-1:0] sent_entry,
+    input logic    [            2:0] first_filled_valid,
+    input rd_idx_t [            2:0] first_filled_entry,
 
     // R path
     output logic                          pick_valid,
@@ -65,7 +65,7 @@ module wp_ni_rob_rd_table
   logic [RD_ENTRIES-1:0] tail_q;
   logic [RD_ENTRIES-1:0] wait_q;
   logic [RD_ENTRIES-1:0] succ_valid_q;
-  logic [RD_ENTRIES-1:0] alloc_done_q;
+  logic [RD_ENTRIES-1:0] sent_q;
   logic [RD_ENTRIES-1:0] first_filled_q;
   logic [RD_ENTRIES-1:0] active_q;
   logic [RD_ENTRIES-1:0] fw_logged_q;
@@ -169,7 +169,9 @@ module wp_ni_rob_rd_table
   logic [RD_ENTRIES-1:0] eligible;
   logic [RD_ENTRIES-1:0] pick_grant;
 
-  assign eligible = valid_q & alloc_done_q & first_filled_q & ~wait_q & ~active_q;
+  // A read starts on R only after all of its chunks have left injection, so that a chunk
+  // held by the regulator never stops R in the middle of a read
+  assign eligible = valid_q & sent_q & first_filled_q & ~wait_q & ~active_q;
 
   wp_rr_arbiter #(
       .NUM_REQ(RD_ENTRIES)
@@ -197,7 +199,7 @@ module wp_ni_rob_rd_table
       tail_q <= '0;
       wait_q <= '0;
       succ_valid_q <= '0;
-      alloc_done_q <= '0;
+      sent_q <= '0;
       first_filled_q <= '0;
       active_q <= '0;
       fw_logged_q <= '0;
@@ -221,7 +223,7 @@ module wp_ni_rob_rd_table
         tail_q[new_entry] <= 1'b1;
         wait_q[new_entry] <= pred_found && !pred_finishing;
         succ_valid_q[new_entry] <= 1'b0;
-        alloc_done_q[new_entry] <= 1'b0;
+        sent_q[new_entry] <= 1'b0;
         first_filled_q[new_entry] <= 1'b0;
         active_q[new_entry] <= 1'b0;
         fw_logged_q[new_entry] <= 1'b0;
@@ -230,8 +232,10 @@ module wp_ni_rob_rd_table
           succ_valid_q[pred_entry] <= 1'b1;
         end
       end
-      if (alloc_done_valid) begin
-        alloc_done_q[alloc_done_entry] <= 1'b1;
+      for (int i = 0; i < NUM_CLASSES; i++) begin
+        if (sent_valid[i]) begin
+          sent_q[sent_entry[i]] <= 1'b1;
+        end
       end
       for (int i = 0; i < 3; i++) begin
         if (first_filled_valid[i]) begin
