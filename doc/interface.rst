@@ -351,7 +351,12 @@ for a balance of zero, so it is never held for ever, and a DEPTH of 0 still
 gives the configured rate. With RATE 0 the class sends until the balance falls
 below zero and then waits until RATE is raised, soft mode is selected or the
 bucket is disabled. A held packet waits in the initiator interface, never in
-the mesh, and never holds back the other class or any response. In soft mode
+the mesh. It never holds back a read of the other class or any response. Three
+resources of a port are shared by both classes, so a held class can still
+stall the other through them: W beats follow AW order, so a held write stalls
+the W beats of every later write; a held class that fills the read or write
+table stops new ARs or AWs of both classes; and a transaction waits for live
+transactions of its ID in the other class, as listed under Ordering. In soft mode
 (SOFT 1) packets are never held, and while the balance is below zero they carry
 urgency 0.
 

@@ -361,7 +361,12 @@ one kind shares one module in simulation and synthesis.
 
 The read table has 64 entries, one per accepted AR. The data array has 64 slots
 of 128 bytes in ``wp_ram_1r1w`` (256 words of 256 bits), one slot per read chunk,
-allocated before the chunk's request leaves and in AR acceptance order. The
+allocated before the chunk's request leaves. Each traffic class walks its own
+reads in AR acceptance order and starts a new read only when its previous read
+holds all of its slots, so a class held by its regulator never holds back the
+slots of the other class. Reads of one ID are always in one class (Ordering in
+the interface specification), so same-ID reads are still served in acceptance
+order. A read starts on R only after all of its chunks have left. The
 write table has 32 entries, one per accepted AW. A write chunk is built in the
 write buffer and injected only when complete. Completion for the statistics is
 the last R beat or the B handshake, and latency counts network cycles from the
@@ -608,7 +613,8 @@ of every packet that enters the mesh.
      - ``logic [NUM_CLASSES-1:0][URGENCY_W-1:0]``
 
 The interface specification (Regulators) fixes the bucket arithmetic and the
-urgency. ``pass`` and ``urgency`` come from flops, so the regulator adds no
+urgency. A packet enters the mesh, and spends, when its head is loaded into the
+interface's output register, because from there it is always sent. ``pass`` and ``urgency`` come from flops, so the regulator adds no
 logic to the injection path. With ``HAS_REGULATORS`` 0 no regulator is
 elaborated, ``pass`` is 1 and urgency is 0.
 
