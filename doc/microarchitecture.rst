@@ -362,9 +362,9 @@ one kind shares one module in simulation and synthesis.
 The read table has 64 entries, one per accepted AR. The data array has 64 slots
 of 128 bytes in ``wp_ram_1r1w`` (256 words of 256 bits), one slot per read chunk,
 allocated before the chunk's request leaves. Each traffic class walks its own
-reads in AR acceptance order and starts a new read only when its previous read
-holds all of its slots, so a class held by its regulator never holds back the
-slots of the other class. Reads of one ID are always in one class (Ordering in
+reads in AR acceptance order and starts a new read only when every chunk of
+its previous reads has left, so a class held by its regulator holds the slots
+of at most one read and never holds back the other class. Reads of one ID are always in one class (Ordering in
 the interface specification), so same-ID reads are still served in acceptance
 order. A read starts on R only after all of its chunks have left. The
 write table has 32 entries, one per accepted AW. A write chunk is built in the
