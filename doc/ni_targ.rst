@@ -20,8 +20,10 @@ Structure
    * - ``wp_ni_targ_pkg``
      - Internal types and the beat arithmetic shared by the W and R paths
    * - ``wp_ni_targ_intake``
-     - One per class: head decode, command queue of four reads, two write slots
-       of four data flits and 128 strobes each
+     - One per class: head decode, command queue, two write slots of four data
+       flits and 128 strobes each, and the urgency choice among the slots
+   * - ``wp_ni_targ_cmd_queue``
+     - Command queue of four reads, served in urgency order
    * - ``wp_ni_targ_issue``
      - AR and AW selection, table and buffer allocation, AR and AW registers
    * - ``wp_ni_targ_wgen``
@@ -53,7 +55,15 @@ class first.
 A read is issued only when it holds a read table entry and an assembly buffer,
 and a write only when it holds a write table entry and a place in the W job
 queue. One AR and one AW can be issued per cycle. A latency-class request is
-issued ahead of a bulk one whenever both are ready. Each W beat takes its data
+issued ahead of a bulk one whenever both are ready.
+
+Within a class, reads are chosen from the four entries of the command queue
+and writes from the complete write slots. Only the oldest waiting request of
+each AXI ID ``{src, axi_id}`` takes part, so a request never passes an older
+one with the same ID. Of those, the one with the highest urgency in its head is
+issued, and the oldest among equals. Each queue entry and each slot records at
+arrival which older entries share its ID, and the record is cleared as they
+issue, so the choice needs no ID compare. Each W beat takes its data
 from the data flit of its address (INCR and WRAP) or of its beat number
 (FIXED), and its strobes are the packet's strobes limited to the beat's own
 byte lanes.
@@ -133,11 +143,24 @@ The buffers cost 32 x 1,152 flops at an HBM port (data and codes) and 8 x
 Fence and reset
 ---------------
 
-The stall counter counts network cycles in which an AXI valid is high or a
-table entry waits for the subordinate, and no AR, AW, W, R or B transfer takes
-place. Any transfer clears it. When it reaches ``stall_limit`` (0 disables the
-fence), ``ni_regs_fenced`` is set until ``regs_ni_fence_clear``. While the
-target is fenced or ``tile_rst_sync_n`` is low:
+Two counters can set the fence, and a ``stall_limit`` of 0 turns both off:
+
+* The stall counter counts network cycles in which an AXI valid is high or a
+  table entry waits for the subordinate, and no AR, AW, W, R or B transfer
+  takes place. Any transfer clears it. The fence is set when it reaches
+  ``stall_limit``.
+* A wait counter per class counts the cycles in which the head flit at the
+  request stream is valid and not taken. It restarts with every head. The
+  fence is set when a head has waited more than ``stall_limit`` cycles, which
+  catches a subordinate that makes some progress but too little. The age of a
+  packet in the mesh (``inject_time``) plays no part, so a target that takes
+  late requests at once is never fenced.
+
+The wait compare is registered, so ``ni_regs_fenced`` rises two cycles after
+the first cycle past the limit. Both counters are held at zero while the
+target is fenced or its tile is in reset. ``ni_regs_fenced`` stays set until
+``regs_ni_fence_clear``. While the target is fenced or ``tile_rst_sync_n`` is
+low:
 
 * every entry still waiting for the subordinate is answered with SLVERR (reads
   with zero data and every word SLVERR, at full length),
@@ -152,7 +175,11 @@ younger transaction of the same ID. A tile reset also removes the waiting
 entries from their chains, because the subordinate has forgotten them. While
 ``tile_rst_sync_n`` is low, no AXI valid or ready is driven, and the W job
 queue and the issued write slots are flushed. Bursts already presented on AR,
-AW or W stay valid through a fence, as AXI requires.
+AW or W stay valid through a fence, as AXI requires. Every issued AW still gets
+all its W beats. A beat loaded after the fence was set carries no strobes,
+because its write has been answered with SLVERR and must not change memory.
+The beat on the W channel when the fence is set keeps its strobes, because it
+must stay stable until accepted.
 
 After a network reset the tables are empty, so every R or B beat that arrives
 matches no entry and is dropped. The request streams are held not ready during
@@ -167,7 +194,10 @@ during a tile reset, that each burst has exactly AWLEN+1 W beats with WLAST on
 the last, that table and buffer counts stay within their sizes and the bulk
 class stays out of its reserve, that response packets never outnumber request
 packets, and that response flits are contiguous on the correct VC of each
-stream.
+stream. It keeps its own list of the requests taken from each stream and
+checks that every issued request is on it and that none is issued ahead of an
+older one with the same AXI ID. The fence must need a non-zero stall limit,
+hold until cleared and drop on a clear.
 
 Unit testbench
 --------------
@@ -177,9 +207,11 @@ drives them with random gaps and answers them with a subordinate model that has
 a byte memory, random latency and backpressure on every channel, out-of-order
 responses across IDs, in-order responses within an ID and an exclusive monitor.
 Every AR and AW is checked against the request packet, every W beat's data and
-strobes against the write, and every response packet against the data and
-codes that the subordinate returned, merged by a reference written from the
-packet format.
+strobes against the write, and every response packet, with its urgency,
+against the data and codes that the subordinate returned, merged by a
+reference written from the packet format. A reference of the fence counts the
+cycles each head waits at its stream and expects the fence within four
+cycles of a wait longer than the stall limit.
 
 .. list-table::
    :header-rows: 1
@@ -207,6 +239,33 @@ packet format.
    * - ``isolation``
      - bulk response stream held not ready until the bulk buffers run out, then
        latency reads and writes must all complete while RREADY stays high
+   * - ``fence_stall``
+     - every request inside the interface when the subordinate stops, fenced by
+       the stall counter between ``stall_limit`` and ``stall_limit`` + 4
+       cycles after the last transfer
+   * - ``fence_age``
+     - 128-byte bulk writes to a subordinate that takes one W beat every 100
+       cycles, stall limit 300: fenced by the wait of a head while transfers
+       never pause for 300 cycles, queued requests answered, normal service
+       after the clear
+   * - ``fence_age_limit``
+     - 300 requests with ``inject_time`` up to 60,000 cycles old taken at once
+       do not fence, nor does a wait of 1,500 cycles at stall limit 0 or a wait
+       of 994 to 1,000 cycles at stall limit 1,000. A wait of 1,001 cycles
+       fences
+   * - ``fence_clear``
+     - subordinate stopped under traffic until fenced, resumed, and the fence
+       cleared while requests keep arriving: no SLVERR after the clear
+   * - ``fence_wstall``
+     - WREADY stopped after two beats of a four-beat write until fenced: the
+       held beat keeps its strobes, the last beat has none, and a read-back
+       after a second write matches the bytes written
+   * - ``urgency``
+     - 150 rounds of four reads and two writes per class behind blocked AR and
+       AW channels, random urgency on four IDs per class: AR and AW order
+       matches the reference order, latency class first. The first rounds
+       hold rising urgency on distinct IDs (reverse order) and on one ID
+       (arrival order, including two writes)
 
 Run ``make test-ni_targ`` to build the testbench into ``build/<build>/ni_targ``
 and run every case at ``SEED``.

@@ -8,6 +8,7 @@ module tb_ni_targ;
   parameter int unsigned WR_ENTRIES = 32;
   localparam int unsigned NODE_ID = 7;
   localparam int unsigned NUM_SRCS = 4;
+  localparam int unsigned FENCE_DELAY = 4;
 
   logic clk_noc = 1'b0;
   logic rst_noc_n;
@@ -25,6 +26,14 @@ module tb_ni_targ;
   logic fenced;
 
   always #5 clk_noc = ~clk_noc;
+
+  // Initiator cycle counter, running from the network reset
+  longint net_time;
+
+  always @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) net_time <= 0;
+    else net_time <= net_time + 1;
+  end
 
   wp_ni_targ #(
       .MESH_X    (6),
@@ -66,8 +75,11 @@ module tb_ni_targ;
     logic [2:0] prot;
     logic [3:0] qos;
     logic [1:0] urgency;
+    int age_at_send;
     logic [255:0] wdata[$];
     logic [31:0] wstrb[$];
+    logic [255:0] rx_data[$];
+    logic [31:0] rx_strb[$];
     bit issued;
     logic [255:0] rdata[$];
     logic [1:0] rresp[$];
@@ -95,7 +107,31 @@ module tb_ni_targ;
   int min_latency = 2;
   int max_latency = 40;
   bit sub_stop = 1'b0;
+  int w_period = 0;
+  int w_beats_allowed = -1;
   bit debug = 1'b0;
+
+  // Fence reference
+  bit fenced_last = 1'b0;
+  bit fence_strict = 1'b0;
+  int wait_count[2] = '{0, 0};
+  int max_wait = 0;
+  bit age_trip_pending = 1'b0;
+  longint age_trip_cycle = -100;
+  int age_trips = 0;
+  int fence_rises = 0;
+  longint fence_rise_cycle = -1;
+  longint last_activity = 0;
+  longint max_gap = 0;
+  Txn probe;
+  bit probe_waiting = 1'b0;
+  int probe_wait = 0;
+  int probe_max_wait = -1;
+
+  // Address order at the subordinate
+  bit record_order = 1'b0;
+  Txn ar_seen[$];
+  Txn aw_seen[$];
 
   // Scoreboard
   Txn live[int];
@@ -221,7 +257,7 @@ module tb_ni_targ;
     head.prot = t.prot;
     head.qos = t.qos;
     head.data_flits = 3'(nflits);
-    head.inject_time = 16'(cycle);
+    head.inject_time = 16'(net_time - longint'(t.age_at_send));
     for (int k = 0; k < 4; k++) data[k] = {8{$urandom}};
     if (t.write) begin
       for (int beat = 0; beat <= t.len; beat++) begin
@@ -399,7 +435,7 @@ module tb_ni_targ;
       for (int beat = 0; beat <= t.len; beat++) begin
         logic [39:0] window = beat_addr(t, beat) & ~40'd31;
         for (int lane = 0; lane < 32; lane++) begin
-          if (t.wstrb[beat][lane]) mem[window+40'(lane)] = t.wdata[beat][lane*8+:8];
+          if (t.rx_strb[beat][lane]) mem[window+40'(lane)] = t.rx_data[beat][lane*8+:8];
         end
       end
     end
@@ -430,7 +466,8 @@ module tb_ni_targ;
     b_fired = 1'b0;
     axi_rsp.ar_ready = !sub_stop && ($urandom_range(99) < ar_ready_pct);
     axi_rsp.aw_ready = !sub_stop && ($urandom_range(99) < aw_ready_pct);
-    axi_rsp.w_ready = !sub_stop && sub_aw_order.size() != 0 && ($urandom_range(99) < w_ready_pct);
+    axi_rsp.w_ready = !sub_stop && sub_aw_order.size() != 0 && w_beats_allowed != 0 &&
+        ((w_period != 0) ? (cycle % w_period == 0) : ($urandom_range(99) < w_ready_pct));
     if (!axi_rsp.r_valid) begin
       if (cur_r == null && !sub_stop) begin
         foreach (sub_rd[id]) begin
@@ -485,22 +522,34 @@ module tb_ni_targ;
         end
         sub_rd[id].push_back(t);
         sub_rd_time[id].push_back(cycle + $urandom_range(max_latency, min_latency));
+        if (record_order) ar_seen.push_back(t);
       end
     end
     if (axi_req.aw_valid && axi_rsp.aw_ready) begin
       Txn t = match_ax(axi_req.aw, 1'b1);
       if (t != null) sub_aw_order.push_back(t);
+      if (t != null && record_order) aw_seen.push_back(t);
+    end
+    if ((axi_req.ar_valid && axi_rsp.ar_ready) || (axi_req.aw_valid && axi_rsp.aw_ready) ||
+        (axi_req.w_valid && axi_rsp.w_ready) || (axi_rsp.r_valid && axi_req.r_ready) ||
+        (axi_rsp.b_valid && axi_req.b_ready)) begin
+      last_activity = cycle;
     end
     if (axi_req.w_valid && axi_rsp.w_ready) begin
       Txn t = sub_aw_order[0];
       logic [31:0] strb = t.wstrb[sub_w_beat];
-      if (axi_req.w.strb != strb) begin
+      if (w_beats_allowed > 0) w_beats_allowed--;
+      t.rx_data.push_back(axi_req.w.data);
+      t.rx_strb.push_back(axi_req.w.strb);
+      // A write answered during a fence sends its remaining beats without strobes
+      if (axi_req.w.strb != strb && !(axi_req.w.strb == '0 && t.may_answer)) begin
         fail($sformatf(
              "W tag %0d beat %0d strobes %h, expected %h", t.tag, sub_w_beat, axi_req.w.strb, strb
              ));
       end
       for (int lane = 0; lane < 32; lane++) begin
-        if (strb[lane] && axi_req.w.data[lane*8+:8] != t.wdata[sub_w_beat][lane*8+:8]) begin
+        if (axi_req.w.strb[lane] && axi_req.w.data[lane*8+:8] != t.wdata[sub_w_beat][lane*8+:8])
+        begin
           fail($sformatf("W tag %0d beat %0d lane %0d data differs", t.tag, sub_w_beat, lane));
           break;
         end
@@ -550,10 +599,16 @@ module tb_ni_targ;
         head.axi_id != 8'(t.axi_id) || head.mtype != (t.write ? MSG_WR_RSP : MSG_RD_RSP)) begin
       fail($sformatf("response head fields wrong for tag %0d", t.tag));
     end
+    if (head.urgency != t.urgency) begin
+      fail($sformatf("response tag %0d urgency %0d, request carried %0d", t.tag, head.urgency,
+                     t.urgency));
+    end
     if (cls != t.cls) fail($sformatf("response tag %0d on the wrong class stream", t.tag));
     if (t.write) begin
       if (flits.size() != 1) fail($sformatf("write response tag %0d has data flits", t.tag));
-      if (t.may_answer && head.side[1:0] == RESP_SLVERR && !t.b_done) begin
+      // A fence can answer a write whose B is still in the interface's match stage
+      if (t.may_answer && head.side[1:0] == RESP_SLVERR &&
+          !(t.b_done && t.bresp == RESP_SLVERR)) begin
         t.answered = 1'b1;
         answered_count++;
       end else if (!t.b_done) begin
@@ -581,10 +636,17 @@ module tb_ni_targ;
         if (side_resp(head.side, k, word) != RESP_SLVERR) error_answer = 1'b0;
       end
     end
-    if (error_answer && t.rdata.size() != t.len + 1) begin
-      t.answered = 1'b1;
-      answered_count++;
-      return;
+    // A fence can answer a read whose last beats are still in the interface's R pipeline
+    if (error_answer) begin
+      bit from_subordinate = (t.rdata.size() == t.len + 1);
+      foreach (t.rresp[beat]) begin
+        if (t.rresp[beat] != RESP_SLVERR) from_subordinate = 1'b0;
+      end
+      if (!from_subordinate) begin
+        t.answered = 1'b1;
+        answered_count++;
+        return;
+      end
     end
     if (t.rdata.size() != t.len + 1) begin
       fail($sformatf(
@@ -679,8 +741,54 @@ module tb_ni_targ;
     else sub_drive();
   endtask
 
+  // Fence reference: a head that waits at its stream for more than the stall limit fences
+  function automatic void fence_model();
+    int limit = int'(cfg.stall_limit);
+    if (fenced && !fenced_last) begin
+      fence_rises++;
+      fence_rise_cycle = cycle;
+      if (limit == 0) fail("fenced with a stall limit of 0");
+      if (fence_strict && !(cycle > age_trip_cycle && cycle - age_trip_cycle <= FENCE_DELAY)) begin
+        fail("fenced without a request waiting longer than the stall limit");
+      end
+    end
+    fenced_last = fenced;
+    if (fenced || !rst_noc_n || !tile_rst_sync_n) begin
+      age_trip_pending = 1'b0;
+    end else if (age_trip_pending && cycle - age_trip_cycle >= FENCE_DELAY) begin
+      fail($sformatf("not fenced %0d cycles after a request waited past the stall limit",
+                     FENCE_DELAY));
+      age_trip_pending = 1'b0;
+    end
+    if (live.size() != 0 && !fenced && cycle - last_activity > max_gap) begin
+      max_gap = cycle - last_activity;
+    end
+    probe_waiting = 1'b0;
+    for (int cls = 0; cls < 2; cls++) begin
+      if (rst_noc_n && tile_rst_sync_n && !fenced && req_valid[cls] && req_flit[cls].head &&
+          !req_ready[cls]) begin
+        head_t head = payload_to_head(req_flit[cls].payload);
+        wait_count[cls]++;
+        if (wait_count[cls] > max_wait) max_wait = wait_count[cls];
+        if (probe != null && int'(head.src) == probe.src && int'(head.tag) == probe.tag) begin
+          probe_waiting = 1'b1;
+          probe_wait = wait_count[cls];
+          if (probe_wait > probe_max_wait) probe_max_wait = probe_wait;
+        end
+        if (limit != 0 && wait_count[cls] > limit && !age_trip_pending) begin
+          age_trip_pending = 1'b1;
+          age_trip_cycle = cycle;
+          age_trips++;
+        end
+      end else begin
+        wait_count[cls] = 0;
+      end
+    end
+  endfunction
+
   // Take every handshake of the coming edge
   task automatic sample ();
+    fence_model();
     if (rst_noc_n && (!tile_rst_sync_n || fenced)) begin
       foreach (live[key]) live[key].may_answer = 1'b1;
     end
@@ -770,6 +878,33 @@ module tb_ni_targ;
     run_cycles(50);
   endtask
 
+  task automatic wait_until_taken(int limit);
+    int waited = 0;
+    while ((drv_flits[0].size() != 0 || drv_flits[1].size() != 0) && waited < limit) begin
+      step();
+      waited++;
+    end
+  endtask
+
+  task automatic pulse_fence_clear();
+    fence_clear = 1'b1;
+    step();
+    fence_clear = 1'b0;
+    step();
+    if (fenced) fail("fence not cleared");
+  endtask
+
+  // Give a chunk another source and a free tag of that source
+  function automatic void retag(Txn t, int src);
+    t.src = src;
+    do begin
+      next_tag[src] = (next_tag[src] + 1) % 256;
+    end while (live.exists(
+        src * 256 + next_tag[src]
+    ));
+    t.tag = next_tag[src];
+  endfunction
+
   task automatic reset_all();
     rst_noc_n = 1'b0;
     tile_rst_sync_n = 1'b0;
@@ -836,7 +971,8 @@ module tb_ni_targ;
 
   task automatic case_fence();
     int answered_before;
-    cfg.stall_limit = 20'd64;
+    // Heads can wait about 200 cycles at a stream under this load, so the limit sits above that
+    cfg.stall_limit = 20'd1024;
     traffic(200, 64, 40, 40'h00_0100_0000, 1 << 14);
     sub_stop = 1'b1;
     traffic(200, 64, 40, 40'h00_0100_0000, 1 << 14);
@@ -962,6 +1098,451 @@ module tb_ni_targ;
     drain(20000);
   endtask
 
+  // The no-progress count alone: every request is inside the interface when the subordinate stops
+  task automatic case_fence_stall();
+    int limit = 300;
+    int waited = 0;
+    int answered_before;
+    cfg.stall_limit = 20'(limit);
+    err_pct = 0;
+    min_latency = 60;
+    max_latency = 80;
+    $display("fence_stall: 12 requests taken, then the subordinate stops");
+    for (int count = 0; count < 12; count++) begin
+      send(make_txn(count % 3 == 0, count % 2, 40'h00_0400_0000, 1 << 12));
+    end
+    wait_until_taken(200);
+    run_cycles(5);
+    sub_stop = 1'b1;
+    while (!fenced && waited < 4 * limit) begin
+      step();
+      waited++;
+    end
+    step();
+    if (!fenced) begin
+      fail("not fenced after the subordinate stopped");
+    end else if (fence_rise_cycle < last_activity + limit ||
+                 fence_rise_cycle > last_activity + limit + FENCE_DELAY) begin
+      fail($sformatf("fenced at cycle %0d, last transfer at cycle %0d, stall limit %0d",
+                     fence_rise_cycle, last_activity, limit));
+    end
+    if (age_trips != 0) fail("a request waited at a stream, so the age condition could have fenced");
+    $display("fence_stall: last transfer at cycle %0d, fenced at cycle %0d", last_activity,
+             fence_rise_cycle);
+    drain(5000);
+    if (answered_count == 0) fail("no request answered while fenced");
+    min_latency = 2;
+    max_latency = 40;
+    sub_stop = 1'b0;
+    run_cycles(300);
+    pulse_fence_clear();
+    answered_before = answered_count;
+    traffic(200, 64, 40, 40'h00_0400_0000, 1 << 12);
+    drain(20000);
+    if (answered_count != answered_before) fail("requests answered with SLVERR after the clear");
+  endtask
+
+  // A subordinate that takes one W beat per period keeps making progress, and the writes
+  // waiting at the bulk stream fence it
+  task automatic case_fence_age();
+    int limit = 300;
+    int sent = 0;
+    int waited = 0;
+    int answered_before;
+    cfg.stall_limit = 20'(limit);
+    fence_strict = 1'b1;
+    err_pct = 0;
+    ar_ready_pct = 100;
+    aw_ready_pct = 100;
+    r_valid_pct = 100;
+    b_valid_pct = 100;
+    min_latency = 2;
+    max_latency = 10;
+    w_period = 100;
+    $display("fence_age: 128-byte bulk writes, one W beat taken every %0d cycles, stall limit %0d",
+             w_period, limit);
+    while (!fenced && waited < 100 * limit) begin
+      if (drv_flits[1].size() < 40) begin
+        Txn t = make_txn(1'b1, 1, 40'h00_0500_0000 + 40'((sent % 64) * 128), 1);
+        retag(t, 1);
+        t.size  = 5;
+        t.len   = 3;
+        t.burst = BURST_INCR;
+        fill_wdata(t);
+        send(t);
+        sent++;
+      end
+      step();
+      waited++;
+    end
+    step();
+    if (!fenced) fail("slow subordinate not fenced");
+    if (age_trips == 0) fail("no request waited past the stall limit");
+    if (max_gap >= limit) begin
+      fail($sformatf("%0d cycles without a transfer, so the no-progress count could have fenced",
+                     max_gap));
+    end
+    $display("fence_age: fenced at cycle %0d after %0d chunks, longest gap between transfers %0d",
+             fence_rise_cycle, sent, max_gap);
+    drain(2000);
+    if (answered_count == 0) fail("no request answered while fenced");
+    $display("fence_age: %0d requests answered with SLVERR, drained by cycle %0d", answered_count,
+             cycle);
+    w_period = 0;
+    waited = 0;
+    while (sub_aw_order.size() != 0 && waited < 20000) begin
+      step();
+      waited++;
+    end
+    run_cycles(100);
+    pulse_fence_clear();
+    answered_before = answered_count;
+    ar_ready_pct = 70;
+    aw_ready_pct = 70;
+    traffic(300, 64, 40, 40'h00_0500_0000, 1 << 14);
+    drain(20000);
+    if (answered_count != answered_before) fail("requests answered with SLVERR after the clear");
+  endtask
+
+  // Hold a latency read at its stream behind a blocked AR channel for release_wait cycles, then
+  // let it in
+  task automatic probe_run(int limit, int release_wait);
+    int waited = 0;
+    cfg.stall_limit = 20'(limit);
+    run_cycles(2);
+    ar_ready_pct = 0;
+    send(make_txn(1'b0, 0, 40'h00_0600_0000, 1 << 12));
+    while (!axi_req.ar_valid && waited < 100) begin
+      step();
+      waited++;
+    end
+    for (int count = 0; count < 4; count++) send(make_txn(1'b0, 0, 40'h00_0600_0000, 1 << 12));
+    probe = make_txn(1'b0, 0, 40'h00_0600_0000, 1 << 12);
+    probe_max_wait = -1;
+    send(probe);
+    waited = 0;
+    // Keep transfers going with bulk writes, so the stall counter never fences
+    while (!(probe_waiting && probe_wait >= release_wait) && waited < release_wait + 200) begin
+      if (waited % 16 == 0 && drv_flits[1].size() == 0) begin
+        send(make_txn(1'b1, 1, 40'h00_0610_0000, 1 << 12));
+      end
+      step();
+      waited++;
+    end
+    if (!probe_waiting) fail("probe request not waiting at its stream");
+    ar_ready_pct = 100;
+    wait_until_taken(100);
+    run_cycles(2 * FENCE_DELAY);
+    probe = null;
+    ar_ready_pct = 70;
+    $display("fence_age_limit: stall limit %0d, probe waited %0d cycles, fenced %0d", limit,
+             probe_max_wait, fenced);
+  endtask
+
+  task automatic case_fence_age_limit();
+    int limit = 100;
+    fence_strict = 1'b1;
+    err_pct = 0;
+
+    // Requests that were delayed in the mesh and are taken at once
+    cfg.stall_limit = 20'(limit);
+    for (int count = 0; count < 300; count++) begin
+      Txn t = make_txn($urandom_range(1), $urandom_range(1), 40'h00_0600_0000, 1 << 12);
+      t.age_at_send = $urandom_range(60000, 1000);
+      while (drv_flits[0].size() > 4 || drv_flits[1].size() > 4 || live.size() > 24) step();
+      send(t);
+    end
+    drain(5000);
+    $display("fence_age_limit: 300 requests with inject_time 1,000 to 60,000 cycles old, longest wait %0d, fenced %0d",
+             max_wait, fenced);
+    if (max_wait > limit) fail($sformatf("a request waited %0d cycles at its stream", max_wait));
+    if (fenced || fence_rises != 0) fail("fenced by requests that were taken at once");
+    if (answered_count != 0) fail("requests answered with SLVERR");
+
+    // Stall limit 0 turns off the condition
+    probe_run(0, 1500);
+    if (probe_max_wait < 1500) fail("probe did not wait 1500 cycles");
+    if (fenced) fail("fenced with a stall limit of 0");
+    drain(5000);
+    if (answered_count != 0) fail("requests answered with SLVERR with a stall limit of 0");
+
+    // A wait up to the limit does not fence
+    probe_run(1000, 994);
+    if (probe_max_wait < 994 || probe_max_wait > 1000) begin
+      fail($sformatf("probe wait %0d not just below the limit", probe_max_wait));
+    end
+    if (fenced || fence_rises != 0) fail("fenced by a request that waited no longer than the limit");
+    drain(5000);
+    if (answered_count != 0) fail("requests answered with SLVERR below the limit");
+
+    // One cycle past the limit fences
+    probe_run(1000, 1001);
+    if (!fenced) fail("not fenced by a request that waited longer than the stall limit");
+    drain(5000);
+    if (answered_count == 0) fail("no request answered while fenced");
+    run_cycles(100);
+    pulse_fence_clear();
+    if (fence_rises != 1) fail($sformatf("%0d fences, expected 1", fence_rises));
+  endtask
+
+  // WREADY stalls in mid-burst until the fence: the burst completes without strobes
+  task automatic case_fence_wstall();
+    int limit = 200;
+    int waited = 0;
+    int taken;
+    Txn first;
+    Txn second;
+    Txn check;
+    logic [7:0] expected[int];
+    logic [39:0] base = 40'h00_0900_0000;
+    cfg.stall_limit = 20'(limit);
+    err_pct = 0;
+    for (int offset = 0; offset < 128; offset++) expected[offset] = mem_read(base + 40'(offset));
+    first = make_txn(1'b1, 0, base, 1);
+    first.size  = 5;
+    first.len   = 3;
+    first.burst = BURST_INCR;
+    fill_wdata(first);
+    w_beats_allowed = 2;
+    send(first);
+    $display("fence_wstall: 4-beat write, WREADY stops after 2 beats, stall limit %0d", limit);
+    while (!fenced && waited < 4 * limit) begin
+      step();
+      waited++;
+    end
+    if (!fenced) fail("not fenced with WREADY stalled");
+    taken = first.rx_strb.size();
+    drain(2000);
+    if (!first.answered) fail("stalled write not answered with SLVERR");
+    run_cycles(50);
+    w_beats_allowed = -1;
+    waited = 0;
+    while ((sub_aw_order.size() != 0 || sub_b.exists(first.src * 256 + first.axi_id) &&
+            sub_b[first.src*256+first.axi_id].size() != 0) && waited < 2000) begin
+      step();
+      waited++;
+    end
+    if (first.rx_strb.size() != 4) fail($sformatf("%0d W beats of 4", first.rx_strb.size()));
+    foreach (first.rx_strb[beat]) begin
+      // The beat on the channel at the fence stays as it was, later ones carry no strobes
+      logic [31:0] want = (beat <= taken) ? first.wstrb[beat] : 32'd0;
+      if (first.rx_strb[beat] != want) begin
+        fail($sformatf("W beat %0d strobes %h, expected %h", beat, first.rx_strb[beat], want));
+      end
+      for (int lane = 0; lane < 32; lane++) begin
+        if (want[lane]) expected[beat*32+lane] = first.wdata[beat][lane*8+:8];
+      end
+    end
+    $display("fence_wstall: %0d beats sent with strobes, %0d after the fence without", taken + 1,
+             3 - taken);
+    pulse_fence_clear();
+
+    // Write part of the range again and read all of it back
+    second = make_txn(1'b1, 0, base + 40'd32, 1);
+    second.size  = 5;
+    second.len   = 1;
+    second.burst = BURST_INCR;
+    fill_wdata(second);
+    send(second);
+    drain(2000);
+    for (int beat = 0; beat <= 1; beat++) begin
+      for (int lane = 0; lane < 32; lane++) begin
+        if (second.wstrb[beat][lane]) expected[32+beat*32+lane] = second.wdata[beat][lane*8+:8];
+      end
+    end
+    check = make_txn(1'b0, 0, base, 1);
+    check.size  = 5;
+    check.len   = 3;
+    check.burst = BURST_INCR;
+    send(check);
+    drain(2000);
+    if (check.rdata.size() != 4) begin
+      fail("read-back incomplete");
+    end else begin
+      for (int offset = 0; offset < 128; offset++) begin
+        if (check.rdata[offset/32][(offset%32)*8+:8] != expected[offset]) begin
+          fail($sformatf("memory byte %0d reads %h, expected %h", offset,
+                         check.rdata[offset/32][(offset%32)*8+:8], expected[offset]));
+          break;
+        end
+      end
+    end
+  endtask
+
+  // Stop the subordinate under traffic until fenced, resume it, and clear with traffic running
+  task automatic case_fence_clear();
+    int limit = 2000;
+    int waited = 0;
+    int answered_before;
+    int served_before;
+    longint clear_cycle;
+    cfg.stall_limit = 20'(limit);
+    $display("fence_clear: traffic, subordinate stopped until fenced");
+    traffic(300, 64, 40, 40'h00_0700_0000, 1 << 14);
+    sub_stop = 1'b1;
+    while (!fenced && waited < 3 * limit) begin
+      if (live.size() < 64 && drv_flits[0].size() < 12 && drv_flits[1].size() < 12) begin
+        send(make_txn($urandom_range(99) < 40, $urandom_range(1), 40'h00_0700_0000, 1 << 14));
+      end
+      step();
+      waited++;
+    end
+    if (!fenced) fail("not fenced after the subordinate stopped");
+    traffic(100, 64, 40, 40'h00_0700_0000, 1 << 14);
+    sub_stop = 1'b0;
+    traffic(100, 64, 40, 40'h00_0700_0000, 1 << 14);
+    answered_before = answered_count;
+    served_before = responses - answered_count;
+    if (answered_before == 0) fail("no request answered while fenced");
+    $display("fence_clear: %0d requests answered while fenced, clearing with %0d live",
+             answered_before, live.size());
+    fence_clear = 1'b1;
+    clear_cycle = cycle;
+    traffic(1, 64, 40, 40'h00_0700_0000, 1 << 14);
+    fence_clear = 1'b0;
+    traffic(400, 64, 40, 40'h00_0700_0000, 1 << 14);
+    drain(20000);
+    if (fenced || fence_rises != 1) fail("target fenced again after the clear");
+    if (responses - answered_count - served_before < 400) begin
+      fail($sformatf("%0d requests served after the clear",
+                     responses - answered_count - served_before));
+    end
+    $display("fence_clear: cleared at cycle %0d, %0d answered in all, %0d served after the clear",
+             clear_cycle, answered_count, responses - answered_count - served_before);
+  endtask
+
+  // Issue order of one class: most urgent first and oldest first among equals, never ahead of
+  // an older request with the same AXI ID
+  function automatic void urgency_order(Txn queued[$], ref Txn order[$], ref int passes,
+                                        ref int holds);
+    Txn rest[$] = queued;
+    foreach (queued[younger]) begin
+      for (int older = 0; older < younger; older++) begin
+        if (queued[younger].urgency > queued[older].urgency) begin
+          if (queued[younger].src == queued[older].src &&
+              queued[younger].axi_id == queued[older].axi_id) begin
+            holds++;
+          end else begin
+            passes++;
+          end
+        end
+      end
+    end
+    while (rest.size() != 0) begin
+      int best = -1;
+      foreach (rest[index]) begin
+        bit held = 1'b0;
+        for (int older = 0; older < index; older++) begin
+          if (rest[older].src == rest[index].src && rest[older].axi_id == rest[index].axi_id) begin
+            held = 1'b1;
+          end
+        end
+        if (!held && (best < 0 || rest[index].urgency > rest[best].urgency)) best = index;
+      end
+      order.push_back(rest[best]);
+      rest.delete(best);
+    end
+  endfunction
+
+  function automatic void compare_order(string channel, Txn expected[$], Txn seen[$]);
+    if (seen.size() != expected.size()) begin
+      fail($sformatf("%s: %0d bursts issued, expected %0d", channel, seen.size(), expected.size()));
+      return;
+    end
+    foreach (expected[index]) begin
+      if (seen[index] != expected[index]) begin
+        fail($sformatf("%s burst %0d: tag %0d urgency %0d issued, expected tag %0d urgency %0d",
+                       channel, index, seen[index].tag, seen[index].urgency, expected[index].tag,
+                       expected[index].urgency));
+        return;
+      end
+    end
+  endfunction
+
+  // Fill both classes' queues behind blocked AR and AW channels, then release them
+  task automatic case_urgency();
+    int passes = 0;
+    int holds = 0;
+    logic [39:0] base = 40'h00_0800_0000;
+    err_pct = 0;
+    for (int round = 0; round < 150; round++) begin
+      Txn reads[2][$];
+      Txn writes[2][$];
+      Txn expect_ar[$];
+      Txn expect_aw[$];
+      Txn filler;
+      int waited = 0;
+      ar_ready_pct = 0;
+      aw_ready_pct = 0;
+      filler = make_txn(1'b0, 0, base, 1 << 12);
+      send(filler);
+      expect_ar.push_back(filler);
+      // The filler write holds a bulk slot until its AW is taken
+      filler = make_txn(1'b1, 1, base, 1 << 12);
+      send(filler);
+      expect_aw.push_back(filler);
+      while (!(axi_req.ar_valid && axi_req.aw_valid) && waited < 200) begin
+        step();
+        waited++;
+      end
+      for (int cls = 0; cls < 2; cls++) begin
+        bit kinds[$] = '{0, 0, 0, 0, 1};
+        if (cls == 0) kinds.push_back(1'b1);
+        kinds.shuffle();
+        foreach (kinds[index]) begin
+          Txn t = make_txn(kinds[index], cls, base, 1 << 12);
+          int number = kinds[index] ? writes[cls].size() : reads[cls].size();
+          if (round == 0) begin
+            // Rising urgency on distinct IDs: issued in reverse arrival order
+            retag(t, number % 2);
+            t.axi_id = (number / 2) * 2 + cls;
+            t.urgency = kinds[index] ? 2'(number * 3) : 2'(number);
+          end else if (round == 1) begin
+            // Rising urgency on one ID: issued in arrival order
+            retag(t, 0);
+            t.axi_id = cls;
+            t.urgency = kinds[index] ? 2'(number * 3) : 2'(number);
+          end else begin
+            retag(t, $urandom_range(1));
+            t.axi_id = $urandom_range(1) * 2 + cls;
+          end
+          send(t);
+          if (kinds[index]) writes[cls].push_back(t);
+          else reads[cls].push_back(t);
+        end
+      end
+      wait_until_taken(200);
+      run_cycles(4);
+      if (drv_flits[0].size() != 0 || drv_flits[1].size() != 0) begin
+        fail("requests not taken while the address channels were blocked");
+      end
+      for (int cls = 0; cls < 2; cls++) begin
+        urgency_order(reads[cls], expect_ar, passes, holds);
+        urgency_order(writes[cls], expect_aw, passes, holds);
+      end
+      ar_seen.delete();
+      aw_seen.delete();
+      record_order = 1'b1;
+      ar_ready_pct = 100;
+      aw_ready_pct = 100;
+      waited = 0;
+      while ((ar_seen.size() < expect_ar.size() || aw_seen.size() < expect_aw.size()) &&
+             waited < 500) begin
+        step();
+        waited++;
+      end
+      record_order = 1'b0;
+      compare_order("AR", expect_ar, ar_seen);
+      compare_order("AW", expect_aw, aw_seen);
+      ar_ready_pct = 70;
+      aw_ready_pct = 70;
+      drain(5000);
+      if (round % 50 == 49) $display("urgency: %0d rounds checked", round + 1);
+    end
+    $display("urgency: %0d urgency passes and %0d same-ID holds checked", passes, holds);
+    if (passes == 0 || holds == 0) fail("urgency rounds exercised no pass or no same-ID hold");
+  endtask
+
   initial begin
     if (!$value$plusargs("case=%s", case_name)) case_name = "random";
     debug = $test$plusargs("debug");
@@ -977,9 +1558,16 @@ module tb_ni_targ;
       "first_cycle": case_first_cycle();
       "stream": case_stream();
       "isolation": case_isolation();
+      "fence_stall": case_fence_stall();
+      "fence_age": case_fence_age();
+      "fence_age_limit": case_fence_age_limit();
+      "fence_clear": case_fence_clear();
+      "fence_wstall": case_fence_wstall();
+      "urgency": case_urgency();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
-    $display("%0d responses checked, %0d errors", responses, errors);
+    $display("%0d responses checked, %0d errors, longest wait at a stream %0d cycles", responses,
+             errors, max_wait);
     if (errors == 0 && responses != 0) $display("PASS ni_targ_%s", case_name);
     else $display("FAIL ni_targ_%s", case_name);
     $finish;

@@ -3,6 +3,7 @@
 module wp_ni_targ_checker
   import wp_pkg::*;
   import wp_axi_pkg::*;
+  import wp_ni_targ_pkg::*;
 #(
     parameter int unsigned RD_ENTRIES = 16,
     parameter int unsigned WR_ENTRIES = 16,
@@ -31,7 +32,18 @@ module wp_ni_targ_checker
     input logic [RD_COUNT_W-1:0] rd_bulk_count,
     input logic [WR_COUNT_W-1:0] wr_busy_count,
     input logic [WR_COUNT_W-1:0] wr_bulk_count,
-    input logic [BCOUNT_W-1:0] buf_busy_count
+    input logic [BCOUNT_W-1:0] buf_busy_count,
+    input tgt_cfg_t regs_ni_cfg,
+    input logic regs_ni_fence_clear,
+    input logic ni_regs_fenced,
+    input logic rd_alloc_valid,
+    input logic rd_alloc_bulk,
+    input ent_info_t rd_alloc_info,
+    input logic wr_alloc_valid,
+    input logic wr_alloc_bulk,
+    input ent_info_t wr_alloc_info,
+    input logic [NUM_CLASSES-1:0] ans_push,
+    input rsp_info_t [NUM_CLASSES-1:0] ans_info
 );
 
   localparam int unsigned JOBS = 8;
@@ -188,6 +200,156 @@ module wp_ni_targ_checker
         ni_node_rsp_valid[tclass] && $stable(
         ni_node_rsp_flit[tclass]
     ));
+  end
+
+  // Fence: only with a stall limit, and held until cleared
+  assert_fence_needs_limit :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+      $rose(ni_regs_fenced) |-> $past(regs_ni_cfg.stall_limit) != '0);
+  assert_fence_held :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+      ni_regs_fenced && !regs_ni_fence_clear |=> ni_regs_fenced);
+  assert_fence_cleared :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+      regs_ni_fence_clear |=> !ni_regs_fenced);
+
+  // Requests taken from the streams and not yet issued or answered, with their arrival order.
+  // The chunks of one write burst share a tag, so an issue or an answer takes the oldest match.
+  localparam int unsigned SHADOW = 8;
+
+  typedef struct packed {
+    logic write;
+    node_t src;
+    logic [INI_ID_W-1:0] axi_id;
+    logic [TAG_W-1:0] tag;
+  } shadow_t;
+
+  logic [NUM_CLASSES-1:0][SHADOW-1:0] shadow_valid_q;
+  shadow_t shadow_q[NUM_CLASSES][SHADOW];
+  logic [31:0] shadow_seq_q[NUM_CLASSES][SHADOW];
+  logic [31:0] arrival_q;
+  logic [NUM_CLASSES-1:0] shadow_full;
+  logic [NUM_CLASSES-1:0] shadow_push;
+  shadow_t [NUM_CLASSES-1:0] shadow_new;
+  logic [NUM_CLASSES-1:0][SHADOW-1:0] shadow_slot;
+  logic [NUM_CLASSES-1:0][SHADOW-1:0] shadow_issue;
+  logic [NUM_CLASSES-1:0][SHADOW-1:0] shadow_answer;
+  logic [NUM_CLASSES-1:0] issue_unknown;
+  logic [NUM_CLASSES-1:0] answer_unknown;
+  logic [NUM_CLASSES-1:0] issue_passes_id;
+
+  always_comb begin
+    for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+      head_t head;
+      logic found;
+      logic [31:0] seq;
+      int chosen;
+      head = payload_to_head(node_ni_req_flit[tclass].payload);
+      shadow_push[tclass] = req_head_fire[tclass] &&
+          (head.mtype == MSG_RD_REQ || head.mtype == MSG_WR_REQ);
+      shadow_new[tclass] = '{
+          write: head.mtype == MSG_WR_REQ,
+          src: head.src,
+          axi_id: head.axi_id,
+          tag: head.tag
+      };
+      shadow_slot[tclass] = '0;
+      shadow_full[tclass] = 1'b1;
+      for (int slot = SHADOW - 1; slot >= 0; slot--) begin
+        if (!shadow_valid_q[tclass][slot]) begin
+          shadow_slot[tclass] = '0;
+          shadow_slot[tclass][slot] = 1'b1;
+          shadow_full[tclass] = 1'b0;
+        end
+      end
+      shadow_issue[tclass] = '0;
+      shadow_answer[tclass] = '0;
+      issue_unknown[tclass] = 1'b0;
+      issue_passes_id[tclass] = 1'b0;
+
+      // Issued reads, then issued writes
+      for (int unsigned write = 0; write < 2; write++) begin
+        logic issue;
+        ent_info_t info;
+        issue = write ? (wr_alloc_valid && (wr_alloc_bulk == tclass[0])) :
+            (rd_alloc_valid && (rd_alloc_bulk == tclass[0]));
+        info = write ? wr_alloc_info : rd_alloc_info;
+        found = 1'b0;
+        seq = '1;
+        chosen = 0;
+        for (int slot = 0; slot < SHADOW; slot++) begin
+          if (issue && shadow_valid_q[tclass][slot] && shadow_q[tclass][slot].write == write[0] &&
+              shadow_q[tclass][slot].src == info.rsp.src &&
+              shadow_q[tclass][slot].tag == info.rsp.tag && shadow_seq_q[tclass][slot] < seq) begin
+            found = 1'b1;
+            seq = shadow_seq_q[tclass][slot];
+            chosen = slot;
+          end
+        end
+        if (issue && !found) issue_unknown[tclass] = 1'b1;
+        if (found) shadow_issue[tclass][chosen] = 1'b1;
+        for (int slot = 0; slot < SHADOW; slot++) begin
+          if (found && shadow_valid_q[tclass][slot] && shadow_q[tclass][slot].write == write[0] &&
+              shadow_q[tclass][slot].src == info.rsp.src &&
+              shadow_q[tclass][slot].axi_id == info.rsp.axi_id &&
+              shadow_seq_q[tclass][slot] < seq) begin
+            issue_passes_id[tclass] = 1'b1;
+          end
+        end
+      end
+
+      // Answered without the subordinate
+      found = 1'b0;
+      seq = '1;
+      chosen = 0;
+      for (int slot = 0; slot < SHADOW; slot++) begin
+        if (ans_push[tclass] && shadow_valid_q[tclass][slot] &&
+            shadow_q[tclass][slot].write == ans_info[tclass].write &&
+            shadow_q[tclass][slot].src == ans_info[tclass].src &&
+            shadow_q[tclass][slot].tag == ans_info[tclass].tag &&
+            shadow_seq_q[tclass][slot] < seq) begin
+          found = 1'b1;
+          seq = shadow_seq_q[tclass][slot];
+          chosen = slot;
+        end
+      end
+      answer_unknown[tclass] = ans_push[tclass] && !found;
+      if (found) shadow_answer[tclass][chosen] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
+      shadow_valid_q <= '0;
+      arrival_q <= '0;
+    end else begin
+      arrival_q <= arrival_q + 1'b1;
+      for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+        for (int slot = 0; slot < SHADOW; slot++) begin
+          if (shadow_issue[tclass][slot] || shadow_answer[tclass][slot]) begin
+            shadow_valid_q[tclass][slot] <= 1'b0;
+          end
+          if (shadow_push[tclass] && shadow_slot[tclass][slot]) begin
+            shadow_valid_q[tclass][slot] <= 1'b1;
+            shadow_q[tclass][slot] <= shadow_new[tclass];
+            shadow_seq_q[tclass][slot] <= arrival_q;
+          end
+        end
+      end
+    end
+  end
+
+  // Every issued request was taken from its stream, and none passes an older one of its AXI ID
+  for (genvar tclass = 0; tclass < NUM_CLASSES; tclass++) begin : g_order
+    assert_shadow_room :
+    assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+        shadow_push[tclass] |-> !shadow_full[tclass]);
+    assert_issue_known :
+    assert property (@(posedge clk_noc) disable iff (!rst_noc_n) !issue_unknown[tclass]);
+    assert_answer_known :
+    assert property (@(posedge clk_noc) disable iff (!rst_noc_n) !answer_unknown[tclass]);
+    assert_issue_id_order :
+    assert property (@(posedge clk_noc) disable iff (!rst_noc_n) !issue_passes_id[tclass]);
   end
 
 endmodule

@@ -1,4 +1,5 @@
 rtl/ni/wp_ni_targ_pkg.sv
+rtl/ni/wp_ni_targ_cmd_queue.sv
 rtl/ni/wp_ni_targ_intake.sv
 rtl/ni/wp_ni_targ_table.sv
 rtl/ni/wp_ni_targ_issue.sv

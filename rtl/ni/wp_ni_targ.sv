@@ -56,6 +56,13 @@ module wp_ni_targ
   logic [STALL_LIMIT_W-1:0] stall_count_q;
   logic [TIME_W-1:0] now_q;
 
+  // Age condition
+  logic [NUM_CLASSES-1:0] head_waiting;
+  logic [NUM_CLASSES-1:0][STALL_LIMIT_W-1:0] wait_count_q;
+  logic [NUM_CLASSES-1:0] wait_exceeded;
+  logic wait_over_q;
+  logic fence_trip;
+
   // Intake
   logic [NUM_CLASSES-1:0] intake_valid;
   logic [NUM_CLASSES-1:0] intake_ready;
@@ -249,6 +256,7 @@ module wp_ni_targ
       .clk_noc           (clk_noc),
       .rst_noc_n         (rst_noc_n),
       .tile_live         (tile_live),
+      .answer_all        (fenced_q),
       .job_push          (job_push),
       .job               (job),
       .job_ready         (job_ready),
@@ -443,6 +451,37 @@ module wp_ni_targ
       (tile_ni_axi_rsp.r_valid && r_ready) ||
       (tile_ni_axi_rsp.b_valid && ni_tile_axi_req.b_ready);
 
+  // Count the cycles each stream's head has waited to be taken
+  always_comb begin
+    for (int unsigned tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+      head_waiting[tclass] = node_ni_req_valid[tclass] && node_ni_req_flit[tclass].head &&
+          !ni_node_req_ready[tclass] && noc_live_q && !answer_mode;
+      wait_exceeded[tclass] = head_waiting[tclass] &&
+          (wait_count_q[tclass] >= regs_ni_cfg.stall_limit);
+    end
+  end
+
+  // Register the compare, so the fence follows the first cycle past the limit by two cycles
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
+      wait_count_q <= '0;
+      wait_over_q  <= 1'b0;
+    end else begin
+      for (int unsigned tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+        if (!head_waiting[tclass]) begin
+          wait_count_q[tclass] <= '0;
+        end else if (wait_count_q[tclass] != '1) begin
+          wait_count_q[tclass] <= wait_count_q[tclass] + 1'b1;
+        end
+      end
+      wait_over_q <= (wait_exceeded != '0) && !fenced_q && !regs_ni_fence_clear;
+    end
+  end
+
+  // A stall limit of 0 turns off both conditions
+  assign fence_trip = (regs_ni_cfg.stall_limit != '0) &&
+      ((stall_count_q >= regs_ni_cfg.stall_limit) || wait_over_q);
+
   always_ff @(posedge clk_noc or negedge rst_noc_n) begin
     if (!rst_noc_n) begin
       fenced_q <= 1'b0;
@@ -450,7 +489,7 @@ module wp_ni_targ
     end else begin
       if (regs_ni_fence_clear) begin
         fenced_q <= 1'b0;
-      end else if (regs_ni_cfg.stall_limit != '0 && stall_count_q >= regs_ni_cfg.stall_limit) begin
+      end else if (fence_trip) begin
         fenced_q <= 1'b1;
       end
       if (regs_ni_fence_clear || fenced_q || !tile_live || !request_waiting || port_activity) begin

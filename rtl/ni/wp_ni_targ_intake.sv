@@ -48,11 +48,11 @@ module wp_ni_targ_intake
   intake_state_e state_q;
   intake_state_e state_d;
   logic [SLOT_W-1:0] write_ptr_q;
-  logic [SLOT_W-1:0] issue_ptr_q;
   logic [WINDOW_W-1:0] fill_count_q;
   logic [WB_SLOTS-1:0] slot_busy_q;
   logic [WB_SLOTS-1:0] slot_complete_q;
   logic [WB_SLOTS-1:0] slot_issued_q;
+  logic [WB_SLOTS-1:0][WB_SLOTS-1:0] slot_blocker_q;
   req_t slot_req_q[WB_SLOTS];
   logic [SIDE_W-1:0] slot_strb_q[WB_SLOTS];
   logic [FLIT_DATA_W-1:0] slot_data_q[WB_SLOTS][MAX_DATA_FLITS];
@@ -66,7 +66,11 @@ module wp_ni_targ_intake
   logic cmd_push;
   logic cmd_push_ready;
   logic slot_take;
-  logic [$clog2(CMD_DEPTH+1)-1:0] unused_cmd_count;
+  logic [WB_SLOTS-1:0] slot_ready;
+  logic [WB_SLOTS-1:0] slot_pick;
+  logic [WB_SLOTS-1:0] slot_same_id;
+  logic [WB_SLOTS-1:0][SLOT_W-1:0] slot_rank;
+  logic [SLOT_W-1:0] pick_index;
   logic unused_fields;
 
   // Decode the head flit
@@ -119,20 +123,18 @@ module wp_ni_targ_intake
 
   assign flit_fire = node_ni_req_valid && ni_node_req_ready;
 
-  wp_fifo #(
-      .data_t(req_t),
-      .DEPTH (CMD_DEPTH)
-  ) u_cmd_fifo (
-      .clk       (clk_noc),
-      .rst_n     (rst_noc_n),
-      .flush     (1'b0),
-      .push_valid(cmd_push),
-      .push_ready(cmd_push_ready),
-      .push_data (head_req),
-      .pop_valid (cmd_valid),
-      .pop_ready (cmd_pop),
-      .pop_data  (cmd_req),
-      .count     (unused_cmd_count)
+  wp_ni_targ_cmd_queue #(
+      .DEPTH(CMD_DEPTH)
+  ) u_cmd_queue (
+      .clk_noc    (clk_noc),
+      .rst_noc_n  (rst_noc_n),
+      .answer_mode(answer_mode),
+      .push_valid (cmd_push),
+      .push_ready (cmd_push_ready),
+      .push_req   (head_req),
+      .pop_valid  (cmd_valid),
+      .pop_req    (cmd_req),
+      .pop_ready  (cmd_pop)
   );
 
   // Packet state and slot pointers
@@ -158,23 +160,27 @@ module wp_ni_targ_intake
   // Slot flags
   always_ff @(posedge clk_noc or negedge rst_noc_n) begin
     if (!rst_noc_n) begin
-      issue_ptr_q <= '0;
       slot_busy_q <= '0;
       slot_complete_q <= '0;
       slot_issued_q <= '0;
+      slot_blocker_q <= '0;
     end else begin
       for (int unsigned slot = 0; slot < WB_SLOTS; slot++) begin
         if (slot_take && write_ptr_q == SLOT_W'(slot)) begin
           slot_busy_q[slot] <= 1'b1;
           slot_complete_q[slot] <= node_ni_req_flit.tail;
           slot_issued_q[slot] <= 1'b0;
+          slot_blocker_q[slot] <= slot_same_id;
         end else if (flit_fire && state_q == INTAKE_FILL && node_ni_req_flit.tail &&
                      write_ptr_q == SLOT_W'(slot)) begin
           slot_complete_q[slot] <= 1'b1;
         end
-        if (slot_issue && issue_ptr_q == SLOT_W'(slot)) begin
+        if (slot_issue && pick_index == SLOT_W'(slot)) begin
           slot_issued_q[slot] <= 1'b1;
           if (slot_release_now) slot_busy_q[slot] <= 1'b0;
+          for (int unsigned other = 0; other < WB_SLOTS; other++) begin
+            if (!(slot_take && write_ptr_q == SLOT_W'(other))) slot_blocker_q[other][slot] <= 1'b0;
+          end
         end
         if (wgen_release_valid && wgen_release_index == SLOT_W'(slot)) begin
           slot_busy_q[slot] <= 1'b0;
@@ -183,7 +189,6 @@ module wp_ni_targ_intake
           slot_busy_q[slot] <= 1'b0;
         end
       end
-      if (slot_issue) issue_ptr_q <= issue_ptr_q + 1'b1;
     end
   end
 
@@ -203,11 +208,38 @@ module wp_ni_targ_intake
     end
   end
 
-  // Issue side
-  assign slot_valid = slot_busy_q[issue_ptr_q] && slot_complete_q[issue_ptr_q] &&
-      !slot_issued_q[issue_ptr_q];
-  assign slot_req = slot_req_q[issue_ptr_q];
-  assign slot_index = issue_ptr_q;
+  // Hold a write behind every older unissued write of its AXI ID
+  always_comb begin
+    for (int unsigned slot = 0; slot < WB_SLOTS; slot++) begin
+      slot_same_id[slot] = slot_busy_q[slot] && !slot_issued_q[slot] &&
+          !(slot_issue && pick_index == SLOT_W'(slot)) &&
+          (slot_req_q[slot].ax.id == head_req.ax.id);
+      slot_ready[slot] = slot_busy_q[slot] && slot_complete_q[slot] && !slot_issued_q[slot] &&
+          (slot_blocker_q[slot] == '0);
+      slot_rank[slot] = SLOT_W'(slot) - write_ptr_q;
+    end
+  end
+
+  // Issue the most urgent complete write, oldest among equals
+  always_comb begin
+    pick_index = '0;
+    for (int unsigned slot = 0; slot < WB_SLOTS; slot++) begin
+      slot_pick[slot] = slot_ready[slot];
+      for (int unsigned other = 0; other < WB_SLOTS; other++) begin
+        if (other != slot && slot_ready[other] &&
+            ((slot_req_q[other].rsp.urgency > slot_req_q[slot].rsp.urgency) ||
+             ((slot_req_q[other].rsp.urgency == slot_req_q[slot].rsp.urgency) &&
+              (slot_rank[other] < slot_rank[slot])))) begin
+          slot_pick[slot] = 1'b0;
+        end
+      end
+      if (slot_pick[slot]) pick_index = pick_index | SLOT_W'(slot);
+    end
+  end
+
+  assign slot_valid = (slot_ready != '0);
+  assign slot_req = slot_req_q[pick_index];
+  assign slot_index = pick_index;
 
   assign unused_fields = ^{node_ni_req_flit.vc, node_ni_req_flit.head, head};
 

@@ -4,11 +4,13 @@ module wp_ni_targ_wgen
   import wp_pkg::*;
   import wp_ni_targ_pkg::*;
 #(
-    parameter int unsigned JOB_DEPTH = 4
+    parameter int unsigned JOB_DEPTH = 4,
+    localparam int unsigned JOB_COUNT_W = $clog2(JOB_DEPTH + 1)
 ) (
     input logic clk_noc,
     input logic rst_noc_n,
     input logic tile_live,
+    input logic answer_all,
 
     // Jobs in AW order
     input  logic  job_push,
@@ -31,7 +33,8 @@ module wp_ni_targ_wgen
 
   logic job_valid;
   wjob_t job_head;
-  logic [$clog2(JOB_DEPTH+1)-1:0] unused_job_count;
+  logic [JOB_COUNT_W-1:0] job_count;
+  logic [JOB_COUNT_W-1:0] discard_jobs_q;
   logic [7:0] beat_q;
   chunk_addr_t addr_q;
   logic w_valid_q;
@@ -41,6 +44,7 @@ module wp_ni_targ_wgen
   window_t window0;
   logic load;
   logic last_beat;
+  logic discard;
 
   wp_fifo #(
       .data_t(wjob_t),
@@ -55,7 +59,7 @@ module wp_ni_targ_wgen
       .pop_valid (job_valid),
       .pop_ready (load && last_beat),
       .pop_data  (job_head),
-      .count     (unused_job_count)
+      .count     (job_count)
   );
 
   // Locate the beat in its slot
@@ -91,10 +95,27 @@ module wp_ni_targ_wgen
     end
   end
 
+  // Every job queued while the fence is up belongs to a write already answered with SLVERR.
+  // Its remaining beats still go out, because the AW was issued, but without strobes.
+  assign discard = answer_all || (discard_jobs_q != '0);
+
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
+      discard_jobs_q <= '0;
+    end else if (!tile_live) begin
+      discard_jobs_q <= '0;
+    end else if (answer_all) begin
+      discard_jobs_q <= job_count - JOB_COUNT_W'(load && last_beat);
+    end else if (load && last_beat && discard_jobs_q != '0) begin
+      discard_jobs_q <= discard_jobs_q - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_noc) begin
     if (load) begin
       w_q.data <= wgen_data[job_head.bulk];
-      w_q.strb <= wgen_strb[job_head.bulk] & beat_lanes(beat_addr[LANE_W-1:0], job_head.size);
+      w_q.strb <= discard ? '0 :
+          (wgen_strb[job_head.bulk] & beat_lanes(beat_addr[LANE_W-1:0], job_head.size));
       w_q.last <= last_beat;
     end
   end
