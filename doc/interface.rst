@@ -286,9 +286,11 @@ already answered are dropped, also after the fence has been cleared.
 
 The fence never abandons a transfer already started at the subordinate port.
 An AxVALID that is high stays high until its handshake, and every AW that was
-issued gets all its W beats, with WSTRB zero for data that was already
-answered. The subordinate therefore sees complete AXI bursts before, during and
-after a fence.
+issued gets all its W beats. Beats offered after the fence carry WSTRB zero. A
+beat already presented when the fence is set keeps its strobes until it is
+accepted, as AXI requires, so that one beat can still write. The subordinate
+therefore sees complete AXI bursts before, during and after a fence. Both fence
+counters are held at zero while the target is fenced or its tile is in reset.
 
 The intake condition covers a subordinate that makes some progress but too
 little. Its requests fill the target interface, queue in the mesh and hold the
