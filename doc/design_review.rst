@@ -39,8 +39,7 @@ First review
      - high
      - A router that lets a head pass records the straight-through output as
        the held route of that input VC. The tail clears it.
-     - Murphi bypass model. The router case waits for the bypass control, which
-       has not landed.
+     - ``r2_body_cut`` (test-mesh), the Murphi bypass model (``make model``)
    * - R3
      - Three credits and a four-cycle credit loop cap one VC at 0.75 flits per
        cycle, below an HBM port's read rate.
@@ -59,8 +58,9 @@ First review
        cycle along a latency flit's path. Aging counts only cycles with a credit,
        with a threshold per class.
      - Aging rule: router checker and the head-of-line check of ``make formal``.
-       The hints come with the bypass control, which has not landed. The
-       aggressor figure of test-top is 7 cycles on the default build.
+       Hints: the mesh random cases with the router checker, and the aggressor
+       figures ``figure_aggressor`` and ``figure_aggressor_regulated``
+       (test-top). See also T4.
    * - R5
      - A tile reset leaves a request without a table entry alive, so a stale
        read or write is issued after reset and the tile's first new request
@@ -140,8 +140,9 @@ Second review
        that request cannot pass for a local reason the link stays idle for the
        cycle. No lower-ranked request is promoted. Both ends of a link rank the
        same set of requests, including those that stop at the receiver.
-     - Murphi bypass model (``make model``). The router case waits for the
-       bypass control, which has not landed.
+     - ``s1_top_stopped_local`` and ``corner_unused_grant_turn`` (test-mesh)
+       with the port-level agreement check of the mesh testbench, the bypass
+       agreement assertion of the router checker, and the Murphi bypass model
    * - S2
      - A network reset alone clears the network-side pointers of an idle FIFO at
        once. If the cleared pointer reaches the tile clock before the reset
@@ -161,7 +162,8 @@ Second review
      - A target interface that makes no progress for the stall limit is fenced
        and answers every request with SLVERR, so the mesh drains. The fence is
        logged and cleared by software.
-     - ``ni_targ_fence`` (test-ni_targ) and ``top_target_fence`` (test-top)
+     - ``ni_targ_fence`` (test-ni_targ) and ``top_target_fence`` (test-top).
+       A subordinate that makes some progress is covered by T2.
    * - S4
      - After a network reset alone the firewall came back disabled, so every
        tenant could read every other tenant's memory until software
@@ -190,3 +192,71 @@ Second review
        must place the 1x5 row at the full node pitch. The router alone meets
        the clock after synthesis without wires.
      - Not run yet
+
+Third review
+------------
+
+The bypass control with landing tokens and latency hints, the regulators, and
+the target fence with its condition for a subordinate that makes too little
+progress were reviewed before their RTL against the requirements and the
+specification sections that describe them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - Two writes with AWID 3 to one address wait at a stalled HBM target. The
+       younger one arrived with higher urgency because its initiator's bucket
+       had refilled, so the target issues it first and the older data wins.
+     - high
+     - Urgency chooses only among the oldest waiting request of each
+       subordinate ID. A checker assertion compares the issue order per ID with
+       the arrival order.
+     - ``ni_targ_urgency`` (test-ni_targ), the issue-order assertion of the
+       target checker in every test that binds it, ``top_regulator_same_id_order``
+       (test-top)
+   * - T2
+     - The fence measured a request's age from its injection. Reads to a fast
+       target queue behind a slow target's requests on a shared VC and arrive
+       older than the stall limit, so the fast target is fenced too.
+     - high
+     - The fence counts how long a request waits at the target's own intake
+       without being taken. Time spent in the mesh never counts.
+     - ``ni_targ_fence_age`` and ``ni_targ_fence_age_limit`` (test-ni_targ),
+       ``top_slow_target`` (test-top)
+   * - T3
+     - A fence fired while the subordinate had taken an AW and two of its four
+       W beats. The rest were dropped, so the subordinate took the first beats
+       of the next write as the end of the old one.
+     - high
+     - A raised AxVALID stays high until its handshake and every issued AW gets
+       all its W beats, with zero strobes for beats offered after the fence.
+     - ``ni_targ_fence_wstall`` (test-ni_targ)
+   * - T4
+     - Hints kept bulk flits out of allocation at routers where the latency
+       flit turned or had no credit, and the masked cycles did not count toward
+       aging, so a bulk flit could starve. Used in the cycle it arrived, a hint
+       put two more links on the setup path.
+     - high
+     - A hint carries the planned stop distance and is obeyed only by routers
+       the flit would pass. It is asserted only while the flit is eligible, is
+       registered by the receiver and applied in the next cycle, and a masked
+       cycle counts as a lost eligible cycle for aging.
+     - Head-of-line assertion of the router checker in the mesh random cases
+       (test-mesh), the head-of-line check of ``make formal``, and the setup
+       path timing of the synthesis document
+   * - T5
+     - With unequal rates, small-rate initiators waited longer on their own
+       buckets, escalated and outranked the large-rate ones, which then fell
+       17 percent short of their hotspot share.
+     - medium
+     - Escalation counts only cycles in which the bucket passed the packet and
+       the mesh did not take it.
+     - ``qos_escalate`` (test-qos), ``ni_init_reg_escalate`` (test-ni_init),
+       ``top_figure_hotspot`` (test-top)
