@@ -1,0 +1,41 @@
+# ASAP7 settings shared by every block
+
+SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+PROJECT_ROOT := $(abspath $(SYN_DIR)/..)
+
+export PLATFORM = asap7
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Slow corner for setup, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# The data array of the reorder buffer is built from 128 x 64 register files
+REGFILE = fakeregfile_128x64
+export ADDITIONAL_LEFS = $(FLOW_HOME)/platforms/asap7/lef/$(REGFILE).lef
+export ADDITIONAL_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM/$(REGFILE).lib
+
+# The write buffer (8 x 1,024 bits), the read table and the response assembly buffers (up to
+# 32 x 1,024 bits at an HBM node) are flop arrays by design and must pass the memory size
+# check, only the reorder buffer data array goes to macros
+export SYNTH_MEMORY_MAX_BITS = 32768
+
+# Keep the module hierarchy, so the reports give cells per unit and abc works on one unit at a time
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 0
+
+# Read every design file once and swap the behavioural RAM for its macro version
+RTL_LISTS = wp_noc.f router/router.f cdc/cdc.f ni/ni_init.f ni/ni_targ.f regs/regs.f \
+  dwc/dwc.f top/top.f
+RTL_FILES = $(sort $(filter-out -f %.f,$(shell cat $(addprefix $(PROJECT_ROOT)/rtl/,$(RTL_LISTS)))))
+export VERILOG_FILES = $(addprefix $(PROJECT_ROOT)/,$(filter-out %/wp_ram_1r1w.sv,$(RTL_FILES))) \
+  $(SYN_DIR)/asap7/wp_ram_1r1w.sv
