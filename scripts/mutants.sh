@@ -115,6 +115,15 @@ locate() {
       END { if (pick != "") print pick }'
 }
 
+# Stop a process and everything it started
+stop_tree() {
+  local child
+  for child in $(pgrep -P "$1"); do
+    stop_tree "$child"
+  done
+  kill "$1" 2>/dev/null
+}
+
 # Apply one row to a copy of the repository and run its test, then print its verdict
 run_row() {
   local row=$1 kind unit location test old new
@@ -138,7 +147,19 @@ run_row() {
   NEW="$indent$new" LINE="$found" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW}\n" }' "$copy/$file"
   echo "mutant $row: $unit $file:$found, running $test"
   timeout "${MUTANT_TIMEOUT:-900}" make -C "$copy" --no-print-directory "$test" BUILD=default SEED=1 \
-    JOBS="${MUTANT_BUILD_JOBS:-2}" >"$copy/run.log" 2>&1
+    JOBS="${MUTANT_BUILD_JOBS:-2}" >"$copy/run.log" 2>&1 &
+  local pid=$!
+
+  # Stop the test at its first failure, since one failing case decides the row
+  while kill -0 "$pid" 2>/dev/null; do
+    if grep -qE '^FAIL |Assertion failed|Verilog \$stop' "$copy/run.log"; then
+      echo "first failure seen" >>"$copy/run.log"
+      stop_tree "$pid"
+      break
+    fi
+    sleep 2
+  done
+  wait "$pid"
   local status=$?
   if find "$copy/build" -name '*build.log' -exec grep -l '%Error' {} + 2>/dev/null | grep -q .; then
     echo "mutant $row: did not build (row to be removed)"
@@ -172,7 +193,7 @@ run() {
     rows+=("$row")
   done <"$table"
   echo "mutants: ${#rows[@]} rows, ${MUTANT_JOBS:-1} at a time"
-  export -f run_row locate
+  export -f run_row locate stop_tree
   export work table
   printf '%s\n' "${rows[@]}" |
     xargs -P "${MUTANT_JOBS:-1}" -I{} bash -c 'run_row "$1" >"$work/$1.verdict" 2>&1; cat "$work/$1.verdict"' _ {}
