@@ -19,6 +19,43 @@ state (``+verilator+rand+reset+2``) and assertions on. The target prints one
 figures as ``FIGURE`` lines. The log of each case is in
 ``build/<build>/harness/<case>.log``.
 
+Most cases run on the 2x2 mesh and take a few seconds each. Only the target
+figures, the slow target and the two-port order case need the 6x6 mesh, and
+the figure runs are kept to the cycles their targets need. The cases that
+configure regulators do not run in the minimum build. Building the 6x6 harness
+takes 13 to 19 minutes at two compile jobs on a loaded machine. Wall times of
+the 6x6 cases at seed 1 on the default build, two cases at a time, on the
+committed RTL with regulators and bypass but without the intake condition of
+the fence:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Network cycles
+     - Wall time
+   * - ``figure_hotspot``
+     - 20,000 measured, about 24,000 in all
+     - 118 s
+   * - ``figure_hotspot_no_escalation``
+     - as above
+     - 119 s
+   * - ``figure_aggressor``
+     - about 27,000, most of it the drain of the aggressors' tables
+     - 189 s
+   * - ``figure_aggressor_regulated``
+     - about 26,000
+     - 145 s
+   * - ``slow_target``
+     - about 12,000
+     - 61 s
+   * - ``figure_uniform``
+     - 3,000 measured, about 5,000 in all
+     - 43 s
+   * - ``same_id_reverse_hbm``
+     - under 1,000
+     - 3 s
+
 ``make harness`` builds the default 6x6 binary as ``build/wp_harness``. You can
 then run synthetic traffic or the aggressor scenario by hand:
 
@@ -38,7 +75,9 @@ The options are:
      - Meaning
    * - ``--pattern P``
      - synthetic traffic: ``uniform``, ``bit-complement``, ``transpose`` or
-       ``hotspot`` (every initiator to the first HBM port)
+       ``hotspot``. The hotspot runs the ``figure_hotspot`` setup for
+       ``--cycles`` cycles and prints each initiator's share against its
+       configured one
    * - ``--rate R``
      - offered load in flits per network cycle at every initiator node
    * - ``--cycles N``
@@ -71,8 +110,9 @@ cycles from the AR or AW handshake to the last R beat or the B handshake at the
 port. The subordinate model accepts requests with random backpressure, gives
 each a random latency, serves the ready request of highest AxQOS first, keeps
 order within an ID and never interleaves read data. It has an exclusive monitor
-(one reservation per ID, cleared by an overlapping write of another ID) and can
-answer chosen 4 KiB pages with SLVERR or stop accepting altogether.
+(one reservation per ID, cleared by an overlapping write of another ID). It can
+answer chosen 4 KiB pages with SLVERR, take W beats only at a fixed interval,
+or stop accepting altogether.
 
 The reference model holds:
 
@@ -83,7 +123,9 @@ The reference model holds:
 * the tenant and class threshold of every initiator,
 * the periods in which a target is in reset, fenced or stopped,
 * the exclusive monitor of every target,
-* memory contents as a history of writes per byte.
+* memory contents as a history of writes per byte,
+* the regulator settings of every initiator and class, with the network cycle
+  of every register write, and the bytes each completed transaction spent.
 
 A read byte is accepted if it equals the value of a write that could have
 landed before the read completed and was not certainly overwritten before the
@@ -107,12 +149,31 @@ failure of a write chunk stops every later chunk.
 At every target port the harness also checks the chunk rules the target sees:
 at most 128 bytes (FIXED chunks excepted), no 4 KiB crossing, an ID naming an
 initiator node in bits 13 to 8, an address of that target, and AxLOCK only
-after an exclusive access was issued. On both sides every READY and VALID
+after an exclusive access was issued. On both sides a VALID driven by the
+block must stay high with the same payload until its handshake, also while a
+target is fenced. On both sides every READY and VALID
 driven by the block must be low while the port's own reset is asserted, and
 from five port cycles after a reset of the other side of its crossing. The
 first two network cycles after power-on are exempt, because flops behind a
 reset synchronizer that starts at 0 see no falling edge in simulation and
 reset at their first clock edge.
+
+Regulator budgets are checked at the end of every run. The ports do not show
+when a packet enters the mesh, and ``wp_noc`` has no public signal of its
+injection links, so the check uses the AXI handshakes. A chunk cannot enter
+before its transaction's AR or AW handshake, and it has entered by the time
+the last R beat or the B arrives. The bytes of the transactions whose
+handshake and response both lie in a window of ``W`` network cycles have
+therefore entered in that window. For every period in which a class is in
+limit mode, and for every window in that period that opens at a handshake, the
+scoreboard charges those bytes to a budget that starts at DEPTH and gains
+RATE/16 bytes per cycle, and reports a mismatch when it falls below -128 bytes,
+which is the limit of DEPTH + RATE * W / 16 + 128 bytes in the interface
+specification. A period begins 8 cycles after the register write that starts
+it. A transaction with an error response counts no bytes, because some of its
+chunks may have been answered locally. A packet that entered in a window but
+completed after it is not counted, so the check can miss an excess but never
+reports a false one.
 
 Delivered flits are counted from completions at the initiator ports. Every
 chunk of a completed transaction that entered the mesh counts its request and
@@ -204,8 +265,9 @@ Cases
    * - ``registers``
      - 2x2
      - Reset values, PSLVERR at unlisted addresses, read-only fields, PSTRB,
-       registers of a node without an initiator, regulator registers without
-       regulators. After traffic with decode errors, per-class completed
+       registers of a node without an initiator, and all six regulator
+       registers of every initiator (zero at reset, every field read back, zero
+       without regulators). After traffic with decode errors, per-class completed
        counts and error counts against the model, latency sum and maximum
        against the port figures, interrupt enable and clear.
      - Register block
@@ -218,6 +280,39 @@ Cases
        clock crossing, the four-entry crossing FIFO may be accepted. Every
        response is then checked.
      - 64 reads and 32 writes outstanding per initiator
+   * - ``regulator_modes``
+     - 2x2
+     - One initiator sends 128-byte bulk reads and writes to the HBM port and
+       64-byte latency reads to the host, with 20% backpressure. It measures
+       the free bulk rate, then sets limit mode (bulk RATE 64 and DEPTH 512,
+       latency RATE 32 and DEPTH 0), rewrites the bulk setting to RATE 160 and
+       DEPTH 128 in mid-traffic, sets RATE 0, then soft mode, then disables
+       the bucket, for 2,500 cycles each. Each limited class must reach 80% of
+       its RATE (or of the free rate if lower), the bulk class must complete
+       nothing in the last 1,500 cycles at RATE 0 while the latency class keeps
+       its rate, and soft mode and a disabled bucket must reach 80% of the free
+       rate. The budget check covers the upper bound. In the minimum build
+       every phase must reach 80% of the free rate and the registers read zero.
+     - Regulator limit and soft mode, a setting rewritten in mid-traffic
+   * - ``regulator_reset``
+     - 2x2
+     - Every initiator runs both classes under limit mode. The network and
+       every tile are reset in mid-traffic, reads are presented from the first
+       cycle after it, and all regulator registers are read from the first
+       network cycle after it and must be zero. Bulk RATE 16 and DEPTH 2048 are
+       then enabled. At least 1,536 bytes must complete in the first 400
+       cycles, because ENABLE fills the bucket, and at least 0.8 bytes per
+       cycle afterwards.
+     - Regulators across a network reset, access in the first cycle after it
+   * - ``regulator_same_id_order``
+     - 2x2
+     - With bulk RATE 16, DEPTH 256 and an escalation time of 1,000, the HBM
+       subordinate stops accepting. A 256-byte write empties the bucket, then
+       two 64-byte writes with one ID and address leave 300 cycles apart, the
+       first below DEPTH/2 (urgency 1) and the second above it (urgency 2).
+       Once the subordinate resumes, their B responses must keep AW order and
+       a read must return the second write's data.
+     - Same-ID order at a target that serves higher urgency first
    * - ``same_id_reverse_hbm``
      - 6x6
      - Same-ID reads to two HBM ports, the first 300 cycles slower, so the
@@ -237,6 +332,51 @@ Cases
        same port with bulk traffic. The figure is the difference of the two
        99th percentiles.
      - Isolation under the aggressor scenario
+   * - ``figure_aggressor_regulated``
+     - 6x6
+     - The aggressor scenario with regulators. Every bulk aggressor has bulk
+       RATE 17 and DEPTH 256 and keeps up to 16 transactions in flight, so the
+       22 rates sum to 1.1 times the port's data rate. The compute tile next to the victim, away from the port, is a
+       third tenant that sends latency-class reads and writes to the port as
+       fast as its latency bucket allows (RATE 32, DEPTH 128). The victim has
+       latency RATE 256 and DEPTH 1024. The same 16-cycle target applies.
+       Default build only.
+     - Isolation with regulators, a latency-class aggressor held by its bucket
+   * - ``figure_hotspot``
+     - 6x6
+     - The 24 compute initiators read 128-byte bursts from the HBM port at node
+       6, up to 24 each in flight, with 10% backpressure on AR and R. Tenants
+       1, 2 and 3 take turns in compute order with bulk RATE 22, 15 and 8
+       (DEPTH 256, limit mode, escalation time 32). The rates sum to 360 bytes
+       per 16 cycles, 22.5 bytes per cycle, against a port data rate of 21.3
+       (one 256-bit beat per tile cycle, and 2 tile cycles per 3 network
+       cycles). After 500 cycles of warm-up, the bytes each initiator
+       completes in 20,000 cycles must be within 10% of its configured share.
+       Default build only.
+     - Hotspot share
+   * - ``figure_hotspot_no_escalation``
+     - 6x6
+     - ``figure_hotspot`` with an escalation time of 0. Default build only.
+     - Hotspot share without urgency escalation
+   * - ``slow_target``
+     - 6x6
+     - Tenant A at node (1,2) streams 128-byte bulk writes, up to 32 in
+       flight, to its own compute tile at (4,2), whose subordinate accepts one
+       W beat every 100 tile cycles. Tenant B at (2,2) keeps 4 bulk reads and
+       writes of 128 bytes in flight to the HBM port at (5,2), so its requests
+       share A's links and VC from (2,2) to (4,2). B runs 2,500 cycles alone,
+       then 6,000 beside A. STALL_LIMIT is 300, so a write
+       that takes 600 cycles at the subordinate blocks the intake for longer
+       than the limit, while the W beats every 150 cycles keep the no-progress
+       count from reaching it. Each fence is cleared 500 cycles after it is
+       seen. No transaction of B may take longer than its unloaded maximum plus
+       4 times STALL_LIMIT plus 256 cycles, and the HBM port must never be
+       fenced. Four is the number of A's 5-flit packets that can be ahead of a
+       request of B (one at the intake and three in the 4-flit VC buffers and
+       landing slots of routers (3,2) and (4,2)), each of which the intake
+       takes within the stall limit, and 256 cycles cover the drain.
+     - Intake condition of the target fence, the wait bound beside a slow
+       target, no fence of a healthy target
 
 In ``registers`` the block's latency sum and maximum must not exceed the
 figures measured at the port (plus 2 cycles per transaction for rounding),
@@ -258,6 +398,23 @@ Target figures
    * - ``isolation_p99_delta``
      - ``figure_aggressor``
      - at most 16 cycles
+   * - ``isolation_p99_delta_regulated``
+     - ``figure_aggressor_regulated``
+     - at most 16 cycles
+   * - ``hotspot_share_error``
+     - ``figure_hotspot``
+     - at most 10% from every configured share
+   * - ``hotspot_share_error_no_escalation``
+     - ``figure_hotspot_no_escalation``
+     - at most 10% from every configured share
+   * - ``slow_target_b_latency_max``
+     - ``slow_target``
+     - at most B's unloaded maximum plus 1,456 cycles
+
+``slow_target`` also prints B's 99th percentile and throughput beside the
+slow target and alone, and the number of fences, without a target. The error
+of a share is ``|measured / configured - 1|``, where the measured share is an
+initiator's completed bytes over the total of the 24.
 
 Cover points
 ------------
@@ -293,6 +450,13 @@ Cover points
        ``reset_tile_initiator``, ``reset_tile_target``
    * - Target fenced and cleared
      - ``target_fence``
+   * - Target fenced by the intake condition while it still makes progress
+     - ``slow_target``
+   * - Regulator in limit mode, DEPTH 0, RATE 0, soft mode, disabled, and a
+       setting rewritten in mid-traffic
+     - ``regulator_modes``
+   * - Regulator bucket filled by ENABLE after a network reset
+     - ``regulator_reset``
    * - Same-ID responses from two targets in reverse order
      - ``same_id_reverse_hbm``
    * - Error log overflow and clear, interrupt enables
@@ -350,10 +514,8 @@ stop at a turn, a bypass cut short onto the last free landing slot) are not
 visible at the ports. They belong to the router and mesh testbenches and the
 proofs, and the top-level cases only exercise them as random traffic.
 
-The hotspot share needs the QoS regulators, which are not built, so no hotspot
-figure is printed. The ``hotspot`` pattern of the command line runs, but it
-reports throughput and latency only. Regulator budgets are not in the model yet,
-and no case holds a read back in an empty token bucket.
+Urgency is not visible at the ports. The cases check only its effect on the
+hotspot share and the isolation figures.
 
 The zero-load latency is defined from the first setup cycle at the source
 router to the write into the destination router's buffer, which the ports do

@@ -8,8 +8,13 @@ HARNESS_VFLAGS := --unroll-count 4 --unroll-stmts 100 -fno-inline
 HARNESS_CASES_2X2 := random_traffic decode_error_order firewall_write_midburst \
   firewall_write_wstall firewall_read_held exclusive_pairs reset_noc_idle \
   reset_noc_tiles_traffic reset_tile_initiator reset_tile_target target_fence registers \
-  outstanding_limits
-HARNESS_CASES_6X6 := same_id_reverse_hbm figure_uniform figure_aggressor
+  outstanding_limits regulator_modes regulator_reset regulator_same_id_order
+HARNESS_CASES_6X6 := figure_hotspot figure_hotspot_no_escalation slow_target figure_uniform \
+  figure_aggressor figure_aggressor_regulated same_id_reverse_hbm
+# The minimum build has no regulators, so the cases that configure them do not apply
+ifeq ($(BUILD),min)
+  HARNESS_CASES_6X6 := $(filter-out figure_hotspot% figure_aggressor_regulated,$(HARNESS_CASES_6X6))
+endif
 
 TEST_TARGETS += test-top
 .PHONY: test-top harness FORCE_HARNESS
@@ -50,6 +55,8 @@ test-top: $(BUILD_DIR)/harness/2x2/wp_harness $(BUILD_DIR)/harness/6x6/wp_harnes
 	for c in $(HARNESS_CASES_2X2) $(HARNESS_CASES_6X6); do \
 	  log=$(BUILD_DIR)/harness/$$c.log; \
 	  grep '^FIGURE ' $$log || true; \
+	  case " $(HARNESS_CASES_6X6) " in *" $$c "*) \
+	    sed -n "s/.* \([0-9.]*\) s wall time$$/test-top: $$c took \1 s on 6x6/p" $$log;; esac; \
 	  if [ "$$(cat $(BUILD_DIR)/harness/$$c.result 2>/dev/null)" = 0 ] && grep -q "^PASS $$c" $$log; then \
 	    echo "PASS top_$$c"; \
 	  else \

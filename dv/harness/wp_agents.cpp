@@ -13,6 +13,25 @@ static std::string hex(uint64_t value) {
   return out.str();
 }
 
+static bool same_ax(const Ax& a, const Ax& b) {
+  return a.id == b.id && a.addr == b.addr && a.len == b.len && a.size == b.size && a.burst == b.burst &&
+         a.lock == b.lock && a.cache == b.cache && a.prot == b.prot && a.qos == b.qos;
+}
+
+static bool same_w(const WBeat& a, const WBeat& b, uint32_t bytes) {
+  return a.strb == b.strb && a.last == b.last && std::equal(a.data, a.data + bytes, b.data);
+}
+
+// A VALID that the block raised must stay high with the same payload until its handshake
+template <typename Beat, typename Same>
+static void check_held(Harness& h, std::unique_ptr<Beat>& waiting, bool valid, bool ready, const Beat& beat,
+                       Same same, const std::string& what) {
+  if (waiting && !valid) h.model->mismatch(what + " VALID fell before its handshake");
+  else if (waiting && !same(*waiting, beat)) h.model->mismatch(what + " payload changed while VALID waited");
+  if (valid && !ready) waiting = std::make_unique<Beat>(beat);
+  else waiting.reset();
+}
+
 // Manager
 
 Manager::Manager(Harness& harness, int node, PortRef port, uint64_t seed)
@@ -91,8 +110,18 @@ void Manager::sample() {
                          (w_ready ? " WREADY" : "") + (b_valid ? " BVALID" : "") +
                          (ar_ready ? " ARREADY" : "") + (r_valid ? " RVALID" : ""));
     }
+    r_waiting_.reset();
+    b_waiting_.reset();
     return;
   }
+  uint32_t bytes = layout.data_bytes;
+  check_held(h_, r_waiting_, r_valid, r_ready_, layout.get_r(rsp, base + layout.rsp_r),
+             [bytes](const RBeat& a, const RBeat& b) {
+               return a.id == b.id && a.resp == b.resp && a.last == b.last && std::equal(a.data, a.data + bytes, b.data);
+             },
+             where + ": R");
+  check_held(h_, b_waiting_, b_valid, b_ready_, layout.get_b(rsp, base + layout.rsp_b),
+             [](const BBeat& a, const BBeat& b) { return a.id == b.id && a.resp == b.resp; }, where + ": B");
 
   // Address handshakes
   if (ar_valid_ && ar_ready) {
@@ -343,8 +372,16 @@ void Subordinate::sample() {
                          (w_valid ? " WVALID" : "") + (b_ready ? " BREADY" : "") +
                          (ar_valid ? " ARVALID" : "") + (r_ready ? " RREADY" : ""));
     }
+    ar_waiting_.reset();
+    aw_waiting_.reset();
+    w_waiting_.reset();
     return;
   }
+  uint32_t bytes = layout.data_bytes;
+  check_held(h_, ar_waiting_, ar_valid, ar_ready_, layout.get_ax(req, base + layout.req_ar), same_ax, where + ": AR");
+  check_held(h_, aw_waiting_, aw_valid, aw_ready_, layout.get_ax(req, base + layout.req_aw), same_ax, where + ": AW");
+  check_held(h_, w_waiting_, w_valid, w_ready_, layout.get_w(req, base + layout.req_wd),
+             [bytes](const WBeat& a, const WBeat& b) { return same_w(a, b, bytes); }, where + ": W");
 
   // Requests
   auto latency = [&](const Ax& ax) {
@@ -371,7 +408,10 @@ void Subordinate::sample() {
     writes_.push_back(entry);
   }
   // W beats may lead their AW, so they queue until a write takes them
-  if (w_valid && w_ready_) early_w_.push_back(layout.get_w(req, base + layout.req_wd));
+  if (w_valid && w_ready_) {
+    early_w_.push_back(layout.get_w(req, base + layout.req_wd));
+    if (w_interval) w_next_ = now_ + w_interval - 1;
+  }
   while (!early_w_.empty()) {
     ReqP target;
     for (auto& entry : writes_) {
@@ -420,7 +460,7 @@ void Subordinate::drive() {
   } else {
     ar_ready_ = !stopped && rng_.chance(p_ready);
     aw_ready_ = !stopped && rng_.chance(p_ready);
-    w_ready_ = !stopped && rng_.chance(p_ready);
+    w_ready_ = !stopped && rng_.chance(p_ready) && now_ >= w_next_;
 
     // Pick a read: highest AxQOS among ready heads of their IDs
     if (!r_current_ && !stopped && !hold_responses) {

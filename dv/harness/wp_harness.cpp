@@ -215,7 +215,7 @@ void Harness::set_noc_reset(bool asserted) {
   if (asserted) noc_reset_tick_ = tick;
   top_->rst_noc_n = !asserted;
   if (asserted) {
-    model->network_reset(tick);
+    model->network_reset(tick, noc_cycle);
     fw_shadow_ = FwState();
   }
   eval();
@@ -303,6 +303,25 @@ void Harness::set_threshold(int node, uint32_t threshold) {
   model->set_threshold(node, threshold);
 }
 
+// Write RATE, DEPTH, then CTRL of one class, each a setting in force from its write
+void Harness::set_regulator(int node, int tclass, const RegSetting& setting) {
+  uint16_t base = static_cast<uint16_t>(0x1000 + node * 0x100 + (tclass == 0 ? 0x20 : 0x30));
+  RegSetting now = model->regulator(node, tclass);
+  auto apply = [&] {
+    if (topo.has_regulators) model->regulator_write(node, tclass, noc_cycle, now);
+  };
+  reg_write(base + 0x0, setting.rate);
+  now.rate = setting.rate;
+  apply();
+  reg_write(base + 0x4, setting.depth);
+  now.depth = setting.depth;
+  apply();
+  reg_write(base + 0x8, static_cast<uint32_t>(setting.enable) | (static_cast<uint32_t>(setting.soft) << 1) |
+                            (setting.escalate << 16));
+  now = setting;
+  apply();
+}
+
 // Transactions
 
 TxnP Harness::make(int node, bool write, uint64_t addr, uint32_t len, uint32_t size,
@@ -360,7 +379,7 @@ bool Harness::wait_node_idle(int node, uint64_t max_cycles) {
 
 void Harness::record(const TxnP& txn) {
   done_log.push_back({txn->node, txn->tclass, txn->write, txn->noc_done - txn->noc_issue,
-                      model->flits_of(txn), txn->noc_done});
+                      model->flits_of(txn), txn->noc_issue, txn->noc_done, model->bytes_of(txn)});
 }
 
 void Harness::check(bool condition, const std::string& text) {

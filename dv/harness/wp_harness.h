@@ -1,6 +1,7 @@
 // Woodpecker-NoC top-level harness
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <deque>
 #include <functional>
@@ -188,6 +189,16 @@ struct FwState {
 // Outcome of one chunk as the model predicts it
 enum Verdict { kYes, kNo, kMaybe };
 
+// Regulator settings of one initiator and class, as written
+struct RegSetting {
+  uint32_t rate = 0;  // bytes per 16 network cycles
+  uint32_t depth = 0;
+  bool enable = false;
+  bool soft = false;
+  uint32_t escalate = 0;
+  bool limits() const { return enable && !soft; }
+};
+
 // Reference model: memory contents, ordering, address map, firewall, errors, resets
 class Model {
  public:
@@ -200,10 +211,16 @@ class Model {
   int class_of(int node, uint32_t qos) const { return qos >= threshold_[node] ? 0 : 1; }
   void fw_write(uint64_t tick, const FwState& state);
   const FwState& fw_now() const { return fw_history_.back().second; }
-  void network_reset(uint64_t tick);
+  void network_reset(uint64_t tick, uint64_t cycle);
+
+  // Regulator settings in force from a network cycle on
+  void regulator_write(int node, int tclass, uint64_t cycle, const RegSetting& setting);
+  const RegSetting& regulator(int node, int tclass) const { return regulators_[node][tclass].back().second; }
+  void check_budgets(uint64_t cycle);
+  uint64_t budget_windows() const { return budget_windows_; }
 
   // Target disruptions (tile reset, fence, stopped subordinate)
-  void disrupt_begin(int node, uint64_t tick);
+  void disrupt_begin(int node, uint64_t tick, bool certain = true);
   void disrupt_end(int node, uint64_t tick);
   void set_error_page(uint64_t page) { error_pages_.insert(page); }
 
@@ -220,6 +237,7 @@ class Model {
   std::vector<std::string>& mismatches() { return mismatches_; }
   void mismatch(const std::string& text);
   uint64_t flits_of(const TxnP& txn) const;
+  uint64_t bytes_of(const TxnP& txn) const;
   static uint8_t initial_byte(uint64_t addr);
 
  private:
@@ -240,6 +258,16 @@ class Model {
     TxnP txn;
     std::vector<uint64_t> bytes;  // byte addresses written, for writes
   };
+  struct Span {
+    uint64_t from;
+    uint64_t to;
+    bool certain;  // the target refuses every request, not only some
+  };
+  struct Injected {
+    uint64_t issue;  // network cycles
+    uint64_t done;
+    uint64_t bytes;
+  };
 
   std::vector<std::set<uint8_t>> chunk_codes(const TxnP& txn, uint64_t tick, int target,
                                              std::vector<Verdict>& fw_ok, bool& decerr);
@@ -256,7 +284,7 @@ class Model {
   std::vector<int> tenant_;
   std::vector<uint32_t> threshold_;
   std::vector<std::pair<uint64_t, FwState>> fw_history_;
-  std::map<int, std::vector<std::pair<uint64_t, uint64_t>>> disrupt_;
+  std::map<int, std::vector<Span>> disrupt_;
   std::set<uint64_t> error_pages_;
   std::unordered_map<uint64_t, std::vector<Entry>> memory_;
   std::map<int, std::map<uint32_t, Resv>> monitor_;
@@ -264,6 +292,9 @@ class Model {
   std::vector<std::vector<uint64_t>> completed_;
   std::vector<uint64_t> errors_;
   std::vector<std::string> mismatches_;
+  std::vector<std::vector<std::vector<std::pair<uint64_t, RegSetting>>>> regulators_;
+  std::vector<std::vector<std::vector<Injected>>> injected_;
+  uint64_t budget_windows_ = 0;
   uint64_t seq_ = 0;
   uint64_t inject_bound_ = 0;
   uint64_t exclusives_ = 0;
@@ -276,7 +307,9 @@ struct DoneRecord {
   bool write;
   uint64_t latency;  // network cycles, handshake to last response beat
   uint64_t flits;
+  uint64_t noc_issue;
   uint64_t noc_done;
+  uint64_t bytes;  // bytes the regulator spends
 };
 
 // Port words of one array element
@@ -322,6 +355,8 @@ class Manager {
   TxnP r_current_;
   bool ar_valid_ = false, aw_valid_ = false, w_valid_ = false;
   bool r_ready_ = false, b_ready_ = false;
+  std::unique_ptr<RBeat> r_waiting_;  // R beat shown and not taken
+  std::unique_ptr<BBeat> b_waiting_;
   size_t outstanding_ = 0;
 };
 
@@ -338,6 +373,7 @@ class Subordinate {
   double p_valid = 0.85;
   bool stopped = false;
   bool hold_responses = false;
+  uint32_t w_interval = 0;  // tile cycles between accepted W beats, 0 for none
   std::set<uint64_t> error_pages;
   uint64_t reads_served = 0;
   uint64_t writes_served = 0;
@@ -364,6 +400,7 @@ class Subordinate {
   PortRef port_;
   Rng rng_;
   uint64_t now_ = 0;
+  uint64_t w_next_ = 0;
   uint64_t seq_ = 0;
   std::unordered_map<uint64_t, uint8_t> mem_;
   std::map<uint32_t, std::pair<uint64_t, uint32_t>> monitor_;
@@ -375,6 +412,9 @@ class Subordinate {
   ReqP b_current_;
   bool ar_ready_ = false, aw_ready_ = false, w_ready_ = false;
   bool r_valid_ = false, b_valid_ = false;
+  std::unique_ptr<Ax> ar_waiting_;  // request beats shown and not taken
+  std::unique_ptr<Ax> aw_waiting_;
+  std::unique_ptr<WBeat> w_waiting_;
 };
 
 // APB4 driver of the register block
@@ -456,6 +496,7 @@ class Harness {
   void fw_enable(bool enable);
   void set_tenant(int node, int tenant);
   void set_threshold(int node, uint32_t threshold);
+  void set_regulator(int node, int tclass, const RegSetting& setting);
 
   // Transactions
   TxnP make(int node, bool write, uint64_t addr, uint32_t len, uint32_t size, uint32_t burst,

@@ -317,8 +317,13 @@ Model::Model(const Topology& topo)
       tenant_(topo.nodes(), 0),
       threshold_(topo.nodes(), 8),
       completed_(topo.nodes(), std::vector<uint64_t>(2, 0)),
-      errors_(topo.nodes(), 0) {
+      errors_(topo.nodes(), 0),
+      regulators_(topo.nodes(), std::vector<std::vector<std::pair<uint64_t, RegSetting>>>(2)),
+      injected_(topo.nodes(), std::vector<std::vector<Injected>>(2)) {
   fw_history_.push_back({0, FwState()});
+  for (auto& node : regulators_) {
+    for (auto& history : node) history.push_back({0, RegSetting()});
+  }
 }
 
 uint8_t Model::initial_byte(uint64_t addr) {
@@ -349,20 +354,104 @@ std::string Model::describe(const TxnP& txn) const {
 
 void Model::fw_write(uint64_t tick, const FwState& state) { fw_history_.push_back({tick, state}); }
 
-void Model::network_reset(uint64_t tick) {
+void Model::network_reset(uint64_t tick, uint64_t cycle) {
   fw_write(tick, FwState());
   std::fill(tenant_.begin(), tenant_.end(), 0);
   std::fill(threshold_.begin(), threshold_.end(), 8);
   monitor_.clear();
+  for (int node = 0; node < topo_.nodes(); ++node) {
+    for (int tclass = 0; tclass < 2; ++tclass) regulator_write(node, tclass, cycle, RegSetting());
+  }
 }
 
-void Model::disrupt_begin(int node, uint64_t tick) { disrupt_[node].push_back({tick, kNever}); }
+void Model::regulator_write(int node, int tclass, uint64_t cycle, const RegSetting& setting) {
+  regulators_[node][tclass].push_back({cycle, setting});
+}
+
+// Regulator budgets. A packet enters the mesh between the AR or AW handshake and the
+// response, so the bytes of the transactions that lie wholly inside a window certainly
+// entered in it. In limit mode they must fit in DEPTH + RATE * W / 16 + 128 bytes.
+// The budget of each window starts full at DEPTH and refills without the DEPTH cap,
+// because the true injection times are not seen and a cap could charge a packet to a
+// later window than the one it entered in.
+struct Budget {
+  int64_t balance;  // 1/16 byte
+  int64_t rate;
+  Budget(const RegSetting& setting) : balance(16 * static_cast<int64_t>(setting.depth)), rate(setting.rate) {}
+  void refill(uint64_t cycles) { balance += rate * static_cast<int64_t>(cycles); }
+  void spend(uint64_t bytes) { balance -= 16 * static_cast<int64_t>(bytes); }
+  bool overdrawn() const { return balance < -16 * 128; }
+};
+
+void Model::check_budgets(uint64_t cycle) {
+  // Settings reach the regulator a few cycles after the APB access
+  const uint64_t settle = 8;
+  static const char* names[] = {"latency", "bulk"};
+  for (int node = 0; node < topo_.nodes(); ++node) {
+    for (int tclass = 0; tclass < 2; ++tclass) {
+      const auto& history = regulators_[node][tclass];
+      std::vector<Injected> records = injected_[node][tclass];
+      std::sort(records.begin(), records.end(),
+                [](const Injected& a, const Injected& b) { return a.done < b.done; });
+      for (size_t period = 0; period < history.size(); ++period) {
+        const RegSetting& setting = history[period].second;
+        if (!setting.limits()) continue;
+        uint64_t from = history[period].first + settle;
+        uint64_t to = period + 1 < history.size() ? history[period + 1].first : cycle;
+        std::vector<Injected> inside;
+        for (const Injected& record : records) {
+          if (record.issue >= from && record.done < to && record.bytes) inside.push_back(record);
+        }
+        int reported = 0;
+        std::set<uint64_t> starts;
+        for (const Injected& record : inside) starts.insert(record.issue);
+        for (uint64_t start : starts) {
+          // Walk every window that opens at this handshake, in order of completion, and keep the worst
+          Budget budget(setting);
+          uint64_t now = start;
+          uint64_t spent = 0;
+          int64_t worst_balance = 0;
+          uint64_t worst_spent = 0;
+          uint64_t worst_window = 0;
+          for (const Injected& record : inside) {
+            if (record.issue < start) continue;
+            budget.refill(record.done + 1 - now);
+            now = record.done + 1;
+            budget.spend(record.bytes);
+            spent += record.bytes;
+            ++budget_windows_;
+            if (budget.overdrawn() && budget.balance < worst_balance) {
+              worst_balance = budget.balance;
+              worst_spent = spent;
+              worst_window = record.done + 1 - start;
+            }
+          }
+          if (worst_spent && reported++ < 20) {
+            mismatch("regulator budget exceeded: node " + std::to_string(node) + " " + names[tclass] +
+                     " class injected " + std::to_string(worst_spent) + " bytes in the " +
+                     std::to_string(worst_window) + " cycles from " + std::to_string(start) + ", limit " +
+                     std::to_string(setting.depth + setting.rate * worst_window / 16 + 128) + " (RATE " +
+                     std::to_string(setting.rate) + ", DEPTH " + std::to_string(setting.depth) + ")");
+          }
+        }
+        if (reported > 20) {
+          mismatch("regulator budget: node " + std::to_string(node) + " " + names[tclass] + " class exceeded from " +
+                   std::to_string(reported - 20) + " more window starts");
+        }
+      }
+    }
+  }
+}
+
+void Model::disrupt_begin(int node, uint64_t tick, bool certain) {
+  disrupt_[node].push_back({tick, kNever, certain});
+}
 
 void Model::disrupt_end(int node, uint64_t tick) {
   auto& spans = disrupt_[node];
   for (auto it = spans.rbegin(); it != spans.rend(); ++it) {
-    if (it->second == kNever) {
-      it->second = tick;
+    if (it->to == kNever) {
+      it->to = tick;
       return;
     }
   }
@@ -387,8 +476,8 @@ Verdict Model::target_verdict(int node, uint64_t lo, uint64_t hi) const {
   if (it == disrupt_.end()) return kYes;
   Verdict verdict = kYes;
   for (const auto& span : it->second) {
-    if (hi < span.first || lo > span.second) continue;
-    if (lo >= span.first && hi <= span.second) return kNo;
+    if (hi < span.from || lo > span.to) continue;
+    if (span.certain && lo >= span.from && hi <= span.to) return kNo;
     verdict = kMaybe;
   }
   return verdict;
@@ -677,6 +766,7 @@ void Model::complete(const TxnP& txn, uint64_t tick) {
   else check_read(txn, tick, target);
   live_.erase(txn->uid);
   ++completed_[txn->node][txn->tclass];
+  injected_[txn->node][txn->tclass].push_back({txn->noc_issue, txn->noc_done, bytes_of(txn)});
 }
 
 // An orphaned write may still land while the fabric drains
@@ -689,6 +779,20 @@ void Model::abandon(const TxnP& txn, uint64_t tick) {
     }
   }
   live_.erase(it);
+}
+
+// Bytes the regulator spends, the sum of every chunk's (len + 1) << size. A transaction with
+// an error response may have had chunks answered locally, so it counts nothing, which only
+// loosens the budget check.
+uint64_t Model::bytes_of(const TxnP& txn) const {
+  if (txn->write) {
+    if (txn->b.resp != kOkay && txn->b.resp != kExOkay) return 0;
+  } else {
+    for (const RBeat& r : txn->r) {
+      if (r.resp != kOkay && r.resp != kExOkay) return 0;
+    }
+  }
+  return static_cast<uint64_t>(txn->ax.beats()) << txn->ax.size;
 }
 
 uint64_t Model::flits_of(const TxnP& txn) const {

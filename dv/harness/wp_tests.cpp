@@ -1,5 +1,6 @@
 // Woodpecker-NoC top-level tests
 #include <algorithm>
+#include <chrono>
 #include <cmath>
 #include <cstdio>
 #include <cstring>
@@ -28,6 +29,7 @@ constexpr uint16_t kNodeErrAddrHi = 0x14;
 constexpr uint16_t kNodeErrInfo = 0x18;
 constexpr uint16_t kNodeErrCount = 0x1C;
 constexpr uint16_t kNodeLatRate = 0x20;
+constexpr uint16_t kNodeBulkRate = 0x30;
 constexpr uint16_t kNodeLatCompleted = 0x40;
 constexpr uint16_t kNodeBulkCompleted = 0x60;
 
@@ -690,6 +692,23 @@ void test_target_fence(Harness& h) {
   h.wait_idle(20000);
 }
 
+// Check the regulator registers, zero at reset and read back, or zero without regulators
+void check_regulator_registers(Harness& h, int node) {
+  static const uint16_t offsets[] = {0x20, 0x24, 0x28, 0x30, 0x34, 0x38};
+  static const uint32_t values[] = {0xBEEF, 0xABCDE, 0x0ABC0003, 0x1234, 0x54321, 0x05A50002};
+  for (int i = 0; i < 6; ++i) {
+    uint16_t addr = node_reg(node, offsets[i]);
+    uint32_t value = h.reg_read(addr);
+    h.check(value == 0, "regulator register " + hex(addr) + " reads " + hex(value) + " after reset");
+    h.reg_write(addr, values[i]);
+    value = h.reg_read(addr);
+    uint32_t expected = h.topo.has_regulators ? values[i] : 0;
+    h.check(value == expected, "regulator register " + hex(addr) + " reads " + hex(value) + " after writing " +
+                                   hex(values[i]) + ", expected " + hex(expected));
+  }
+  for (int i = 5; i >= 0; --i) h.reg_write(node_reg(node, offsets[i]), 0);
+}
+
 void test_registers(Harness& h) {
   bring_up(h);
   bool err = false;
@@ -710,13 +729,12 @@ void test_registers(Harness& h) {
   for (int node = 0; node < h.topo.nodes(); ++node) {
     if (h.topo.has_initiator(node)) {
       h.check(h.reg_read(node_reg(node, kNodeThreshold)) == 8, "CLASS_THRESHOLD reset value of node " + std::to_string(node));
-      if (!h.topo.has_regulators) {
-        h.reg_write(node_reg(node, kNodeLatRate), 0x100);
-        h.check(h.reg_read(node_reg(node, kNodeLatRate)) == 0, "regulator register not zero without regulators");
-      }
+      check_regulator_registers(h, node);
     } else {
       h.reg_write(node_reg(node, kNodeTenant), 5);
       h.check(h.reg_read(node_reg(node, kNodeTenant)) == 0, "node without initiator keeps a TENANT write");
+      h.reg_write(node_reg(node, kNodeLatRate), 0x100);
+      h.check(h.reg_read(node_reg(node, kNodeLatRate)) == 0, "node without initiator keeps a LAT_RATE write");
     }
   }
 
@@ -942,8 +960,508 @@ void test_figure_uniform(Harness& h) {
   if (default_build) h.check(figure >= 0.35, "uniform saturation throughput below 0.35");
 }
 
-// Aggressor: one tenant saturates bulk traffic to an HBM port, another reads in the latency class
-void test_figure_aggressor(Harness& h) {
+// Regulators
+
+// Bounded stream of aligned transactions from one initiator in one class
+struct Stream {
+  int target = 0;
+  double write_share = 0.0;
+  uint32_t qos = 0;
+  uint32_t id_base = 0;
+  uint32_t bytes = 128;
+  size_t cap = 8;  // queued and outstanding
+  bool on = true;
+  std::vector<TxnP> live;
+};
+using StreamP = std::shared_ptr<Stream>;
+
+void start_streams(Harness& h, int node, std::vector<StreamP> streams) {
+  h.managers[node]->generator = [&h, streams](Manager& m) {
+    for (const StreamP& stream : streams) {
+      auto& live = stream->live;
+      live.erase(std::remove_if(live.begin(), live.end(), [](const TxnP& t) { return t->done || t->orphan; }),
+                 live.end());
+      while (stream->on && live.size() < stream->cap) {
+        uint32_t size = h.topo.is_narrow(m.node()) ? 3 : 5;
+        uint32_t len = stream->bytes / (1u << size) - 1;
+        uint64_t addr = h.topo.target_base(stream->target) + m.rng().range(0, 15) * 4096 + m.rng().range(0, 31) * 128;
+        bool write = m.rng().chance(stream->write_share);
+        uint32_t id = stream->id_base + static_cast<uint32_t>(m.rng().range(0, 3));
+        TxnP txn = h.make(m.node(), write, addr, len, size, kIncr, id, stream->qos, m.rng());
+        m.push(txn);
+        live.push_back(txn);
+      }
+    }
+  };
+}
+
+// Bytes per network cycle completed at one initiator in one class
+double class_rate(Harness& h, int node, int tclass, uint64_t from, uint64_t to) {
+  uint64_t bytes = 0;
+  for (const DoneRecord& record : h.done_log) {
+    if (record.node == node && record.tclass == tclass && record.noc_done >= from && record.noc_done < to) {
+      bytes += record.bytes;
+    }
+  }
+  return static_cast<double>(bytes) / static_cast<double>(to - from);
+}
+
+RegSetting regulator(uint32_t rate, uint32_t depth, bool enable = true, bool soft = false, uint32_t escalate = 0) {
+  RegSetting setting;
+  setting.rate = rate;
+  setting.depth = depth;
+  setting.enable = enable;
+  setting.soft = soft;
+  setting.escalate = escalate;
+  return setting;
+}
+
+// Limit mode, a setting rewritten in mid-traffic, RATE 0, soft mode and disable, on one initiator
+void test_regulator_modes(Harness& h) {
+  bring_up(h);
+  const Topology& topo = h.topo;
+  int node = first_compute(topo);
+  int hbm = topo.kind_node(kHbm, 0);
+  int host = topo.kind_node(kHost, 0);
+  bool regulated = topo.has_regulators;
+  backpressure(h, 0.2);
+  for (auto& sub : h.subordinates) {
+    if (!sub) continue;
+    sub->lat_min = 0;
+    sub->lat_max = 8;
+  }
+  auto bulk = std::make_shared<Stream>();
+  bulk->target = hbm;
+  bulk->write_share = 0.5;
+  bulk->cap = 12;
+  auto latency = std::make_shared<Stream>();
+  latency->target = host;
+  latency->qos = 15;
+  latency->id_base = 8;
+  latency->bytes = 64;
+  latency->cap = 4;
+  start_streams(h, node, {bulk, latency});
+
+  // Run one phase and measure both classes after the change-over
+  struct Rates {
+    double bulk;
+    double latency;
+    uint64_t from;
+    uint64_t to;
+  };
+  auto phase = [&](const char* name, uint64_t cycles) {
+    uint64_t start = h.noc_cycle;
+    h.run(cycles);
+    Rates rates{0, 0, start + 500, h.noc_cycle};
+    rates.bulk = class_rate(h, node, 1, rates.from, rates.to);
+    rates.latency = class_rate(h, node, 0, rates.from, rates.to);
+    std::printf("regulator_modes: %-8s to cycle %llu, bulk %.2f and latency %.2f bytes per cycle\n", name,
+                static_cast<unsigned long long>(h.noc_cycle), rates.bulk, rates.latency);
+    return rates;
+  };
+  auto at_least = [&](double measured, double expected, const std::string& what) {
+    h.check(measured >= 0.8 * expected,
+            what + ": " + std::to_string(measured) + " bytes per cycle, expected at least 80% of " +
+                                            std::to_string(expected));
+  };
+
+  Rates unlimited = phase("free", 2500);
+  h.check(unlimited.bulk > 12.0, "unregulated bulk stream too slow to test the regulator");
+
+  // Set limit mode, bulk at 4 bytes per cycle and latency at 2 with a DEPTH of 0
+  h.set_regulator(node, 1, regulator(64, 512));
+  h.set_regulator(node, 0, regulator(32, 0));
+  Rates limit = phase("limit", 2500);
+  at_least(limit.bulk, regulated ? std::min(4.0, unlimited.bulk) : unlimited.bulk, "bulk class in limit mode");
+  double latency_limit = regulated ? std::min(2.0, unlimited.latency) : unlimited.latency;
+  at_least(limit.latency, latency_limit, "latency class with DEPTH 0");
+  uint32_t rate = h.reg_read(node_reg(node, kNodeBulkRate));
+  uint32_t depth = h.reg_read(node_reg(node, kNodeBulkRate + 4));
+  uint32_t ctrl = h.reg_read(node_reg(node, kNodeBulkRate + 8));
+  bool read_back = regulated ? rate == 64 && depth == 512 && ctrl == 1 : rate == 0 && depth == 0 && ctrl == 0;
+  h.check(read_back, "BULK_RATE, BULK_DEPTH, BULK_CTRL read " + hex(rate) + " " + hex(depth) + " " + hex(ctrl));
+
+  // Rewrite the bulk setting in mid-traffic, faster and with a smaller DEPTH
+  h.set_regulator(node, 1, regulator(160, 128));
+  Rates rewrite = phase("rewrite", 2500);
+  at_least(rewrite.bulk, regulated ? std::min(10.0, unlimited.bulk) : unlimited.bulk, "bulk class after the rewrite");
+
+  // RATE 0 holds the bulk class once its balance falls below zero, and the latency class goes on
+  h.set_regulator(node, 1, regulator(0, 128));
+  uint64_t held_from = h.noc_cycle + 1000;
+  uint32_t stall_before = h.reg_read(node_reg(node, kNodeBulkCompleted + 0x10));
+  Rates zero = phase("rate 0", 2500);
+  uint32_t stalled = h.reg_read(node_reg(node, kNodeBulkCompleted + 0x10)) - stall_before;
+  double late_bulk = class_rate(h, node, 1, held_from, h.noc_cycle);
+  std::printf("regulator_modes: BULK_STALL rose by %u cycles at RATE 0\n", stalled);
+  if (regulated) {
+    h.check(late_bulk == 0.0,
+            "bulk class still completing " + std::to_string(late_bulk) + " bytes per cycle at RATE 0");
+    h.check(stalled >= 1500,
+            "BULK_STALL rose by only " + std::to_string(stalled) + " cycles while RATE 0 held the class");
+  } else {
+    at_least(zero.bulk, unlimited.bulk, "bulk class without regulators");
+  }
+  at_least(zero.latency, latency_limit, "latency class beside a held bulk class");
+
+  // Soft mode and a disabled bucket never hold a packet
+  h.set_regulator(node, 1, regulator(0, 128, true, true));
+  Rates soft = phase("soft", 2500);
+  at_least(soft.bulk, unlimited.bulk, "bulk class in soft mode");
+  h.set_regulator(node, 1, regulator(0, 128, false));
+  Rates off = phase("disabled", 2500);
+  at_least(off.bulk, unlimited.bulk, "bulk class with the bucket disabled");
+  bulk->on = false;
+  latency->on = false;
+  h.wait_idle(20000);
+}
+
+// Network reset in mid-traffic with regulators on, first-cycle accesses, buckets full at enable
+void test_regulator_reset(Harness& h) {
+  bring_up(h);
+  const Topology& topo = h.topo;
+  Rng rng(h.opt.seed);
+  int node = first_compute(topo);
+  int hbm = topo.kind_node(kHbm, 0);
+  int host = topo.kind_node(kHost, 0);
+  backpressure(h, 0.2);
+  std::vector<StreamP> streams;
+  for (int n = 0; n < topo.nodes(); ++n) {
+    if (!h.managers[n]) continue;
+    h.set_regulator(n, 1, regulator(64, 256, true, false, 8));
+    h.set_regulator(n, 0, regulator(48, 128));
+    auto bulk = std::make_shared<Stream>();
+    bulk->target = hbm;
+    bulk->write_share = 0.5;
+    auto latency = std::make_shared<Stream>();
+    latency->target = host;
+    latency->qos = 15;
+    latency->id_base = 8;
+    latency->cap = 2;
+    streams.push_back(bulk);
+    streams.push_back(latency);
+    start_streams(h, n, {bulk, latency});
+  }
+  h.run(1500);
+  std::printf("regulator_reset: %zu transactions completed before the reset\n", h.done_log.size());
+
+  // Reset the network with every tile in mid-traffic
+  for (auto& stream : streams) stream->on = false;
+  h.set_noc_reset(true);
+  for (int n = 0; n < topo.nodes(); ++n) h.set_tile_reset(n, true);
+  h.run(20);
+  std::vector<TxnP> first = first_cycle_accesses(h, rng);
+  for (int n = 0; n < topo.nodes(); ++n) h.set_tile_reset(n, false);
+  h.set_noc_reset(false);
+
+  // Read every regulator register from the first network cycle after the reset
+  static const uint16_t offsets[] = {0x20, 0x24, 0x28, 0x30, 0x34, 0x38};
+  int answered = 0;
+  int total = 0;
+  for (int n = 0; n < topo.nodes(); ++n) {
+    if (!h.managers[n]) continue;
+    for (uint16_t offset : offsets) {
+      uint16_t addr = node_reg(n, offset);
+      ++total;
+      h.apb->push({false, addr, 0, 0, [&h, &answered, addr](uint32_t data, bool err) {
+                     ++answered;
+                     h.check(!err && data == 0, "regulator register " + hex(addr) + " reads " + hex(data) +
+                                                    (err ? " with PSLVERR" : "") + " after the network reset");
+                   }});
+    }
+  }
+  h.run_until([&] { return answered == total; }, 2000, "regulator register reads after the reset");
+  h.wait_done(first, 5000, "first accesses after the resets");
+  for (auto& txn : first) check_resp(h, txn, kSlvErr, "access before the firewall was programmed");
+  configure(h, true);
+
+  // ENABLE from 0 to 1 fills the bucket to DEPTH, so 2 KiB leave at once before the 1 byte per cycle rate
+  h.set_regulator(node, 1, regulator(16, 2048));
+  uint64_t enabled = h.noc_cycle;
+  auto bulk = std::make_shared<Stream>();
+  bulk->target = hbm;
+  bulk->cap = 16;
+  start_streams(h, node, {bulk});
+  h.run(400);
+  double burst = class_rate(h, node, 1, enabled, h.noc_cycle) * (h.noc_cycle - enabled);
+  std::printf("regulator_reset: %.0f bytes completed in the 400 cycles after ENABLE\n", burst);
+  h.check(burst >= 1536,
+          "only " + std::to_string(burst) + " bytes in the 400 cycles after ENABLE, a full bucket holds 2048");
+  uint64_t steady = h.noc_cycle + 1000;
+  h.run(3000);
+  double rate = class_rate(h, node, 1, steady, h.noc_cycle);
+  std::printf("regulator_reset: %.2f bytes per cycle after the bucket emptied\n", rate);
+  h.check(rate >= 0.8, "bulk class below 80% of RATE 16 after the reset: " + std::to_string(rate));
+  bulk->on = false;
+  h.wait_idle(20000);
+}
+
+// Two same-ID writes to one address reach a stalled target with rising urgency. The target
+// must still issue them in AW order, so a later read sees the second write's data.
+void test_regulator_same_id_order(Harness& h) {
+  bring_up(h);
+  const Topology& topo = h.topo;
+  Rng rng(h.opt.seed);
+  int node = first_compute(topo);
+  int hbm = topo.kind_node(kHbm, 0);
+  uint64_t base = topo.target_base(hbm);
+  Subordinate& sub = *h.subordinates[hbm];
+  h.set_regulator(node, 1, regulator(16, 256, true, false, 1000));
+
+  // Stop the target, then empty the bucket with a 256-byte write of another ID
+  sub.stopped = true;
+  TxnP spend = h.make(node, true, base + 0x6000, 7, 5, kIncr, 5, 0, rng);
+  h.send(spend);
+  h.run(40);
+
+  // First write leaves below DEPTH/2 (urgency 1), the second after the bucket refilled (urgency 2)
+  TxnP first = h.make(node, true, base + 0x7000, 1, 5, kIncr, 3, 0, rng);
+  h.send(first);
+  h.run(300);
+  TxnP second = h.make(node, true, base + 0x7000, 1, 5, kIncr, 3, 0, rng);
+  h.send(second);
+  h.run(150);
+  h.check(!first->done && !second->done, "writes completed while the target was stopped");
+  sub.stopped = false;
+  h.wait_done({spend, first, second}, 3000, "writes to the stalled target");
+  h.check(second->t_done > first->t_done, "B of the second same-ID write came first");
+  TxnP read = h.make(node, false, base + 0x7000, 1, 5, kIncr, 6, 0, rng);
+  h.send(read);
+  h.wait_done({read}, 3000, "read of the twice-written address");
+  bool newest = read->r.size() == 2;
+  for (uint32_t beat = 0; beat < 2 && newest; ++beat) {
+    newest = std::equal(second->w[beat].data, second->w[beat].data + 32, read->r[beat].data);
+  }
+  h.check(newest, "read after two same-ID writes does not return the second write's data");
+}
+
+// Hotspot, where every compute initiator reads one HBM port and the bulk rates split it 22:15:8
+const uint32_t kHotspotRates[3] = {22, 15, 8};
+const uint32_t kHotspotDepth = 256;
+
+double hotspot(Harness& h, uint64_t cycles, uint32_t escalate, const char* label) {
+  bring_up(h, false);
+  const Topology& topo = h.topo;
+  int hbm = topo.kind_node(kHbm, 0);
+  std::vector<int> computes;
+  for (int node = 0; node < topo.nodes(); ++node) {
+    if (topo.kind[node] == kCompute) computes.push_back(node);
+  }
+  if (computes.size() != 24 || !topo.has_regulators) {
+    h.check(false, std::string(label) + " needs the 24 compute tiles and the regulators of the default 6x6 build");
+    return 1.0;
+  }
+  std::vector<uint32_t> rate(topo.nodes(), 0);
+  uint64_t rate_sum = 0;
+  for (size_t i = 0; i < computes.size(); ++i) {
+    int node = computes[i];
+    rate[node] = kHotspotRates[i % 3];
+    rate_sum += rate[node];
+    h.set_tenant(node, 1 + static_cast<int>(i % 3));
+    h.set_regulator(node, 1, regulator(rate[node], kHotspotDepth, true, false, escalate));
+  }
+  h.fw_region(0, 0, 0xFFFFFFF, 0xFF, 0xFF);
+  Subordinate& sub = *h.subordinates[hbm];
+  sub.lat_min = 2;
+  sub.lat_max = 10;
+  sub.p_ready = 1.0;
+  sub.p_valid = 1.0;
+  for (int node : computes) {
+    Manager& manager = *h.managers[node];
+    manager.p_valid = 0.9;
+    manager.p_r_ready = 0.9;
+    auto stream = std::make_shared<Stream>();
+    stream->target = hbm;
+    stream->cap = 24;
+    start_streams(h, node, {stream});
+  }
+  double port_rate = 32.0 * (topo.has_cdc ? 2.0 / 3.0 : 1.0);
+  std::printf("%s: 24 initiators read HBM node %d, rates sum to %llu bytes per 16 cycles (%.2f per cycle) "
+              "against a port data rate of %.2f, escalation time %u\n",
+              label, hbm, static_cast<unsigned long long>(rate_sum), rate_sum / 16.0, port_rate, escalate);
+
+  h.run(500);
+  uint64_t from = h.noc_cycle;
+  for (uint64_t done = 0; done < cycles; done += 2000) {
+    h.run(std::min<uint64_t>(2000, cycles - done));
+    std::printf("%s: cycle %llu, %zu transactions completed\n", label, static_cast<unsigned long long>(h.noc_cycle),
+                h.done_log.size());
+  }
+  uint64_t to = h.noc_cycle;
+  std::vector<uint64_t> bytes(topo.nodes(), 0);
+  uint64_t total = 0;
+  for (const DoneRecord& record : h.done_log) {
+    if (record.noc_done < from || record.noc_done >= to || topo.kind[record.node] != kCompute) continue;
+    bytes[record.node] += record.bytes;
+    total += record.bytes;
+  }
+  std::printf("%s: %llu bytes in %llu cycles, port at %.1f%% of its data rate\n", label,
+              static_cast<unsigned long long>(total), static_cast<unsigned long long>(to - from),
+              100.0 * total / (to - from) / port_rate);
+  std::printf("  node tenant RATE    bytes  share  configured  error\n");
+  double worst = 0.0;
+  for (int node : computes) {
+    double share = total ? static_cast<double>(bytes[node]) / total : 0.0;
+    double configured = static_cast<double>(rate[node]) / rate_sum;
+    double error = std::fabs(share / configured - 1.0);
+    worst = std::max(worst, error);
+    std::printf("  %4d %6d %4u %8llu %5.2f%% %9.2f%% %5.1f%%\n", node, h.model->tenant(node), rate[node],
+                static_cast<unsigned long long>(bytes[node]), 100.0 * share, 100.0 * configured, 100.0 * error);
+  }
+  for (auto& manager : h.managers) {
+    if (manager) manager->generator = nullptr;
+  }
+  for (int node : computes) h.set_regulator(node, 1, regulator(0, 0, false));
+  h.wait_idle(100000);
+  return worst;
+}
+
+void test_figure_hotspot(Harness& h) {
+  double worst = hotspot(h, std::min<uint64_t>(h.opt.cycles, 20000), 32, "figure_hotspot");
+  std::printf("FIGURE hotspot_share_error: %.1f%% worst deviation from the configured share (target at most 10%%)\n",
+              100.0 * worst);
+  h.check(worst <= 0.10, "an initiator's hotspot share is more than 10% from its configured share");
+}
+
+void test_figure_hotspot_no_escalation(Harness& h) {
+  double worst = hotspot(h, std::min<uint64_t>(h.opt.cycles, 20000), 0, "figure_hotspot_no_escalation");
+  std::printf("FIGURE hotspot_share_error_no_escalation: %.1f%% worst deviation from the configured share "
+              "(target at most 10%%)\n", 100.0 * worst);
+  h.check(worst <= 0.10, "without escalation an initiator's hotspot share is more than 10% from its configured share");
+}
+
+// Slow target, where A streams writes to its own tile, whose subordinate takes one W beat per 100
+// tile cycles, while B sends bulk requests along the same links and VC to the HBM port beyond it
+void test_slow_target(Harness& h) {
+  bring_up(h, false);
+  const Topology& topo = h.topo;
+  auto at = [&](int x, int y) { return y * topo.mesh_x + x; };
+  if (topo.mesh_x != 6 || topo.mesh_y != 6) {
+    h.check(false, "slow_target needs the 6x6 mesh");
+    return;
+  }
+  const int a = at(1, 2);
+  const int tile = at(4, 2);
+  const int b = at(2, 2);
+  const int hbm = at(5, 2);
+
+  // A write takes 600 network cycles at the slow subordinate, twice the stall limit, while
+  // its W beats come every 150, so only the intake condition can fence it. Each of the at
+  // most four packets of A ahead of a request of B (the one at the intake, and three whose
+  // flits fit in the VC buffers and landing slots of routers (3,2) and (4,2)) is taken
+  // within the stall limit, and the rest is the drain.
+  const uint32_t stall_limit = 300;
+  const uint32_t packets_ahead = 4;
+  const uint32_t drain = 256;
+  h.set_tenant(a, 1);
+  h.set_tenant(b, 2);
+  h.fw_region(0, 0, 0xFFFFFFF, 0xFF, 0xFF);
+  h.reg_write(kRegStallLimit, stall_limit);
+  auto from_b = std::make_shared<Stream>();
+  from_b->target = hbm;
+  from_b->write_share = 0.5;
+  from_b->cap = 4;
+  start_streams(h, b, {from_b});
+
+  // Figures of B's transactions issued in a window
+  struct Figures {
+    uint64_t count = 0;
+    uint64_t max = 0;
+    uint64_t p99 = 0;
+    double rate = 0.0;
+  };
+  auto figures = [&](uint64_t from, uint64_t to) {
+    Figures f;
+    std::vector<uint64_t> latencies;
+    uint64_t bytes = 0;
+    for (const DoneRecord& record : h.done_log) {
+      if (record.node != b || record.noc_issue < from || record.noc_issue >= to) continue;
+      latencies.push_back(record.latency);
+      f.max = std::max(f.max, record.latency);
+      if (record.noc_done < to) bytes += record.bytes;
+    }
+    f.count = latencies.size();
+    f.p99 = p99_of(latencies);
+    f.rate = static_cast<double>(bytes) / static_cast<double>(to - from);
+    return f;
+  };
+
+  h.run(500);
+  uint64_t from = h.noc_cycle;
+  h.run(2500);
+  Figures unloaded = figures(from, h.noc_cycle);
+  std::printf("slow_target: B alone, %llu transactions, max %llu and p99 %llu cycles, %.2f bytes per cycle\n",
+              static_cast<unsigned long long>(unloaded.count), static_cast<unsigned long long>(unloaded.max),
+              static_cast<unsigned long long>(unloaded.p99), unloaded.rate);
+
+  // A's stream starts, and the target may be fenced from now on
+  h.subordinates[tile]->w_interval = 100;
+  h.model->disrupt_begin(tile, h.tick, false);
+  auto from_a = std::make_shared<Stream>();
+  from_a->target = tile;
+  from_a->write_share = 1.0;
+  from_a->cap = 32;
+  start_streams(h, a, {from_a});
+  from = h.noc_cycle;
+  int fences = 0;
+  bool healthy_fenced = false;
+  uint64_t fenced_at = 0;
+  bool was_fenced = false;
+  while (h.noc_cycle < from + 6000) {
+    h.run(100);
+    uint32_t fenced_bits = h.reg_read(kRegFencedLo);
+    bool fenced = (fenced_bits >> tile) & 1;
+    healthy_fenced |= (fenced_bits >> hbm) & 1;
+    if (fenced && !was_fenced) {
+      ++fences;
+      fenced_at = h.noc_cycle;
+      std::printf("slow_target: target %d fenced by cycle %llu of A's stream\n", tile,
+                  static_cast<unsigned long long>(h.noc_cycle - from));
+    }
+    was_fenced = fenced;
+
+    // Clear each fence 500 cycles after it is seen, so the intake condition acts again
+    if (fenced && h.noc_cycle >= fenced_at + 500) {
+      h.reg_write(kRegFencedLo, 1u << tile);
+      was_fenced = false;
+    }
+  }
+
+  // Stop both streams and let B's last requests finish before its figures are taken, then
+  // speed up the subordinate so that A's writes drain quickly
+  uint64_t to = h.noc_cycle;
+  from_a->on = false;
+  from_b->on = false;
+  std::vector<TxnP> last_of_b = from_b->live;
+  h.wait_done(last_of_b, 20000, "B's requests issued beside the slow target");
+  h.subordinates[tile]->w_interval = 0;
+  h.wait_idle(40000);
+  h.reg_write(kRegFencedLo, 1u << tile);
+  h.model->disrupt_end(tile, h.tick);
+  Figures loaded = figures(from, to);
+
+  uint64_t bound = unloaded.max + packets_ahead * stall_limit + drain;
+  std::printf("slow_target: B beside A, %llu transactions, max %llu and p99 %llu cycles, %.2f bytes per cycle\n",
+              static_cast<unsigned long long>(loaded.count), static_cast<unsigned long long>(loaded.max),
+              static_cast<unsigned long long>(loaded.p99), loaded.rate);
+  std::printf("FIGURE slow_target_b_latency_max: %llu cycles beside a slow target, %llu alone "
+              "(bound %llu, STALL_LIMIT %u)\n",
+              static_cast<unsigned long long>(loaded.max), static_cast<unsigned long long>(unloaded.max),
+              static_cast<unsigned long long>(bound), stall_limit);
+  std::printf("FIGURE slow_target_b_p99: %llu cycles beside a slow target, %llu alone\n",
+              static_cast<unsigned long long>(loaded.p99), static_cast<unsigned long long>(unloaded.p99));
+  std::printf("FIGURE slow_target_b_throughput: %.2f bytes per cycle beside a slow target, %.2f alone\n", loaded.rate,
+              unloaded.rate);
+  std::printf("FIGURE slow_target_fences: %d in 6000 cycles\n", fences);
+  h.check(!healthy_fenced, "the HBM target was fenced because requests reached it late");
+  h.check(loaded.max <= bound, "a request of B took " + std::to_string(loaded.max) +
+                                   " cycles beside the slow target, beyond the bound of " + std::to_string(bound));
+}
+
+// Aggressor, where one tenant saturates bulk traffic to an HBM port and another reads in the
+// latency class. With regulators, every bulk aggressor has its own share of the port and a third
+// tenant sends latency-class reads and writes to the same port as fast as its bucket lets it.
+void aggressor(Harness& h, bool regulated) {
   bring_up(h, false);
   const Topology& topo = h.topo;
   int hbm = topo.kind_node(kHbm, 0);
@@ -952,16 +1470,43 @@ void test_figure_aggressor(Harness& h) {
     if (topo.kind[node] == kCompute && node / topo.mesh_x == hbm / topo.mesh_x && node % topo.mesh_x >= 2) victim = node;
   }
   if (victim < 0) victim = first_compute(topo);
-  for (int node = 0; node < topo.nodes(); ++node) {
-    if (topo.has_initiator(node)) h.set_tenant(node, node == victim ? 2 : 1);
+  int latency_aggressor = -1;
+  if (regulated) {
+    if (!topo.has_regulators) {
+      h.check(false, "figure_aggressor_regulated needs the regulators of the default build");
+      return;
+    }
+    for (int node = victim + 1; node < topo.nodes() && latency_aggressor < 0; ++node) {
+      if (topo.kind[node] == kCompute) latency_aggressor = node;
+    }
   }
-  h.fw_region(0, 0, 0xFFFFFFF, 0x06, 0x06);
+  for (int node = 0; node < topo.nodes(); ++node) {
+    if (topo.has_initiator(node)) h.set_tenant(node, node == victim ? 2 : (node == latency_aggressor ? 3 : 1));
+  }
+  h.fw_region(0, 0, 0xFFFFFFF, 0x0E, 0x0E);
   for (auto& sub : h.subordinates) {
     if (!sub) continue;
     sub->lat_min = 2;
     sub->lat_max = 2;
     sub->p_ready = 1.0;
     sub->p_valid = 1.0;
+  }
+  std::vector<int> bulk_aggressors;
+  for (int node = 0; node < topo.nodes(); ++node) {
+    if (h.managers[node] && node != victim && node != latency_aggressor && topo.kind[node] == kCompute) {
+      bulk_aggressors.push_back(node);
+    }
+  }
+
+  // Bulk rates sum to just over the port's data rate, the latency aggressor gets 2 bytes per cycle
+  if (regulated) {
+    double port_rate = 32.0 * (topo.has_cdc ? 2.0 / 3.0 : 1.0);
+    uint32_t share = static_cast<uint32_t>(std::ceil(1.05 * 16.0 * port_rate / bulk_aggressors.size()));
+    for (int node : bulk_aggressors) h.set_regulator(node, 1, regulator(share, 256, true, false, 32));
+    h.set_regulator(latency_aggressor, 0, regulator(32, 128, true, false, 32));
+    h.set_regulator(victim, 0, regulator(256, 1024, true, false, 32));
+    std::printf("aggressor: %zu bulk aggressors at RATE %u, latency aggressor node %d at RATE 32\n",
+                bulk_aggressors.size(), share, latency_aggressor);
   }
   Rng rng(h.opt.seed);
   uint64_t base = topo.target_base(hbm);
@@ -989,23 +1534,46 @@ void test_figure_aggressor(Harness& h) {
   aggressor->id_pool = 16;
   aggressor->max_queue = 64;
   aggressor->fixed_target = hbm;
-  for (int node = 0; node < topo.nodes(); ++node) {
-    if (h.managers[node] && node != victim && topo.kind[node] == kCompute) start_traffic(h, node, aggressor);
+  // With regulators the aggressors keep 16 transactions each in flight, enough to saturate the
+  // port, so the queue that drains at the end stays short
+  for (int node : bulk_aggressors) {
+    if (!regulated) {
+      start_traffic(h, node, aggressor);
+      continue;
+    }
+    auto stream = std::make_shared<Stream>();
+    stream->target = hbm;
+    stream->write_share = 0.5;
+    stream->cap = 16;
+    start_streams(h, node, {stream});
   }
+  auto urgent = std::make_shared<Traffic>(*aggressor);
+  urgent->qos_lo = 8;
+  urgent->qos_hi = 15;
+  if (latency_aggressor >= 0) start_traffic(h, latency_aggressor, urgent);
   h.run(500);
+  uint64_t started = h.noc_cycle;
   victim_phase(100);
   uint64_t loaded = p99_of(latencies);
+  uint64_t ended = h.noc_cycle;
   stop_traffic(h);
   h.wait_idle(100000);
   std::printf("aggressor: victim node %d, HBM node %d, unloaded p99 %llu, loaded p99 %llu cycles\n", victim, hbm,
               static_cast<unsigned long long>(unloaded), static_cast<unsigned long long>(loaded));
+  if (latency_aggressor >= 0) {
+    std::printf("aggressor: latency aggressor completed %.2f bytes per cycle while the victim read\n",
+                class_rate(h, latency_aggressor, 0, started, ended));
+  }
   report(h, 0, h.noc_cycle);
   int64_t delta = static_cast<int64_t>(loaded) - static_cast<int64_t>(unloaded);
   bool default_build = h.topo.hop_limit > 1;
-  std::printf("FIGURE isolation_p99_delta: %lld cycles (target at most 16%s)\n", static_cast<long long>(delta),
-              default_build ? "" : " in the default build");
+  std::printf("FIGURE isolation_p99_delta%s: %lld cycles (target at most 16%s)\n", regulated ? "_regulated" : "",
+              static_cast<long long>(delta), default_build ? "" : " in the default build");
   if (default_build) h.check(delta <= 16, "victim 99th percentile rose by more than 16 cycles");
 }
+
+void test_figure_aggressor(Harness& h) { aggressor(h, false); }
+void test_figure_aggressor_regulated(Harness& h) { aggressor(h, true); }
 
 struct Case {
   const char* name;
@@ -1029,6 +1597,13 @@ const Case kCases[] = {
     {"same_id_reverse_hbm", test_same_id_reverse},
     {"figure_uniform", test_figure_uniform},
     {"figure_aggressor", test_figure_aggressor},
+    {"regulator_modes", test_regulator_modes},
+    {"regulator_reset", test_regulator_reset},
+    {"regulator_same_id_order", test_regulator_same_id_order},
+    {"figure_hotspot", test_figure_hotspot},
+    {"figure_hotspot_no_escalation", test_figure_hotspot_no_escalation},
+    {"figure_aggressor_regulated", test_figure_aggressor_regulated},
+    {"slow_target", test_slow_target},
 };
 
 }  // namespace
@@ -1065,6 +1640,7 @@ int main(int argc, char** argv) {
     if (arg.rfind("+verilator+seed+", 0) == 0 && opt.seed == 1) opt.seed = std::strtoull(arg.c_str() + 16, nullptr, 0);
   }
 
+  auto wall_start = std::chrono::steady_clock::now();
   wp::Harness h(opt, argc, argv);
   std::string expected_size = std::to_string(h.topo.mesh_x) + "x" + std::to_string(h.topo.mesh_y);
   if (!size.empty() && size != expected_size) {
@@ -1092,12 +1668,22 @@ int main(int argc, char** argv) {
       return 2;
     }
     wp::test_figure_aggressor(h);
+  } else if (opt.pattern == "hotspot") {
+    name = "pattern_hotspot";
+    double worst = wp::hotspot(h, opt.cycles, 32, "hotspot");
+    std::printf("hotspot: worst deviation from the configured share %.1f%%\n", 100.0 * worst);
   } else {
     name = "pattern_" + opt.pattern;
     wp::run_pattern(h, opt.rate, 500, opt.cycles, opt.pattern);
   }
+
+  // Regulator budgets over the whole run
+  h.model->check_budgets(h.noc_cycle);
+  std::printf("regulator budget: %llu windows checked\n", static_cast<unsigned long long>(h.model->budget_windows()));
   int fails = h.fails();
-  std::printf("%d scoreboard mismatches, %llu cycles\n", fails, static_cast<unsigned long long>(h.noc_cycle));
+  double wall = std::chrono::duration<double>(std::chrono::steady_clock::now() - wall_start).count();
+  std::printf("%d scoreboard mismatches, %llu cycles, %.1f s wall time\n", fails,
+              static_cast<unsigned long long>(h.noc_cycle), wall);
   std::printf("%s %s\n", fails ? "FAIL" : "PASS", name.c_str());
   return fails ? 1 : 0;
 }
