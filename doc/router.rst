@@ -3,12 +3,14 @@ Router design
 
 The router (``wp_router``) moves flits through a setup cycle and a traversal
 cycle. In the setup cycle the allocator picks at most one flit per output and
-per input and registers the grant with every reservation it implies. In the
-traversal cycle the granted flit is read from its head register, crosses the
-crossbar and the link, and is written into the next input buffer at the end of
-the cycle. The ports are listed in the microarchitecture specification (Router
-pipeline). This page describes the units behind them and the rules that you
-need to verify them.
+per input, the local winner of every mesh output sends a setup request ahead of
+it, and every router registers which requests it lets pass, which it stops and
+which reservations that implies. In the traversal cycle a flit leaves its head
+register, crosses the crossbar and up to ``HOP_LIMIT`` links through the bypass
+multiplexers of the routers it passes, and is written into the input buffer of
+the router where it stops. The ports are listed in the microarchitecture
+specification (Router pipeline). This page describes the units behind them and
+the rules that you need to verify them.
 
 .. list-table::
    :header-rows: 1
@@ -16,23 +18,32 @@ need to verify them.
    * - Module
      - Contents
    * - ``wp_router_input``
-     - Four VC buffers of one input port, lookahead route, VC read multiplexer
+     - Four VC buffers of one input port, lookahead route and planned stop,
+       VC read multiplexer
    * - ``wp_router_alloc``
-     - Eligibility, aging, input and output arbitration, distance arbitration,
-       output VC ownership, grant registers
+     - Eligibility, latency hints, aging, input and output arbitration,
+       setup requests of the local winners, output VC ownership, grant
+       registers
    * - ``wp_router_prio_arb``
      - Tiered round-robin arbiter used by both allocation stages
+   * - ``wp_router_bypass``
+     - Ranking of setup requests, bypass grants, registered expectation of
+       every mesh input, hand-back of unused grants (hop limit above one only)
    * - ``wp_router_credit``
-     - Credit counters per output and VC, credit returns of the inputs
+     - Credit counters per output and VC, landing tokens, landing slots and
+       the credit and token returns of the inputs
    * - ``wp_router_xbar``
-     - 5x5 crossbar on ``flit_t``, driven by the registered grant
+     - Crossbar on ``flit_t`` over the paths XY routing can take, and one
+       bypass multiplexer per mesh output
    * - ``wp_mesh``
-     - ``MESH_X`` by ``MESH_Y`` routers, links, credit wiring and edge tie-offs
+     - ``MESH_X`` by ``MESH_Y`` routers, links, credit, token, setup-request and
+       hint wiring, edge tie-offs
 
-In this version the router runs with a hop limit of one for every value of
-``HOP_LIMIT``. The only effect of ``HOP_LIMIT`` above one is that the counters
-toward mesh neighbours start at ``mesh_credits(HOP_LIMIT)`` (three), because the
-fourth slot of every mesh input is held back as the landing slot.
+``HOP_LIMIT`` is 4 in the default build, 3 in the proof builds and 1 in the
+minimum build. With a hop limit of one no ``wp_router_bypass`` is elaborated,
+the bypass multiplexers and landing tokens are left out, every mesh input
+advertises four credits, and ``wp_mesh`` drives no setup-request or hint wires.
+The router coordinates are the constant inputs ``router_x`` and ``router_y``.
 
 Input unit
 ----------
@@ -51,24 +62,35 @@ allocator is already offered the next flit of that VC from the oldest slot. A
 flit that arrives in that cycle is offered in the next one. One VC can thus be
 granted in every cycle.
 
-The XY route is computed as the flit is written. For a head flit the input unit
+The XY route is computed as the flit arrives. For a head flit the input unit
 looks up the column and row of ``dst`` in a constant table and compares them
-with the router's own coordinates: east or west until the column matches, then
-north or south, then local. A destination outside the mesh is sent to the local
-port. The route is stored with the flit as a one-hot port mask, so the
-allocator reads it directly in the next cycle. A head that is not also a tail
-sets the held route and urgency of its VC, body flits take both from there,
-and the tail clears them.
+with the router's coordinates: east or west until the column matches, then
+north or south, then local. A destination outside the mesh is sent to the
+local port. The planned stop is computed beside it as the distance to the
+router where the flit turns or arrives, capped at ``HOP_LIMIT`` (``hops``, 0
+for the local port). Route and ``hops`` are stored with the flit, so the
+allocator reads them directly in the next cycle.
+
+A head that is not also a tail sets the held route, ``hops`` and urgency of its
+VC, body flits take all three from there, and the tail clears them. This
+happens for every flit seen on the input, including a flit that passes in
+bypass and is not written. A body flit cut short at a router where its head
+passed therefore leaves on the straight-through output. An input writes an
+arriving flit unless its registered decision lets that flit pass.
 
 Allocation
 ----------
 
-A flit at the head of a VC requests its output when it has a credit for that
-output VC and, for a head flit, the output VC is not held. A body flit always
-finds the output VC held by its own packet. Allocation is separable and takes
-one cycle. First every input picks one of its requesting VCs, then every
-output picks one of the inputs whose pick routes to it. Both stages use the
-same order:
+A flit at the head of a VC is eligible when it holds the resource of its first
+hop and, for a head flit, the output VC is not held. The resource is the
+landing token of the next router's input VC when ``hops`` is above 1 and the
+token is here, and a credit otherwise. A flit that plans to pass the next router
+but finds no token is offered with ``hops`` of 1 if it has a credit. A body flit
+always finds the output VC held by its own packet.
+
+Allocation is separable and takes one cycle. First every input picks one of its
+requesting VCs, then every output picks one of the inputs whose pick routes to
+it. Both stages use the same order:
 
 #. The rotation pick. Among all aged requests of the router, a round-robin
    pointer over the 20 input VCs picks one a cycle ahead, and the pick is
@@ -87,33 +109,30 @@ Each arbiter ranks its requests by these tiers with pairwise comparisons made
 in parallel, and the round robin then chooses among the requests that no other
 request outranks.
 
-Waiting age enters the order through the aged bit and the rotation pick. Below
-them the order is plain round robin.
+The winner of each mesh output is the local winner. It drives ``rtr_link_ssr``
+on that output in the same cycle (``hops``, VC, head, tail and aged bit) and is
+granted only if the bypass control ranks it first on its link. The winner of
+the local output is always granted.
 
-The output winner then goes through the distance arbitration, which compares
-candidates aged first and nearest first. The local winner is the candidate at
-distance 0, and with a hop limit of one it is the only candidate, so it always
-wins. The setup requests of the bypass control join this stage as candidates at
-distance 1 to 3.
-
-When the grant is registered, the credit of the output VC is spent, a head
-that is not a tail claims the output VC, a tail releases it, and the input's
-buffer head advances. A new head can claim a released output VC in the setup
-cycle after the tail's grant, while the tail is still crossing the link. The
-registered grant drives the VC multiplexers, the crossbar and the credit
-returns of the router's inputs.
+When the grant is registered, the credit or token of the output VC is spent, a
+head that is not a tail claims the output VC, a tail releases it, and the
+input's buffer head advances. A new head can claim a released output VC in the
+setup cycle after the tail's grant, while the tail is still crossing the link.
+The registered grant drives the VC multiplexers, the crossbar and the returns
+of the router's inputs.
 
 Aging
 -----
 
 Every input VC has a wait counter and an aged bit. The counter counts the
-cycles in which the flit at the head of the VC requested and was not granted.
-Cycles without a credit, or with the output VC held by another packet, do not
-count, so bulk flits held back by credits do not age. The aged bit is set at
-the end of the cycle in which the counter reaches the class threshold and the
-flit loses again, which is the cycle of its ``T + 1``-th loss, where ``T`` is
-``regs_rtr_cfg.aging_threshold[class]``. Counter and aged bit clear when the
-flit is granted.
+cycles in which the flit at the head of the VC was eligible and was not
+granted. A cycle in which a latency hint kept the flit out of allocation counts
+as lost. Cycles without a credit or token, or with the output VC held by
+another packet, do not count, so bulk flits held back by credits do not age.
+The aged bit is set at the end of the cycle in which the counter reaches the
+class threshold and the flit loses again, which is the cycle of its ``T + 1``-th
+loss, where ``T`` is ``regs_rtr_cfg.aging_threshold[class]``. Counter and aged
+bit clear when the flit is granted.
 
 Head-of-line bound
 ------------------
@@ -153,18 +172,111 @@ The bound assumes the following:
   same output VC, and a body flit never loses it, because only its own packet
   spends the credits of a held output VC.
 
+Bypass control
+--------------
+
+The bypass control implements the bypass rules of the Murphi models document
+(Bypass rules). A mesh input ``i`` and the mesh output on the opposite side
+form one straight path. On that path the router sees its own local winner at
+distance 0 and the setup requests of the ``HOP_LIMIT`` routers upstream,
+``link_rtr_ssr[i][d-1]`` from distance ``d``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link
+     - Candidates
+   * - Outgoing link
+     - the local winner, and every request from distance ``d`` below
+       ``HOP_LIMIT`` with ``hops`` above ``d``
+   * - Incoming link
+     - every request from distance ``d`` with ``hops`` of at least ``d``
+
+Both lists are ranked by one fixed order: aged requests first, then the
+nearest. The sender and the receiver of a link therefore compute the same top
+request for it.
+
+* If the top request of the outgoing link is the local winner, the local
+  winner is granted.
+* If it is a request from distance ``d``, it passes when it is also the top
+  request of the incoming link, this input's buffer of its VC is empty, no flit
+  of that VC is expected to be written here in this cycle, the router holds a
+  credit for the output VC (``hops`` is ``d + 1``) or the landing token (``hops``
+  above ``d + 1``), and the output VC is free for a head or held by this input
+  for a body flit. Otherwise the outgoing link stays idle for the cycle.
+* The top request of the incoming link is expected. It is written if it stops
+  here (``hops`` equals ``d``) and cut short onto the landing slot if it was
+  meant to pass but is not let through.
+
+The router registers the decision of each input: whether a flit is expected,
+its VC, head and tail bits, and whether it passes or is cut short. In the
+traversal cycle a passing flit is switched from the input link straight to the
+opposite output by that output's bypass multiplexer, and the input unit does
+not write it. A link that an upstream router left idle simply carries no flit.
+
+Every reservation of a bypass grant is made at registration: the credit or
+token is spent and a head that is not a tail claims the output VC. In the
+traversal cycle the router checks whether the flit arrived.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Traversal event
+     - Action
+   * - Passing flit arrives
+     - a tail that is not a head releases the output VC
+   * - Passing flit does not arrive
+     - the credit is handed back, or the token unless it came straight back
+       in this cycle, and a claimed output VC is released
+   * - Cut-short flit arrives
+     - the landing slot of its VC is taken
+
+Landing slots
+-------------
+
+Of the four slots of a VC on a mesh input, three are advertised as credits and
+one as the landing token. The sender keeps the token as one bit per output and
+VC, reset to 1. The receiver keeps one bit per input and VC that marks the
+landing slot in use.
+
+The returns of a mesh input are registered at the setup decision. A slot freed
+by a grant from this input's buffer returns the token if the landing slot is in
+use, which frees it, and a credit otherwise. A passing grant returns the token
+that the flit came with, which is the straight-back return. Both run on
+``rtr_link_token`` as one-cycle pulses from flops, and the sender counts a
+pulse in the cycle it arrives.
+
+A flit cut short in the traversal cycle that ends with the registration of a
+grant counts as landed, so the slot that this grant frees refills the landing
+reserve. A straight-back return can arrive for a request that the sender did
+not send. That happens only while the sender holds the token, so it is
+absorbed.
+
+Latency hints
+-------------
+
+Every mesh output drives ``rtr_link_hint`` in the setup cycle from the eligible
+latency-class flits (VC 0 and 1) that route to it, with the largest ``hops``
+among them. A router ``d`` hops downstream registers a hint with ``d`` below
+its ``hops`` and, in the next cycle, keeps non-aged bulk flits out of local
+allocation for the output in the same direction. A waiting latency flit is
+thus protected from its second setup attempt on. Hints change only which flit
+a router offers, never how setup requests are ranked.
+
 Credits
 -------
 
 ``wp_router_credit`` keeps one counter per output and VC. It resets to
 ``mesh_credits(HOP_LIMIT)`` toward a mesh neighbour and to ``EJECT_DEPTH``
 toward the local output. A credit pulse on ``link_rtr_credit`` is counted in
-the cycle it arrives, and the allocator sees the combined value in that cycle's
-setup. The counter spends when the grant is registered.
+the cycle it arrives, and the allocator and the bypass control see the combined
+value in that cycle's setup. The counter spends when a local or bypass grant is
+registered, and an unused bypass grant hands its credit back at the end of the
+traversal cycle.
 
-The credit returns of the router's own inputs (``rtr_link_credit``) are the
-registered setup grants, one pulse per flit in the traversal cycle in which it
-leaves its buffer. The credit loop closes in three cycles:
+The credit returns of the router's own inputs are registered with the setup
+grant, one pulse per freed slot in the traversal cycle in which the flit leaves
+its buffer. The credit loop closes in three cycles:
 
 .. list-table::
    :header-rows: 1
@@ -186,17 +298,20 @@ leaves its buffer. The credit loop closes in three cycles:
      - traversal, credit pulse on ``rtr_link_credit``
 
 Three credits therefore carry one flit per cycle on one VC, and four credits
-(hop limit one) leave one cycle of slack. Edge links of the mesh are tied off
-with no flit and no credit, and XY routing never selects them.
+(hop limit one) leave one cycle of slack. A landing token that comes straight
+back is usable in the setup cycle after the one that spent it. Edge links of
+the mesh are tied off with no flit, credit or token, and XY routing never
+selects them.
 
 Checker
 -------
 
 ``wp_router_checker`` is bound into every ``wp_router``. It rebuilds the
-buffer occupancy, the outstanding credits and the packet state of every port
-from the router's ports, and it compares them with the allocator's view. The
-candidates offered by the input units, the registered grants and the credit
-counters are read from inside the router.
+buffer occupancy, the landing slots, the lent credits and tokens and the packet
+state of every port from the router's ports, and compares them with the
+router's own view. The candidates offered by the input units, the spends, the
+registered grants and decisions, the credit counters, token bits and landing
+bits are read from inside the router.
 
 .. list-table::
    :header-rows: 1
@@ -208,36 +323,56 @@ counters are read from inside the router.
        after reset
    * - One grant per port
      - at most one VC per input and one input per output is granted, an input
-       is granted exactly when a crossbar output selects it, and the flit sent
-       carries the granted VC
+       is granted exactly when a crossbar output selects it, and a flit sent
+       from a buffer carries the granted VC
    * - No write into a full buffer
-     - an arriving flit finds fewer than ``VC_DEPTH`` flits in its VC after the
-       credit returned in the same cycle, and a credit is never returned for an
-       empty VC
-   * - No flit without a credit
-     - a flit leaves only while fewer than the advertised number of its flits
-       are outstanding, and no credit returns that was not lent
+     - a written flit finds fewer than ``VC_DEPTH`` flits in its VC after the
+       slot freed in the same cycle, and no slot is returned for an empty VC
+   * - No flit without a reservation
+     - a flit leaves only on a registered credit or token grant of its output
+       VC, and no credit returns that was not lent
    * - Credit counters
-     - every counter stays at or below the advertised count, is never spent at
-       zero without an arriving pulse, and equals the advertised count minus
-       the flits outstanding and in traversal
+     - counter, lent credits and the grant in traversal add up to the
+       advertised count, and a credit is never spent at zero
+   * - Landing tokens
+     - token bit, lent token and the token grant in traversal add up to one,
+       and a token is spent only while held
+   * - Landing slots
+     - a cut-short flit finds the landing slot free, a flit written on a credit
+       finds fewer than ``mesh_credits`` slots taken outside the landing slot,
+       a credit is returned only while the landing slot is free, and a token
+       refill only while it is in use
+   * - Bypass agreement
+     - a flit on a mesh input is the one that the registered decision expects
+       (VC, head and tail), nothing arrives where nothing is expected, and a
+       passing flit leaves unchanged on the opposite output
    * - Contiguous packets
      - on every input and output VC a head arrives only after the previous tail,
        and the body flits of a packet leave from the input that sent its head
+       or in bypass from that input
    * - Eligible grants
      - a VC is granted only in a cycle in which it was eligible
    * - Head-of-line bound
      - a flit loses at most ``T(c) + 21`` consecutive eligible cycles
 
+Cover points record an aged request from farther upstream that outranks a
+non-aged local winner, a bypass grant left unused, a flit cut short onto the
+landing slot, onto the last free slot, and a body flit cut short where its head
+passed.
+
+The checker sees one router, so the conservation of a whole link (sender's
+credits and token, flits in flight and the receiver's buffer) is checked from
+its two ends separately.
+
 Timing
 ------
 
 The router block is synthesized alone with the configuration in ``syn/router``
-(node 14 of the 6x6 mesh, ASAP7 slow corner, 2,222 ps clock, no wires). Input
-flits are constrained to arrive after 55 percent of the cycle and output flits
-must leave 40 percent of the cycle before its end, which splits one link
-traversal between two routers. The worst paths after synthesis are listed
-below.
+(ASAP7 slow corner, 2,222 ps clock, no wires). Input flits are constrained to
+arrive after 55 percent of the cycle and output flits must leave 40 percent of
+the cycle before its end, which splits one link traversal between two routers.
+The figures below were measured before the bypass was built, with a hop limit
+of one in effect.
 
 .. list-table::
    :header-rows: 1
@@ -259,5 +394,15 @@ below.
      - 381 ps after the 1,222 ps input delay
      - 599 ps
 
-The block has 109,511 cells, of which 21,360 are flit storage flops and 690
-are control flops.
+The block had 109,511 cells, of which 21,360 were flit storage flops and 690
+control flops.
+
+With the bypass, two paths cross routers in one cycle. The setup path runs
+from the local allocation of one router over the setup-request wires of up to
+``HOP_LIMIT`` links to the ranking and decision registers of the routers
+downstream. The ranking is a fixed-priority pick over at most four
+candidates. The traversal path runs from a head register through the VC
+multiplexer, the crossbar and up to three bypass multiplexers and four links
+to the buffer write of the stopping router. Both must fit the 2,222 ps cycle,
+and neither does yet. The synthesis and timing document (Four-link traversal
+and setup paths) gives the measured figures.

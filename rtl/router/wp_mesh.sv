@@ -61,6 +61,12 @@ module wp_mesh
     end
   end
 
+  // Routers without bypass drive no setup requests or hints
+  if (HOP_LIMIT == 1) begin : gen_no_requests
+    logic requests_unused;
+    assign requests_unused = ^{router_out_ssr, router_out_hint};
+  end
+
   for (genvar node = 0; node < NUM_NODES; node++) begin : gen_node
     localparam int X = node % MESH_X;
     localparam int Y = node / MESH_X;
@@ -116,11 +122,11 @@ module wp_mesh
         };
       end
 
-      // Setup requests and hints from the routers upstream in this direction
+      // Setup requests and hints from the routers upstream in this direction, none without bypass
       for (genvar distance = 1; distance <= HOP_LIMIT; distance++) begin : gen_reach
         localparam int UPSTREAM = neighbour(X, Y, dir, distance);
 
-        if (UPSTREAM >= 0) begin : gen_wire
+        if (HOP_LIMIT > 1 && UPSTREAM >= 0) begin : gen_wire
           assign router_in_ssr[node][dir][distance-1]  = router_out_ssr[UPSTREAM][OPPOSITE];
           assign router_in_hint[node][dir][distance-1] = router_out_hint[UPSTREAM][OPPOSITE];
         end else begin : gen_tie

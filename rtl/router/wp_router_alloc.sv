@@ -59,6 +59,10 @@ module wp_router_alloc
   logic [NUM_PORTS-1:0] input_latency;
   logic [NUM_PORTS-1:0][URGENCY_W-1:0] input_urgency;
   logic [NUM_PORTS-1:0] input_use_token;
+  logic [NUM_PORTS-1:0][HOPS_W-1:0] input_hops;
+  logic [NUM_PORTS-1:0][VC_W-1:0] input_vc;
+  logic [NUM_PORTS-1:0] input_head;
+  logic [NUM_PORTS-1:0] input_tail;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] output_pick;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] output_grant;
   logic [NUM_PORTS-1:0] output_local_valid;
@@ -158,8 +162,16 @@ module wp_router_alloc
       input_latency[port] = 1'b0;
       input_urgency[port] = '0;
       input_use_token[port] = 1'b0;
+      input_hops[port] = '0;
+      input_vc[port] = '0;
+      input_head[port] = 1'b0;
+      input_tail[port] = 1'b0;
       for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
         if (input_pick[port][vc]) begin
+          input_hops[port] = input_hops[port] | plan_hops[port][vc];
+          input_vc[port] = input_vc[port] | vc_t'(vc);
+          input_head[port] = input_head[port] | input_alloc_head_setup[port][vc];
+          input_tail[port] = input_tail[port] | input_alloc_tail_setup[port][vc];
           input_route[port] = input_route[port] | input_alloc_route_setup[port][vc];
           input_rotation[port] = input_rotation[port] | rotation_pick[port][vc];
           input_aged[port] = input_aged[port] | aged_q[port][vc];
@@ -211,20 +223,18 @@ module wp_router_alloc
   end
 
   if (HOP_LIMIT > 1) begin : gen_requests
-    // Drive the setup request of every mesh output's local winner
+    // Drive the setup request of every mesh output's local winner with an AND-OR select
     always_comb begin
       for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
         alloc_bypass_ssr_setup[dir] = '0;
         alloc_bypass_ssr_setup[dir].valid = output_local_valid[dir];
         for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-          for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
-            if (output_pick[dir][port] && input_pick[port][vc]) begin
-              alloc_bypass_ssr_setup[dir].hops = plan_hops[port][vc];
-              alloc_bypass_ssr_setup[dir].vc = vc_t'(vc);
-              alloc_bypass_ssr_setup[dir].head = input_alloc_head_setup[port][vc];
-              alloc_bypass_ssr_setup[dir].tail = input_alloc_tail_setup[port][vc];
-              alloc_bypass_ssr_setup[dir].aged = aged_q[port][vc];
-            end
+          if (output_pick[dir][port]) begin
+            alloc_bypass_ssr_setup[dir].hops = alloc_bypass_ssr_setup[dir].hops | input_hops[port];
+            alloc_bypass_ssr_setup[dir].vc = alloc_bypass_ssr_setup[dir].vc | input_vc[port];
+            alloc_bypass_ssr_setup[dir].head = alloc_bypass_ssr_setup[dir].head | input_head[port];
+            alloc_bypass_ssr_setup[dir].tail = alloc_bypass_ssr_setup[dir].tail | input_tail[port];
+            alloc_bypass_ssr_setup[dir].aged = alloc_bypass_ssr_setup[dir].aged | input_aged[port];
           end
         end
       end
@@ -285,15 +295,15 @@ module wp_router_alloc
     for (int unsigned out = 0; out < NUM_PORTS; out++) begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         if (output_grant[out][port]) begin
-          granted_spend[out] = input_pick[port];
-          granted_tail[out] = input_pick[port] & input_alloc_tail_setup[port];
+          granted_spend[out] = granted_spend[out] | input_pick[port];
+          granted_tail[out] = granted_tail[out] | (input_pick[port] & input_alloc_tail_setup[port]);
           if (port == (out + 2) % NUM_DIRS && out < NUM_DIRS) begin
-            granted_straight[out] = input_pick[port];
+            granted_straight[out] = granted_straight[out] | input_pick[port];
           end
           if (out < NUM_DIRS && input_use_token[port]) begin
-            alloc_token_spend_setup[out] = input_pick[port];
+            alloc_token_spend_setup[out] = alloc_token_spend_setup[out] | input_pick[port];
           end else begin
-            alloc_credit_spend_setup[out] = input_pick[port];
+            alloc_credit_spend_setup[out] = alloc_credit_spend_setup[out] | input_pick[port];
           end
         end
       end
