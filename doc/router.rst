@@ -139,8 +139,15 @@ Head-of-line bound
 
 Let ``T(c)`` be the aging threshold of class ``c``, ``P = 5`` the number of
 input ports and ``V = 4`` the number of VCs per input. A flit at the head of its
-VC that is eligible (it has a credit, and its output VC is free or held by its
-own packet) in ``N(c)`` consecutive cycles is granted in one of them, with
+VC is eligible in a cycle when it has the resource of its first hop (a credit,
+or with a hop limit above one the landing token where its planned stop lies
+beyond the next router) and its output VC is free or held by its own packet.
+A cycle in which a latency hint keeps a bulk flit out of local allocation still
+counts as eligible, because aging counts it. A lost cycle is an eligible cycle
+without a grant.
+
+**Unbroken eligibility.** A flit that is eligible in ``N(c)`` consecutive
+cycles is granted in one of them, with
 
 .. math::
 
@@ -150,27 +157,52 @@ so it loses at most ``T(c) + 21`` consecutive eligible cycles. The bound is
 ``T(0) + 22`` cycles for the latency class and ``T(1) + 22`` cycles for the bulk
 class.
 
-The bound follows from three steps. After ``T(c) + 1`` lost eligible cycles the
-flit is aged. The pick registered in its first aged cycle was made without it
-and can move the pointer past it, which costs one cycle. From then on every
-pick is made while the flit is an aged request, so the pick lies between the
-pointer and the flit, and the pointer moves past one input VC per cycle. A
-pick that is still an aged request is granted, because it is the only request
-of the top tier at its input and at its output, and an aged local candidate
-wins the distance arbitration. The flit is therefore picked, and granted,
-within ``P · V`` further eligible cycles.
+The bound follows from three steps. After ``T(c) + 1`` lost cycles the flit is
+aged. The pick registered in its first aged cycle was made without it and can
+move the pointer past it, which costs one cycle. From then on every pick is
+made while the flit is an aged request, so the pick lies between the pointer
+and the flit, and the pointer moves past one input VC per cycle. A pick that is
+still an aged request is granted, because it is the only request of the top
+tier at its input and at its output, and an aged local candidate wins the
+distance arbitration against every setup request, aged or not. The flit is
+therefore picked, and granted, within ``P · V`` further eligible cycles.
+
+**Body flits.** A body flit keeps its eligibility from its first cycle with a
+credit until it is granted, because only its own packet spends the credits of
+its held output VC. Its bound is therefore ``N(c)`` counted from that cycle,
+however long the credit takes to come back.
+
+**Lost claims.** A head flit can lose its eligibility to another packet. The
+output VC is claimed by the head of another packet that is not also its tail
+(from this router or, with a hop limit above one, by a passing head), or a
+flit of another packet takes the last credit or the landing token of the output
+VC. Either is a lost claim. The head is then not eligible until that packet's
+tail has been granted or a credit comes back, and the count of consecutive
+cycles above starts again.
+
+Aging does not start again. The wait counter counts every lost cycle of the
+head, consecutive or not, and is cleared only by a grant, so the head is aged
+after ``T(c) + 1`` lost cycles in all. Once it is aged, the head loses at most
+
+.. math::
+
+   C = P - 1 = 4
+
+further claims, at most one to each other input, before it is granted. Between
+two lost claims, and after the last, the bound of unbroken eligibility applies.
+In all, an aged head is granted within its next ``C + 1`` windows of
+eligibility, each of at most ``N(c)`` cycles.
 
 The bound assumes the following:
 
 * The threshold does not decrease while the flit waits. The checker uses the
   largest threshold seen during the wait.
-* Eligibility is unbroken in the last ``P · V + 1`` cycles. Aging itself
-  counts every lost eligible cycle, consecutive or not, but a gap in
-  eligibility after aging lets the rotation pointer pass the flit, and the
-  window starts again.
-* A head flit can lose eligibility only when another input's head claims the
-  same output VC, and a body flit never loses it, because only its own packet
-  spends the credits of a held output VC.
+* A window of unbroken eligibility ends at the first cycle in which the flit is
+  not eligible, and the next window starts from zero. A gap after aging lets
+  the rotation pointer pass the flit.
+* Cycles in which the flit has no credit, or its output VC is held by another
+  packet, are not lost cycles and do not count toward ``N(c)`` or ``C``. Their
+  length depends on the downstream routers and nodes and is not bounded here.
 
 Bypass control
 --------------
@@ -367,42 +399,33 @@ its two ends separately.
 Timing
 ------
 
-The router block is synthesized alone with the configuration in ``syn/router``
-(ASAP7 slow corner, 2,222 ps clock, no wires). Input flits are constrained to
-arrive after 55 percent of the cycle and output flits must leave 40 percent of
-the cycle before its end, which splits one link traversal between two routers.
-The figures below were measured before the bypass was built, with a hop limit
-of one in effect.
+``make synth-router`` synthesizes and times the router block, and ``make
+synth-bypass`` times the bypass paths of a row of routers with link wires at
+the node pitch. The synthesis document gives the method and the budgets. The
+figures below were taken on the synthesized netlist at the ASAP7 slow corner
+and 2,222 ps, without placement or sizing, before the allocator's selects were
+rewritten as AND-OR trees.
 
 .. list-table::
    :header-rows: 1
 
    * - Path
-     - Arrival
      - Slack
-   * - Setup: VC slot pointer, eligibility, input and output arbitration,
-       grant, wait counter
-     - 1,413 ps
-     - 774 ps
-   * - Traversal out: grant register, VC multiplexer select, crossbar, link
-     - 507 ps
-     - 826 ps
-   * - Traversal out: head register, VC multiplexer, crossbar, link
-     - 299 ps
-     - 1,034 ps
-   * - Traversal in: link, lookahead route, buffer write
-     - 381 ps after the 1,222 ps input delay
-     - 599 ps
+   * - Setup: landing token input, local allocation, setup request output
+     - -1,222 ps
+   * - Flop to flop: VC slot pointer, route, input and output arbitration,
+       credit spend, credit counter
+     - -614 ps
+   * - Setup across three links: local allocation, setup-request wires, distance
+       arbitration, decision register
+     - -1,682 ps
+   * - Traversal across four links of 379 um: head register, crossbar, three
+       bypass multiplexers, buffer write
+     - -846 ps
 
-The block had 109,511 cells, of which 21,360 were flit storage flops and 690
-control flops.
-
-With the bypass, two paths cross routers in one cycle. The setup path runs
-from the local allocation of one router over the setup-request wires of up to
-``HOP_LIMIT`` links to the ranking and decision registers of the routers
-downstream. The ranking is a fixed-priority pick over at most four
-candidates. The traversal path runs from a head register through the VC
-multiplexer, the crossbar and up to three bypass multiplexers and four links
-to the buffer write of the stopping router. Both must fit the 2,222 ps cycle,
-and neither does yet. The synthesis and timing document (Four-link traversal
-and setup paths) gives the measured figures.
+The router misses the network clock on both new paths. Local allocation alone
+takes most of the cycle, and it must finish early enough to drive the setup
+request across the links in the same cycle. Meeting the clock needs a change of
+the pipeline, such as setup requests computed from the previous cycle's state
+or fewer allocation tiers on the setup path, and the feedthrough of a bypassed
+router (336 ps through one multiplexer into the link) needs a stronger driver.
