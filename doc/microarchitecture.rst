@@ -563,8 +563,9 @@ returns on ``rtr_link_token``, one-cycle pulses from a flop.
 
 **Latency hints.** A router whose input VC holds an eligible latency-class
 flit (VC 0 or 1) at its head, with its first-hop credit or token and its output
-VC, drives ``rtr_link_hint`` on that flit's mesh output from a flop, with the
-flit's planned ``hops`` (``hint_t``). The hint stays asserted in every cycle in
+VC, drives ``rtr_link_hint`` on that flit's mesh output with the flit's
+planned ``hops`` (``hint_t``). The hint is derived from the flit's eligibility
+in the same cycle, and the receiver registers it. The hint stays asserted in every cycle in
 which the flit waits. A router ``d`` hops downstream registers the hint when
 ``d`` is below its ``hops`` and, in the next cycle, keeps non-aged bulk flits
 out of local allocation for its output in the same direction. Such a cycle
