@@ -182,16 +182,19 @@ cycles above starts again.
 
 Aging does not start again. The wait counter counts every lost cycle of the
 head, consecutive or not, and is cleared only by a grant, so the head is aged
-after ``T(c) + 1`` lost cycles in all. Once it is aged, the head loses at most
+after ``T(c) + 1`` lost cycles in all. How many further claims an aged head can
+lose is not established. The checker and ``make formal`` test a limit of
 
 .. math::
 
    C = P - 1 = 4
 
-further claims, at most one to each other input, before it is granted. Between
-two lost claims, and after the last, the bound of unbroken eligibility applies.
-In all, an aged head is granted within its next ``C + 1`` windows of
-eligibility, each of at most ``N(c)`` cycles.
+further lost claims, one to each other input, between which the bound of
+unbroken eligibility applies. No run has broken it, but the runs are bounded
+and short of the depth the case needs, and grants to other VCs of the same
+output can move the output arbiter's pointer past the waiting head's input
+between claims. Until it is proved, a head that keeps losing its output VC
+claim is bounded only by aging, and the known issues of the README list it.
 
 The bound assumes the following:
 

@@ -10,14 +10,15 @@ VERILATOR_TB_FLAGS ?= --assert --timing -Wno-fatal -Wno-lint -Wno-style \
 
 FORMAL_BUILD := build/formal
 FORMAL_SBY := formal/wp_formal_mesh.sby
-FORMAL_TASK_TIMEOUT ?= 900
+# The sby file stops every task after 900 s, this limit only catches a hung flow
+FORMAL_TASK_TIMEOUT ?= 1020
 
 # Sizes and hop limits: the simulation folder name and its parameters
-FORMAL_CONFIGS := row1x4_hop1 row1x4_hop4 mesh2x2_hop1 mesh2x2_hop4
+FORMAL_CONFIGS := row1x4_hop1 row1x4_hop3 mesh2x2_hop1 mesh2x2_hop3
 FORMAL_PARAMS_row1x4_hop1 := -GMESH_X=4 -GMESH_Y=1 -GHOP_LIMIT=1
-FORMAL_PARAMS_row1x4_hop4 := -GMESH_X=4 -GMESH_Y=1 -GHOP_LIMIT=4
+FORMAL_PARAMS_row1x4_hop3 := -GMESH_X=4 -GMESH_Y=1 -GHOP_LIMIT=3
 FORMAL_PARAMS_mesh2x2_hop1 := -GMESH_X=2 -GMESH_Y=2 -GHOP_LIMIT=1
-FORMAL_PARAMS_mesh2x2_hop4 := -GMESH_X=2 -GMESH_Y=2 -GHOP_LIMIT=4
+FORMAL_PARAMS_mesh2x2_hop3 := -GMESH_X=2 -GMESH_Y=2 -GHOP_LIMIT=3
 
 FORMAL_SOURCES := rtl/wp_pkg.sv rtl/common/wp_fifo.sv rtl/common/wp_rr_arbiter.sv \
   -f rtl/router/router.f formal/wp_formal_pkg.sv formal/wp_formal_router_checker.sv \
@@ -36,14 +37,13 @@ formal:
 # Concurrent forms in Verilator with random stimulus
 formal-sva:
 	@mkdir -p $(addprefix $(FORMAL_BUILD)/sva_,$(FORMAL_CONFIGS))
-	@echo "formal-sva: building $(FORMAL_CONFIGS)"
-	@pids=""; \
-	$(foreach config,$(FORMAL_CONFIGS), \
+	@$(foreach config,$(FORMAL_CONFIGS), \
+	  echo "formal-sva: building $(config)"; \
+	  rm -f $(FORMAL_BUILD)/sva_$(config)/tb_formal_mesh; \
 	  $(VERILATOR) $(VERILATOR_TB_FLAGS) --binary --Mdir $(FORMAL_BUILD)/sva_$(config) \
 	    -o tb_formal_mesh --top-module tb_formal_mesh $(FORMAL_PARAMS_$(config)) \
 	    $(FORMAL_SOURCES) formal/tb_formal_mesh.sv \
-	    >$(FORMAL_BUILD)/sva_$(config)/build.log 2>&1 & pids="$$pids $$!";) \
-	for pid in $$pids; do wait $$pid; done; \
+	    >$(FORMAL_BUILD)/sva_$(config)/build.log 2>&1;) \
 	failed=0; \
 	for config in $(FORMAL_CONFIGS); do \
 	  name=formal_sva_$$config; binary=$(FORMAL_BUILD)/sva_$$config/tb_formal_mesh; \
@@ -73,7 +73,8 @@ formal-proofs:
 	@failed=0; \
 	for task in $(FORMAL_TASKS); do \
 	  status=$(FORMAL_BUILD)/proof_$$task/status; \
-	  grep -E 'summary: (engine|Elapsed clock)' $(FORMAL_BUILD)/$$task.log | sed 's/^.*summary: /    /'; \
+	  grep -E 'summary: (engine|Elapsed clock|successful)' $(FORMAL_BUILD)/$$task.log | sed 's/^.*summary: /    /'; \
+	  grep -E 'Checking assertions in step' $(FORMAL_BUILD)/$$task.log | tail -n 1 | sed 's/^.*Checking/    last step started: checking/'; \
 	  if [ -f $$status ] && grep -q '^PASS' $$status; then \
 	    echo "PASS formal_$$task"; \
 	  else \

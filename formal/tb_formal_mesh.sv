@@ -82,6 +82,20 @@ module tb_formal_mesh;
     end
   end
 
+  // Count flits that pass a router in bypass, so a run shows that bypass was exercised
+  int unsigned passes;
+  logic [NUM_NODES-1:0][NUM_DIRS-1:0] router_pass;
+
+  for (genvar n = 0; n < NUM_NODES; n++) begin : g_pass
+    assign router_pass[n] = u_formal.u_mesh.gen_node[n].u_router.u_formal_checker.pass_out;
+  end
+
+  initial passes = 0;
+
+  always @(posedge clk_noc) begin
+    if (rst_noc_n) passes += $countones(router_pass);
+  end
+
   string case_name;
   int unsigned failures;
   int unsigned delivered;
@@ -132,6 +146,12 @@ module tb_formal_mesh;
              ITERATIONS);
     if (delivered < ITERATIONS / 2) begin
       $display("%s: too few watched packets", case_name);
+      failures++;
+    end
+    $display("%s: %0d flits passed a router in bypass", case_name, passes);
+    // A 2x2 mesh has no straight path past a router, so only a longer side can bypass
+    if (HOP_LIMIT > 1 && (MESH_X > 2 || MESH_Y > 2) && passes == 0) begin
+      $display("%s: no flit passed a router with a hop limit of %0d", case_name, HOP_LIMIT);
       failures++;
     end
     if (failures == 0) $display("PASS %s", case_name);

@@ -1,49 +1,50 @@
 # Router rule proofs
 
 [tasks]
-buffer_row1x4_hop1 buffer
-buffer_row1x4_hop4 buffer
-buffer_mesh2x2_hop1 buffer
-buffer_mesh2x2_hop4 buffer
-delivery_row1x4_hop1 delivery
-delivery_row1x4_hop4 delivery
-delivery_mesh2x2_hop1 delivery
-delivery_mesh2x2_hop4 delivery
-hol_row1x4_hop1 hol
-hol_row1x4_hop4 hol
-hol_mesh2x2_hop1 hol
-hol_mesh2x2_hop4 hol
+buffer_row1x4_hop1 buffer row1x4 hop1 prove
+buffer_mesh2x2_hop1 buffer mesh2x2 hop1 prove
+buffer_row1x4_hop3 buffer row1x4 hop3 short
+buffer_mesh2x2_hop3 buffer mesh2x2 hop3 short
+delivery_row1x4_hop1 delivery row1x4 hop1 prove
+delivery_mesh2x2_hop1 delivery mesh2x2 hop1 prove
+delivery_row1x4_hop3 delivery row1x4 hop3 short
+delivery_mesh2x2_hop3 delivery mesh2x2 hop3 short
+order_row1x4_hop1 order row1x4 hop1 long
+order_mesh2x2_hop1 order mesh2x2 hop1 long
+order_row1x4_hop3 order row1x4 hop3 long
+order_mesh2x2_hop3 order mesh2x2 hop3 long
+bypass_row1x4_hop3 bypass row1x4 hop3 short
+bypass_mesh2x2_hop3 bypass mesh2x2 hop3 short
+hol_row1x4_hop1 hol row1x4 hop1 long
+hol_mesh2x2_hop1 hol mesh2x2 hop1 long
+hol_row1x4_hop3 hol row1x4 hop3 long
+hol_mesh2x2_hop3 hol mesh2x2 hop3 long
+claim_row1x4_hop1 claim row1x4 hop1 long
+claim_mesh2x2_hop1 claim mesh2x2 hop1 long
+claim_row1x4_hop3 claim row1x4 hop3 long
+claim_mesh2x2_hop3 claim mesh2x2 hop3 long
 
 [options]
-buffer: mode bmc
-buffer: depth 8
-delivery: mode bmc
-delivery: depth 6
-hol: mode bmc
-hol: depth 26
+timeout 900
+prove: mode prove
+prove: depth 1
+short: mode bmc
+short: depth 12
+long: mode bmc
+order: depth 40
+hol: depth 36
+claim: depth 48
 
 [engines]
-buffer: abc bmc3
-delivery: abc bmc3
-hol: abc bmc3
+smtbmc yices
 
 [script]
-buffer_row1x4_hop1: read_slang -D FORMAL -D WP_CHECK_BUFFER -G MESH_X=4 -G MESH_Y=1 -G HOP_LIMIT=1 --top wp_formal_mesh -f sources.f
-buffer_row1x4_hop4: read_slang -D FORMAL -D WP_CHECK_BUFFER -G MESH_X=4 -G MESH_Y=1 -G HOP_LIMIT=4 --top wp_formal_mesh -f sources.f
-buffer_mesh2x2_hop1: read_slang -D FORMAL -D WP_CHECK_BUFFER -G MESH_X=2 -G MESH_Y=2 -G HOP_LIMIT=1 --top wp_formal_mesh -f sources.f
-buffer_mesh2x2_hop4: read_slang -D FORMAL -D WP_CHECK_BUFFER -G MESH_X=2 -G MESH_Y=2 -G HOP_LIMIT=4 --top wp_formal_mesh -f sources.f
-delivery_row1x4_hop1: read_slang -D FORMAL -D WP_CHECK_DELIVERY -G MESH_X=4 -G MESH_Y=1 -G HOP_LIMIT=1 --top wp_formal_mesh -f sources.f
-delivery_row1x4_hop4: read_slang -D FORMAL -D WP_CHECK_DELIVERY -G MESH_X=4 -G MESH_Y=1 -G HOP_LIMIT=4 --top wp_formal_mesh -f sources.f
-delivery_mesh2x2_hop1: read_slang -D FORMAL -D WP_CHECK_DELIVERY -G MESH_X=2 -G MESH_Y=2 -G HOP_LIMIT=1 --top wp_formal_mesh -f sources.f
-delivery_mesh2x2_hop4: read_slang -D FORMAL -D WP_CHECK_DELIVERY -G MESH_X=2 -G MESH_Y=2 -G HOP_LIMIT=4 --top wp_formal_mesh -f sources.f
-hol_row1x4_hop1: read_slang -D FORMAL -D WP_CHECK_HOL -G MESH_X=4 -G MESH_Y=1 -G HOP_LIMIT=1 --top wp_formal_mesh -f sources.f
-hol_row1x4_hop4: read_slang -D FORMAL -D WP_CHECK_HOL -G MESH_X=4 -G MESH_Y=1 -G HOP_LIMIT=4 --top wp_formal_mesh -f sources.f
-hol_mesh2x2_hop1: read_slang -D FORMAL -D WP_CHECK_HOL -G MESH_X=2 -G MESH_Y=2 -G HOP_LIMIT=1 --top wp_formal_mesh -f sources.f
-hol_mesh2x2_hop4: read_slang -D FORMAL -D WP_CHECK_HOL -G MESH_X=2 -G MESH_Y=2 -G HOP_LIMIT=4 --top wp_formal_mesh -f sources.f
+read_slang -D FORMAL --top wp_formal_mesh -f options.f -f sources.f
 
 # Flatten and split wide cells so unobserved payload bits lose their loads
 prep -flatten -top wp_formal_mesh
 memory_map
+delete -output wp_formal_mesh
 opt -fast
 splitcells
 opt_clean
@@ -51,35 +52,29 @@ opt -fast
 splitcells
 opt_clean
 opt -fast
+
+[file options.f]
+row1x4: -G MESH_X=4 -G MESH_Y=1
+mesh2x2: -G MESH_X=2 -G MESH_Y=2
+hop1: -G HOP_LIMIT=1
+hop3: -G HOP_LIMIT=3
+buffer: -D WP_CHECK_BUFFER
+delivery: -D WP_CHECK_DELIVERY
+order: -D WP_CHECK_ORDER
+bypass: -D WP_CHECK_BYPASS
+hol: -D WP_CHECK_HOL
+claim: -D WP_CHECK_CLAIM
 
 [file sources.f]
-wp_pkg.sv
-wp_fifo.sv
-wp_rr_arbiter.sv
-wp_router_prio_arb.sv
-wp_router_input.sv
-wp_router_alloc.sv
-wp_router_credit.sv
-wp_router_xbar.sv
-wp_router.sv
-wp_mesh.sv
-wp_formal_pkg.sv
-wp_formal_router_checker.sv
-wp_formal_bind.sv
-wp_formal_mesh.sv
+rtl/wp_pkg.sv
+rtl/common/wp_fifo.sv
+rtl/common/wp_rr_arbiter.sv
+-f rtl/router/router.f
+formal/wp_formal_pkg.sv
+formal/wp_formal_router_checker.sv
+formal/wp_formal_bind.sv
+formal/wp_formal_mesh.sv
 
 [files]
-../rtl/wp_pkg.sv
-../rtl/common/wp_fifo.sv
-../rtl/common/wp_rr_arbiter.sv
-../rtl/router/wp_router_prio_arb.sv
-../rtl/router/wp_router_input.sv
-../rtl/router/wp_router_alloc.sv
-../rtl/router/wp_router_credit.sv
-../rtl/router/wp_router_xbar.sv
-../rtl/router/wp_router.sv
-../rtl/router/wp_mesh.sv
-../formal/wp_formal_pkg.sv
-../formal/wp_formal_router_checker.sv
-../formal/wp_formal_bind.sv
-../formal/wp_formal_mesh.sv
+rtl ../rtl
+formal ../formal

@@ -25,6 +25,22 @@ module wp_formal_mesh
 
   localparam int unsigned COUNT_W = 4;
 
+  // Node one hop away in a mesh direction, or -1 past the edge
+  function automatic int neighbour_node(int node, int dir);
+    int x;
+    int y;
+    x = node % int'(MESH_X);
+    y = node / int'(MESH_X);
+    case (dir)
+      int'(PORT_NORTH): y = y + 1;
+      int'(PORT_EAST):  x = x + 1;
+      int'(PORT_SOUTH): y = y - 1;
+      default:          x = x - 1;
+    endcase
+    if (x < 0 || y < 0 || x >= int'(MESH_X) || y >= int'(MESH_Y)) return -1;
+    return y * int'(MESH_X) + x;
+  endfunction
+
   typedef logic [COUNT_W-1:0] count_t;
 
   // Mesh under proof
@@ -94,15 +110,10 @@ module wp_formal_mesh
       if (inject_start_watch[n]) watch_taken = 1'b1;
       inject_spend[n][vc] = inject_send[n];
 
-      // Build the head or the next data flit of the open packet
+      // Build the head or the next data flit, with only the bits a router or the checks read
       head = '0;
       head.dst = node_t'(inject_dst[n]);
-      head.src = node_t'(n);
-      head.tclass = class_of_vc(vc);
       head.urgency = inject_urgency[n];
-      head.data_flits = data_flits;
-      if (vc[0] == MSG_RESPONSE) head.mtype = (data_flits != '0) ? MSG_RD_RSP : MSG_WR_RSP;
-      else head.mtype = (data_flits != '0) ? MSG_WR_REQ : MSG_RD_REQ;
       node_rtr_flit[n] = '0;
       node_rtr_flit[n].valid = inject_send[n];
       node_rtr_flit[n].flit.vc = vc;
@@ -218,6 +229,52 @@ module wp_formal_mesh
   assign watch_injected  = watch_used_q;
   assign watch_delivered = watch_used_q && (eject_next_q == watch_length_q);
 
+  // Credits of every link add up across its two ends
+  logic [NUM_NODES-1:0][NUM_VCS-1:0] node_link_ok;
+  logic [NUM_NODES-1:0][NUM_DIRS-1:0][NUM_VCS-1:0] mesh_link_ok;
+  logic [NUM_NODES-1:0][NUM_VCS-1:0] node_packet_ok;
+  logic [NUM_NODES-1:0][NUM_DIRS-1:0][NUM_VCS-1:0] mesh_packet_ok;
+  logic links_ok;
+  logic link_packets_ok;
+
+  for (genvar n = 0; n < NUM_NODES; n++) begin : g_link_node
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_link_vc
+      assign node_link_ok[n][v] = (inject_credit_q[n][v] <= count_t'(VC_DEPTH)) &&
+          (eject_held_q[n][v] <= count_t'(EJECT_DEPTH)) && (inject_credit_q[n][v] +
+          u_mesh.gen_node[n].u_router.u_formal_checker.input_occupancy_q[PORT_LOCAL][v] ==
+          count_t'(VC_DEPTH)) &&
+          (u_mesh.gen_node[n].u_router.u_formal_checker.output_outstanding_q[PORT_LOCAL][v] ==
+           eject_held_q[n][v] + count_t'(eject_return_q[n][v]));
+
+      // Packets open at a node are open at its router input
+      assign node_packet_ok[n][v] = (packet_left_q[n][v] != '0) ==
+          (u_mesh.gen_node[n].u_router.gen_input[PORT_LOCAL].u_input.gen_vc[v].held_route_q != '0);
+    end
+
+    for (genvar dir = 0; dir < NUM_DIRS; dir++) begin : g_link_dir
+      localparam int NEXT = neighbour_node(n, dir);
+      localparam int unsigned BACK = opposite(dir);
+
+      if (NEXT >= 0 && HOP_LIMIT == 1) begin : g_link
+        for (genvar v = 0; v < NUM_VCS; v++) begin : g_link_vc
+          assign mesh_link_ok[n][dir][v] =
+              u_mesh.gen_node[n].u_router.u_formal_checker.output_outstanding_q[dir][v] ==
+              u_mesh.gen_node[NEXT].u_router.u_formal_checker.input_occupancy_q[BACK][v];
+          assign mesh_packet_ok[n][dir][v] =
+              u_mesh.gen_node[n].u_router.u_formal_checker.output_open_q[dir][v] ==
+              (u_mesh.gen_node[NEXT].u_router.gen_input[BACK].u_input.gen_vc[v].held_route_q !=
+               '0);
+        end
+      end else begin : g_no_link
+        assign mesh_link_ok[n][dir]   = '1;
+        assign mesh_packet_ok[n][dir] = '1;
+      end
+    end
+  end
+
+  assign links_ok = (&node_link_ok) && (&mesh_link_ok);
+  assign link_packets_ok = (&node_packet_ok) && (&mesh_packet_ok);
+
 `ifdef FORMAL
   // Reset in the first cycle only
   logic reset_done_q = 1'b0;
@@ -245,11 +302,18 @@ module wp_formal_mesh
     end
   end
 
-`ifdef WP_CHECK_DELIVERY
   always_comb begin
-    if (rst_noc_n) assert (eject_ok);
-  end
+    if (rst_noc_n) begin
+      assert (links_ok);
+`ifdef WP_CHECK_DELIVERY
+      assert (link_packets_ok);
 `endif
+`ifdef WP_CHECK_ORDER
+      assert (eject_ok);
+`endif
+    end
+  end
+
 `else
   // Concurrent forms for simulation
   for (genvar n = 0; n < NUM_NODES; n++) begin : g_node
@@ -267,6 +331,11 @@ module wp_formal_mesh
 
   eject_watch_single :
   assert property (@(posedge clk_noc) disable iff (!rst_noc_n) (eject_watch & (eject_watch - 1'b1)) == '0);
+
+  link_credits_balance :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n) links_ok);
+  link_packets_open :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n) link_packets_ok);
 `endif
 
 endmodule

@@ -6,31 +6,138 @@ module wp_formal_router_checker
 #(
     parameter int unsigned MESH_X    = 4,
     parameter int unsigned MESH_Y    = 1,
-    parameter int unsigned NODE_ID   = 0,
     parameter int unsigned HOP_LIMIT = MAX_HOP_LIMIT
 ) (
-    input logic                                  clk_noc,
-    input logic                                  rst_noc_n,
-    input rtr_cfg_t                              regs_rtr_cfg,
-    input link_t    [NUM_PORTS-1:0]              link_rtr_flit,
-    input logic     [NUM_PORTS-1:0][NUM_VCS-1:0] rtr_link_credit,
-    input link_t    [NUM_PORTS-1:0]              rtr_link_flit,
-    input logic     [NUM_PORTS-1:0][NUM_VCS-1:0] link_rtr_credit
+    input logic                                    clk_noc,
+    input logic                                    rst_noc_n,
+    input coord_t                                  router_x,
+    input coord_t                                  router_y,
+    input rtr_cfg_t                                regs_rtr_cfg,
+    input link_t    [NUM_PORTS-1:0]                link_rtr_flit,
+    input logic     [NUM_PORTS-1:0][  NUM_VCS-1:0] rtr_link_credit,
+    input link_t    [NUM_PORTS-1:0]                rtr_link_flit,
+    input logic     [NUM_PORTS-1:0][  NUM_VCS-1:0] link_rtr_credit,
+    input ssr_t     [ NUM_DIRS-1:0]                rtr_link_ssr,
+    input ssr_t     [ NUM_DIRS-1:0][HOP_LIMIT-1:0] link_rtr_ssr,
+    input logic     [ NUM_DIRS-1:0][  NUM_VCS-1:0] rtr_link_token,
+    input logic     [ NUM_DIRS-1:0]                router_pass_q,
+    input vc_t      [ NUM_DIRS-1:0]                router_pass_vc_q
 );
 
   localparam int unsigned COUNT_W = 4;
   localparam int unsigned WAIT_W = AGING_W + 2;
+  localparam int unsigned CLAIM_W = 4;
+  localparam logic BYPASS = HOP_LIMIT > 1;
+  localparam int unsigned NUM_CANDIDATES = HOP_LIMIT + 1;
+  localparam coord_table_t COLUMN = column_table(MESH_X);
+  localparam coord_table_t ROW = row_table(MESH_X);
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [WAIT_W-1:0] wait_t;
-
-  function automatic count_t input_advertised(int unsigned port);
-    return (port == int'(PORT_LOCAL)) ? count_t'(VC_DEPTH) : count_t'(mesh_credits(HOP_LIMIT));
-  endfunction
+  typedef logic [CLAIM_W-1:0] claim_t;
+  typedef logic [NUM_CANDIDATES-1:0] candidate_t;
 
   function automatic count_t output_advertised(int unsigned port);
     return (port == int'(PORT_LOCAL)) ? count_t'(EJECT_DEPTH) : count_t'(mesh_credits(HOP_LIMIT));
   endfunction
+
+  // Top-ranked candidate: aged first, then the lowest distance
+  function automatic candidate_t top_candidate(candidate_t valid, candidate_t aged);
+    candidate_t pool;
+    pool = ((valid & aged) != '0) ? (valid & aged) : valid;
+    return pool & (~pool + 1'b1);
+  endfunction
+
+  function automatic logic flit_matches(flit_t flit, ssr_t request);
+    return (flit.vc == request.vc) && (flit.head == request.head) && (flit.tail == request.tail);
+  endfunction
+
+  // Setup requests that want each link, ranked the way both ends rank them
+  ssr_t [NUM_DIRS-1:0] out_top;
+  ssr_t [NUM_DIRS-1:0] out_top_q;
+  logic [NUM_DIRS-1:0] out_top_passing;
+  logic [NUM_DIRS-1:0] out_top_passing_q;
+  logic [NUM_DIRS-1:0] out_top_stops_next;
+  logic [NUM_DIRS-1:0] out_top_stops_next_q;
+  ssr_t [NUM_DIRS-1:0] in_top;
+  ssr_t [NUM_DIRS-1:0] in_top_q;
+
+  always_comb begin
+    for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+      candidate_t out_valid;
+      candidate_t out_aged;
+      candidate_t out_pick;
+      candidate_t in_valid;
+      candidate_t in_aged;
+      candidate_t in_pick;
+      ssr_t [NUM_CANDIDATES-1:0] out_candidate;
+      ssr_t [NUM_CANDIDATES-1:0] in_candidate;
+
+      // Sender view: own local winner at distance 0, upstream requests that pass this router
+      out_candidate[0] = rtr_link_ssr[dir];
+      out_valid[0] = BYPASS && rtr_link_ssr[dir].valid;
+      out_aged[0] = rtr_link_ssr[dir].aged;
+      in_candidate[0] = '0;
+      in_valid[0] = 1'b0;
+      in_aged[0] = 1'b0;
+      for (int unsigned distance = 1; distance <= HOP_LIMIT; distance++) begin
+        ssr_t passing;
+        ssr_t arriving;
+        passing = link_rtr_ssr[opposite(dir)][distance-1];
+        arriving = link_rtr_ssr[dir][distance-1];
+        out_candidate[distance] = passing;
+        out_valid[distance] = BYPASS && passing.valid && (int'(passing.hops) > int'(distance));
+        out_aged[distance] = passing.aged;
+        in_candidate[distance] = arriving;
+        in_valid[distance] = BYPASS && arriving.valid && (int'(arriving.hops) >= int'(distance));
+        in_aged[distance] = arriving.aged;
+      end
+
+      out_pick = top_candidate(out_valid, out_aged);
+      in_pick = top_candidate(in_valid, in_aged);
+      out_top[dir] = '0;
+      in_top[dir] = '0;
+      out_top_stops_next[dir] = 1'b0;
+      for (int unsigned distance = 0; distance <= HOP_LIMIT; distance++) begin
+        if (out_pick[distance]) begin
+          out_top[dir] = out_candidate[distance];
+          out_top_stops_next[dir] = int'(out_candidate[distance].hops) == int'(distance) + 1;
+        end
+        if (in_pick[distance]) in_top[dir] = in_candidate[distance];
+      end
+      out_top[dir].valid = out_pick != '0;
+      in_top[dir].valid = in_pick != '0;
+      out_top_passing[dir] = (out_pick & candidate_t'(1)) == '0;
+    end
+  end
+
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
+      out_top_q            <= '0;
+      out_top_passing_q    <= '0;
+      out_top_stops_next_q <= '0;
+      in_top_q             <= '0;
+    end else begin
+      out_top_q            <= out_top;
+      out_top_passing_q    <= out_top_passing;
+      out_top_stops_next_q <= out_top_stops_next;
+      in_top_q             <= in_top;
+    end
+  end
+
+  // Flits that cross this router in their traversal cycle
+  logic [NUM_DIRS-1:0] pass_out;
+  logic [NUM_PORTS-1:0] pass_in;
+
+  always_comb begin
+    pass_in = '0;
+    for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+      pass_out[dir] = rtr_link_flit[dir].valid && out_top_q[dir].valid && out_top_passing_q[dir];
+    end
+    for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+      pass_in[dir] = pass_out[opposite(dir)];
+    end
+  end
 
   // Buffer occupancy and outstanding credits
   count_t [NUM_PORTS-1:0][NUM_VCS-1:0] input_occupancy_q;
@@ -38,17 +145,38 @@ module wp_formal_router_checker
   count_t [NUM_PORTS-1:0][NUM_VCS-1:0] output_outstanding_q;
   count_t [NUM_PORTS-1:0][NUM_VCS-1:0] output_outstanding_d;
   logic   [NUM_PORTS-1:0][NUM_VCS-1:0] input_arrive;
+  logic   [NUM_PORTS-1:0][NUM_VCS-1:0] input_write;
+  logic   [NUM_PORTS-1:0][NUM_VCS-1:0] input_refill;
+  logic   [NUM_PORTS-1:0][NUM_VCS-1:0] input_free;
   logic   [NUM_PORTS-1:0][NUM_VCS-1:0] output_send;
+  logic   [NUM_PORTS-1:0][NUM_VCS-1:0] output_spend;
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       for (int unsigned v = 0; v < NUM_VCS; v++) begin
+        logic token;
+        logic straight_back;
         input_arrive[p][v] = link_rtr_flit[p].valid && (link_rtr_flit[p].flit.vc == vc_t'(v));
         output_send[p][v] = rtr_link_flit[p].valid && (rtr_link_flit[p].flit.vc == vc_t'(v));
-        input_occupancy_d[p][v] = input_occupancy_q[p][v] + count_t'(input_arrive[p][v])
-            - count_t'(rtr_link_credit[p][v]);
-        output_outstanding_d[p][v] = output_outstanding_q[p][v] + count_t'(output_send[p][v])
-            - count_t'(link_rtr_credit[p][v]);
+        input_write[p][v] = input_arrive[p][v] && !pass_in[p];
+
+        // A token in the traversal cycle of a registered pass is the straight-back return,
+        // whether or not the flit came, and any other token refills a freed slot
+        token = (p < NUM_DIRS) && BYPASS && rtr_link_token[p%NUM_DIRS][v];
+        straight_back = (p < NUM_DIRS) && router_pass_q[p%NUM_DIRS] &&
+            (router_pass_vc_q[p%NUM_DIRS] == vc_t'(v));
+        input_refill[p][v] = token && !straight_back;
+        input_free[p][v] = rtr_link_credit[p][v] || input_refill[p][v];
+        input_occupancy_d[p][v] = input_occupancy_q[p][v] + count_t'(input_write[p][v]) -
+            count_t'(rtr_link_credit[p][v]) - count_t'(input_refill[p][v]);
+
+        // A flit spends a credit where it stops at the next router, else the landing token
+        if (p == int'(PORT_LOCAL) || !BYPASS) output_spend[p][v] = output_send[p][v];
+        else
+          output_spend[p][v] = output_send[p][v] && (out_top_q[p%NUM_DIRS].hops == HOPS_W'(1) ||
+                                                     out_top_stops_next_q[p%NUM_DIRS]);
+        output_outstanding_d[p][v] = output_outstanding_q[p][v] + count_t'(output_spend[p][v]) -
+            count_t'(link_rtr_credit[p][v]);
       end
     end
   end
@@ -81,7 +209,7 @@ module wp_formal_router_checker
     else output_open_q <= output_open_d;
   end
 
-  // Flits freed and flits sent per VC in one cycle
+  // Slots freed and flits sent from the buffers per VC in one cycle
   logic [NUM_VCS-1:0][PORT_W-1:0] freed_count;
   logic [NUM_VCS-1:0][PORT_W-1:0] sent_count;
 
@@ -90,8 +218,9 @@ module wp_formal_router_checker
       freed_count[v] = '0;
       sent_count[v]  = '0;
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        freed_count[v] = freed_count[v] + PORT_W'(rtr_link_credit[p][v]);
-        sent_count[v]  = sent_count[v] + PORT_W'(output_send[p][v]);
+        freed_count[v] = freed_count[v] + PORT_W'(input_free[p][v]);
+        sent_count[v] = sent_count[v] +
+            PORT_W'(output_send[p][v] && !(p < NUM_DIRS && pass_out[p%NUM_DIRS]));
       end
     end
   end
@@ -104,11 +233,13 @@ module wp_formal_router_checker
   vc_t [NUM_PORTS-1:0] send_vc;
   logic [NUM_PORTS-1:0] send_head;
   index_t [NUM_PORTS-1:0] send_index;
+  logic [PORT_W-1:0] watch_arrive_port;
   vc_t watch_arrive_vc;
+  logic watch_pass;
+  port_e watch_route_now;
   logic watch_send_vc;
   logic watch_send_head;
   index_t watch_send_index;
-  logic [PORT_W-1:0] watch_arrive_port;
   logic watch_seen_q;
   port_e watch_input_q;
   vc_t watch_vc_q;
@@ -135,12 +266,15 @@ module wp_formal_router_checker
 
     // Index narrow per-port fields only, so unobserved payload bits stay unloaded
     watch_arrive_vc = arrive_vc[watch_arrive_port];
-    watch_send_vc = send_vc[watch_route_q] == watch_vc_q;
-    watch_send_head = send_head[watch_route_q];
-    watch_send_index = send_index[watch_route_q];
-    watch_pulse = rtr_link_credit[watch_input_q][watch_vc_q];
+    watch_pass = (|watch_arrive) && pass_in[watch_arrive_port];
+    watch_route_d = xy_route(router_x, router_y, COLUMN[arrive_dst[watch_arrive_port]],
+                             ROW[arrive_dst[watch_arrive_port]]);
+    watch_route_now = watch_seen_q ? watch_route_q : watch_route_d;
+    watch_send_vc = send_vc[watch_route_now] == (watch_seen_q ? watch_vc_q : watch_arrive_vc);
+    watch_send_head = send_head[watch_route_now];
+    watch_send_index = send_index[watch_route_now];
+    watch_pulse = input_free[watch_input_q][watch_vc_q];
     watch_leave = (watch_count_q != '0) && watch_pulse && (watch_ahead_q == '0);
-    watch_route_d = xy_route(MESH_X, NODE_ID, arrive_dst[watch_arrive_port]);
   end
 
   always_ff @(posedge clk_noc or negedge rst_noc_n) begin
@@ -161,29 +295,40 @@ module wp_formal_router_checker
         watch_route_q <= watch_route_d;
       end
 
-      // Count the flits still ahead of the first watched flit
-      if (|watch_arrive && (watch_count_q == '0) && !watch_leave) begin
-        watch_ahead_q <= input_occupancy_q[watch_arrive_port][watch_arrive_vc]
-            - count_t'(rtr_link_credit[watch_arrive_port][watch_arrive_vc]);
+      // Count the flits still ahead of the first watched flit in the buffer
+      if (|watch_arrive && !watch_pass && (watch_count_q == '0) && !watch_leave) begin
+        watch_ahead_q <= input_occupancy_q[watch_arrive_port][watch_arrive_vc] -
+            count_t'(input_free[watch_arrive_port][watch_arrive_vc]);
       end else if ((watch_count_q != '0) && watch_pulse && (watch_ahead_q != '0)) begin
         watch_ahead_q <= watch_ahead_q - count_t'(1);
       end
 
-      watch_count_q <= watch_count_q + count_t'(|watch_arrive) - count_t'(watch_leave);
-      if (watch_leave) watch_next_q <= watch_next_q + index_t'(1);
+      watch_count_q <= watch_count_q + count_t'(|watch_arrive && !watch_pass) -
+          count_t'(watch_leave);
+      if (watch_leave || watch_pass) watch_next_q <= watch_next_q + index_t'(1);
     end
   end
 
   // Head-of-line window of the first watched flit in the buffer
-  logic  front_present;
-  logic  front_is_head;
-  logic  front_credit;
-  logic  front_vc_free;
-  logic  front_eligible;
-  logic  front_eligible_q;
-  wait_t front_losses_q;
-  wait_t front_losses_d;
-  wait_t front_limit;
+  logic   front_present;
+  logic   front_is_head;
+  logic   front_credit;
+  logic   front_vc_free;
+  logic   front_eligible;
+  logic   front_eligible_q;
+  logic   front_head_q;
+  logic   front_lost;
+  logic   front_claim_lost;
+  logic   front_aged;
+  wait_t  front_losses_q;
+  wait_t  front_losses_d;
+  wait_t  front_total_q;
+  wait_t  front_total_d;
+  claim_t front_claims_q;
+  claim_t front_claims_d;
+  wait_t  front_threshold;
+  wait_t  front_limit;
+  logic   other_head_sent;
 
   always_comb begin
     if (watch_leave) begin
@@ -197,67 +342,312 @@ module wp_formal_router_checker
         output_advertised(int'(watch_route_q));
     front_vc_free = !front_is_head || !output_open_d[watch_route_q][watch_vc_q];
     front_eligible = front_present && front_credit && front_vc_free;
-    front_limit = wait_t'(regs_rtr_cfg.aging_threshold[class_of_vc(watch_vc_q)]) +
-        wait_t'(HOL_ROTATION);
+    front_threshold = wait_t'(regs_rtr_cfg.aging_threshold[class_of_vc(watch_vc_q)]);
+    front_limit = front_threshold + wait_t'(HOL_ROTATION);
 
     // A grant in the previous cycle shows as the watched flit leaving now
-    if (front_eligible_q && !watch_leave) front_losses_d = front_losses_q + wait_t'(1);
+    front_lost = front_eligible_q && !watch_leave;
+    if (front_lost) front_losses_d = front_losses_q + wait_t'(1);
     else front_losses_d = '0;
+
+    // Claims of the output VC lost by the waiting head after it aged. Another head
+    // leaves on the VC and holds it, or took its last credit.
+    other_head_sent = rtr_link_flit[watch_route_q].valid &&
+        !flit_watched(rtr_link_flit[watch_route_q].flit.payload) &&
+        (rtr_link_flit[watch_route_q].flit.vc == watch_vc_q) &&
+        rtr_link_flit[watch_route_q].flit.head;
+    front_aged = front_total_q > front_threshold;
+    front_claim_lost = front_lost && front_head_q && front_aged && other_head_sent &&
+        !front_eligible;
+    if (watch_leave) begin
+      front_total_d  = '0;
+      front_claims_d = '0;
+    end else begin
+      front_total_d  = front_total_q + wait_t'(front_lost);
+      front_claims_d = front_claims_q + claim_t'(front_claim_lost);
+    end
   end
 
   always_ff @(posedge clk_noc or negedge rst_noc_n) begin
     if (!rst_noc_n) begin
       front_eligible_q <= 1'b0;
+      front_head_q     <= 1'b0;
       front_losses_q   <= '0;
+      front_total_q    <= '0;
+      front_claims_q   <= '0;
     end else begin
       front_eligible_q <= front_eligible;
+      front_head_q     <= front_is_head;
       front_losses_q   <= front_losses_d;
+      front_total_q    <= front_total_d;
+      front_claims_q   <= front_claims_d;
     end
   end
+
+  // Terms of every group
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] credit_for_buffered_flit;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] input_within_depth;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] output_within_credits;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] output_contiguous;
+  logic [NUM_PORTS-1:0] no_flit_to_edge;
+  logic [NUM_VCS-1:0] flit_conservation;
+  logic watch_single_arrival;
+  logic watch_single_path;
+  logic watch_leaves_in_turn;
+  logic watch_leaves_on_route;
+  logic [NUM_DIRS-1:0] link_expected;
+  logic [NUM_DIRS-1:0] link_sent_as_ranked;
+  logic [NUM_DIRS-1:0] bypass_carries_input;
+  logic [NUM_DIRS-1:0] request_in_range;
+  logic head_of_line_bound;
+  logic claim_bound;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      for (int unsigned v = 0; v < NUM_VCS; v++) begin
+        credit_for_buffered_flit[p][v] = (count_t'(rtr_link_credit[p][v]) +
+                                          count_t'(input_refill[p][v])) <= input_occupancy_q[p][v];
+        input_within_depth[p][v] = input_occupancy_d[p][v] <= count_t'(VC_DEPTH);
+        output_within_credits[p][v] = output_outstanding_d[p][v] <= output_advertised(p);
+        output_contiguous[p][v] = !output_send[p][v] ||
+            (rtr_link_flit[p].flit.head == !output_open_q[p][v]);
+      end
+      no_flit_to_edge[p] = port_exists(MESH_X, MESH_Y, router_x, router_y, p) ||
+          !rtr_link_flit[p].valid;
+    end
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      flit_conservation[v] = freed_count[v] == sent_count[v];
+    end
+
+    watch_single_arrival = (watch_arrive & (watch_arrive - 1'b1)) == '0;
+    watch_single_path = !(|watch_arrive) || !watch_seen_q ||
+        ((watch_arrive_port == watch_input_q) && (watch_arrive_vc == watch_vc_q));
+    watch_leaves_in_turn = (|watch_send) == (watch_leave || watch_pass);
+    watch_leaves_on_route = !(watch_leave || watch_pass) ||
+        ((watch_send == (NUM_PORTS'(1) << watch_route_now)) && watch_send_vc &&
+         (watch_send_index == watch_next_q) && (watch_send_head == (watch_next_q == '0)) &&
+         (!watch_pass || ((watch_count_q == '0) &&
+                          (int'(watch_route_now) == int'(opposite(watch_arrive_port))))));
+
+    for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+      link_expected[dir] = !BYPASS || !link_rtr_flit[dir].valid ||
+          (in_top_q[dir].valid && flit_matches(link_rtr_flit[dir].flit, in_top_q[dir]));
+      link_sent_as_ranked[dir] = !BYPASS || !rtr_link_flit[dir].valid ||
+          (out_top_q[dir].valid && flit_matches(rtr_link_flit[dir].flit, out_top_q[dir]));
+      bypass_carries_input[dir] = !pass_out[dir] ||
+          (link_rtr_flit[opposite(dir)].valid &&
+           (link_rtr_flit[opposite(dir)].flit == rtr_link_flit[dir].flit));
+      request_in_range[dir] = !rtr_link_ssr[dir].valid ||
+          ((rtr_link_ssr[dir].hops != '0) && (int'(rtr_link_ssr[dir].hops) <= int'(HOP_LIMIT)) &&
+           port_exists(MESH_X, MESH_Y, router_x, router_y, dir));
+    end
+
+    head_of_line_bound = front_losses_d <= front_limit;
+    claim_bound = front_claims_d <= claim_t'(HOL_CLAIMS);
+  end
+
+  // Induction invariants on the router state behind the ports
+  localparam int unsigned TAIL_SLOTS = VC_DEPTH - 1;
+
+  function automatic logic route_valid(logic [NUM_PORTS-1:0] route);
+    logic [NUM_PORTS-1:0] existing;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      existing[port] = port_exists(MESH_X, MESH_Y, router_x, router_y, port);
+    end
+    return ((route & (route - 1'b1)) == '0) && ((route & ~existing) == '0);
+  endfunction
+
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] buffer_matches_count;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] buffer_vc_consistent;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] buffer_routes_valid;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] grant_has_flit;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] credit_balance;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] packets_well_formed;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] leave_open_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] leave_open;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] leave_route_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] leave_route;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] output_owned;
+  logic [NUM_PORTS-1:0] grant_single;
+  logic [NUM_PORTS-1:0] select_single;
+  logic [NUM_PORTS-1:0] select_matches_grant;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_state_port
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_state_vc
+      logic head_valid;
+      logic [1:0] slot_count;
+      logic [1:0] read_ptr;
+      logic [1:0] write_ptr;
+      logic [TAIL_SLOTS-1:0] slot_used;
+      logic [TAIL_SLOTS-1:0] slot_vc_ok;
+      logic [TAIL_SLOTS-1:0] slot_route_ok;
+      logic [NUM_PORTS-1:0] head_route;
+      logic [NUM_PORTS-1:0] held_route;
+      logic [TAIL_SLOTS-1:0] slot_head;
+      logic [TAIL_SLOTS-1:0] slot_tail;
+      logic [TAIL_SLOTS-1:0][NUM_PORTS-1:0] slot_route;
+      logic inflight;
+
+      assign head_valid = gen_input[p].u_input.gen_vc[v].head_valid_q;
+      assign slot_count = 2'(gen_input[p].u_input.gen_vc[v].slot_count_q);
+      assign read_ptr = 2'(gen_input[p].u_input.gen_vc[v].read_ptr_q);
+      assign write_ptr = 2'(gen_input[p].u_input.gen_vc[v].write_ptr_q);
+
+      // Mark the slots between the read and write pointers
+      for (genvar slot = 0; slot < TAIL_SLOTS; slot++) begin : g_slot
+        logic [1:0] offset;
+        assign offset = (slot >= read_ptr) ? 2'(slot - read_ptr) : 2'(slot + TAIL_SLOTS - read_ptr);
+        assign slot_used[slot] = offset < slot_count;
+        assign slot_vc_ok[slot] = !slot_used[slot] ||
+            (gen_input[p].u_input.gen_vc[v].slot_q[slot].flit.vc == vc_t'(v));
+        assign slot_head[slot] = gen_input[p].u_input.gen_vc[v].slot_q[slot].flit.head;
+        assign slot_tail[slot] = gen_input[p].u_input.gen_vc[v].slot_q[slot].flit.tail;
+        assign slot_route[slot] = gen_input[p].u_input.gen_vc[v].slot_q[slot].route;
+        assign slot_route_ok[slot] = !slot_used[slot] || route_valid(slot_route[slot]);
+      end
+
+      // Every buffered flit and open packet routes to at most one existing port
+      assign head_route = gen_input[p].u_input.gen_vc[v].head_q.route;
+      assign held_route = gen_input[p].u_input.gen_vc[v].held_route_q;
+      assign buffer_routes_valid[p][v] = (&slot_route_ok) &&
+          (!head_valid || route_valid(head_route)) &&
+          route_valid(held_route);
+
+      assign buffer_matches_count[p][v] = (slot_count <= 2'(TAIL_SLOTS)) &&
+          (read_ptr < 2'(TAIL_SLOTS)) &&
+          (write_ptr == ((32'(read_ptr) + 32'(slot_count) >= TAIL_SLOTS) ?
+                         2'(read_ptr + slot_count - TAIL_SLOTS) : 2'(read_ptr + slot_count))) &&
+          (head_valid || (slot_count == '0)) &&
+          (port_exists(MESH_X, MESH_Y, router_x, router_y, p) || !head_valid) &&
+          (input_occupancy_q[p][v] == count_t'(head_valid) + count_t'(slot_count));
+      assign buffer_vc_consistent[p][v] = (&slot_vc_ok) && (!head_valid ||
+          (gen_input[p].u_input.gen_vc[v].head_q.flit.vc == vc_t'(v)));
+      assign grant_has_flit[p][v] = !u_credit.alloc_input_grant_q[p][v] || head_valid;
+
+      // Walk the packet chain from the last flit that left, through the buffer, to the
+      // open packet of the arrival side: heads follow tails, and a packet keeps its route
+      always_comb begin
+        logic pop;
+        logic open;
+        logic [NUM_PORTS-1:0] route;
+        logic ok;
+        pop = u_credit.alloc_input_grant_q[p][v];
+        leave_open[p][v] = pop ? !gen_input[p].u_input.gen_vc[v].head_q.flit.tail : leave_open_q[p][v];
+        leave_route[p][v] = pop ? head_route : leave_route_q[p][v];
+        open = leave_open[p][v];
+        route = leave_route[p][v];
+        ok = !open || (route != '0);
+        if (head_valid && !pop) begin
+          ok = ok && (gen_input[p].u_input.gen_vc[v].head_q.flit.head == !open) &&
+              (!open || (head_route == route));
+          open = !gen_input[p].u_input.gen_vc[v].head_q.flit.tail;
+          route = head_route;
+        end
+        for (int unsigned step = 0; step < TAIL_SLOTS; step++) begin
+          int unsigned slot;
+          slot = (32'(read_ptr) + step) % TAIL_SLOTS;
+          if (step < 32'(slot_count)) begin
+            ok = ok && (slot_head[slot] == !open) && (!open || (slot_route[slot] == route));
+            open = !slot_tail[slot];
+            route = slot_route[slot];
+          end
+        end
+        packets_well_formed[p][v] = BYPASS || (ok && ((held_route != '0) == open) &&
+                                               (!open || (held_route == route)));
+      end
+
+      // Credits held, in flight and outstanding add up to the advertised count
+      always_comb begin
+        inflight = 1'b0;
+        for (int unsigned source = 0; source < NUM_PORTS; source++) begin
+          inflight = inflight ||
+              (u_xbar.alloc_xbar_select_q[p][source] && u_credit.alloc_input_grant_q[source][v]);
+        end
+      end
+
+      assign credit_balance[p][v] = (input_occupancy_q[p][v] <= count_t'(VC_DEPTH)) &&
+          (output_outstanding_q[p][v] <= output_advertised(p)) && (BYPASS ||
+          ((count_t'(u_credit.credit_count_q[p][v]) <= output_advertised(p)) &&
+           (count_t'(u_credit.credit_count_q[p][v]) + output_outstanding_q[p][v] +
+            count_t'(inflight) == output_advertised(p))));
+    end
+
+    always_comb begin
+      logic [NUM_PORTS-1:0] selected_by;
+      logic [NUM_PORTS-1:0] select_row;
+      logic [NUM_VCS-1:0] grant_row;
+      for (int unsigned out = 0; out < NUM_PORTS; out++) begin
+        selected_by[out] = u_xbar.alloc_xbar_select_q[out][p];
+        select_row[out] = u_xbar.alloc_xbar_select_q[p][out];
+        grant_row[out % NUM_VCS] = u_credit.alloc_input_grant_q[p][out % NUM_VCS];
+      end
+      grant_single[p] = (grant_row & (grant_row - 1'b1)) == '0;
+      select_single[p] = ((select_row & (select_row - 1'b1)) == '0) &&
+          ((selected_by & (selected_by - 1'b1)) == '0);
+      select_matches_grant[p] = (grant_row != '0) == (selected_by != '0);
+    end
+  end
+
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
+      leave_open_q  <= '0;
+      leave_route_q <= '0;
+    end else begin
+      leave_open_q  <= leave_open;
+      leave_route_q <= leave_route;
+    end
+  end
+
+  // An output VC is held exactly while one input has a packet open toward it
+  always_comb begin
+    for (int unsigned out = 0; out < NUM_PORTS; out++) begin
+      for (int unsigned v = 0; v < NUM_VCS; v++) begin
+        logic [NUM_PORTS-1:0] owners;
+        for (int unsigned source = 0; source < NUM_PORTS; source++) begin
+          owners[source] = leave_open[source][v] && leave_route[source][v][out];
+        end
+        output_owned[out][v] = BYPASS ||
+            ((u_alloc.output_held_q[out][v] == (owners != '0)) &&
+             ((owners & (owners - 1'b1)) == '0) &&
+             (u_alloc.output_held_q[out][v] == output_open_d[out][v]));
+      end
+    end
+  end
+
+  logic state_ok;
+  logic packet_state_ok;
+
+  assign state_ok = &{buffer_matches_count, buffer_vc_consistent, buffer_routes_valid,
+                      grant_has_flit, credit_balance, grant_single, select_single,
+                      select_matches_grant};
+  assign packet_state_ok = &{packets_well_formed, output_owned};
 
 `ifdef FORMAL
   // Immediate forms for the proofs, one assertion per group to keep solver calls few
-  logic buffer_ok;
-  logic delivery_ok;
-  logic hol_ok;
-
-  always_comb begin
-    buffer_ok   = 1'b1;
-    delivery_ok = 1'b1;
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      for (int unsigned v = 0; v < NUM_VCS; v++) begin
-        buffer_ok = buffer_ok && (!rtr_link_credit[p][v] || (input_occupancy_q[p][v] != '0)) &&
-            (input_occupancy_d[p][v] <= input_advertised(p)) &&
-            (output_outstanding_d[p][v] <= output_advertised(p));
-        delivery_ok = delivery_ok &&
-            (!output_send[p][v] || (rtr_link_flit[p].flit.head == !output_open_q[p][v]));
-      end
-      delivery_ok = delivery_ok &&
-          (port_exists(MESH_X, MESH_Y, NODE_ID, p) || !rtr_link_flit[p].valid);
-    end
-    for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      delivery_ok = delivery_ok && (freed_count[v] == sent_count[v]);
-    end
-    delivery_ok = delivery_ok && ((watch_arrive & (watch_arrive - 1'b1)) == '0) &&
-        (!(|watch_arrive) || !watch_seen_q ||
-         ((watch_arrive_port == watch_input_q) && (watch_arrive_vc == watch_vc_q))) &&
-        ((|watch_send) == watch_leave) &&
-        (!watch_leave || ((watch_send == (NUM_PORTS'(1) << watch_route_q)) && watch_send_vc &&
-                          (watch_send_index == watch_next_q) &&
-                          (watch_send_head == (watch_next_q == '0))));
-    hol_ok = front_losses_d <= front_limit;
-  end
-
   always_comb begin
     if (rst_noc_n) begin
+      assert (state_ok);
+`ifdef WP_CHECK_DELIVERY
+      assert (packet_state_ok);
+`endif
 `ifdef WP_CHECK_BUFFER
-      assert (buffer_ok);
+      assert (&{credit_for_buffered_flit, input_within_depth, output_within_credits});
 `endif
 `ifdef WP_CHECK_DELIVERY
-      assert (delivery_ok);
+      assert (&{output_contiguous, no_flit_to_edge, flit_conservation});
+`endif
+`ifdef WP_CHECK_ORDER
+      assert (&{watch_single_arrival, watch_single_path, watch_leaves_in_turn,
+                watch_leaves_on_route});
+`endif
+`ifdef WP_CHECK_BYPASS
+      assert (&{link_expected, link_sent_as_ranked, bypass_carries_input, request_in_range});
 `endif
 `ifdef WP_CHECK_HOL
-      assert (hol_ok);
+      assert (head_of_line_bound);
+`endif
+`ifdef WP_CHECK_CLAIM
+      assert (claim_bound);
 `endif
     end
   end
@@ -265,49 +655,81 @@ module wp_formal_router_checker
   // Concurrent forms for simulation
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-      credit_for_buffered_flit :
+      credit_for_buffered_flit_a :
       assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
-          rtr_link_credit[p][v] |-> input_occupancy_q[p][v] != '0);
-      input_within_credits :
+          rtr_link_credit[p][v] || input_refill[p][v] |->
+          count_t'(rtr_link_credit[p][v]) + count_t'(input_refill[p][v]) <=
+          input_occupancy_q[p][v]);
+      input_within_depth_a :
       assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
-          input_occupancy_d[p][v] <= input_advertised(
-          p
-      ));
-      output_within_credits :
+          input_occupancy_d[p][v] <= count_t'(VC_DEPTH));
+      output_within_credits_a :
       assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
-          output_outstanding_d[p][v] <= output_advertised(
-          p
-      ));
-      output_contiguous :
+          output_outstanding_d[p][v] <= output_advertised(p));
+      output_contiguous_a :
       assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
           output_send[p][v] |-> rtr_link_flit[p].flit.head == !output_open_q[p][v]);
     end
-    if (!port_exists(MESH_X, MESH_Y, NODE_ID, p)) begin : g_edge
-      no_flit_to_edge :
-      assert property (@(posedge clk_noc) disable iff (!rst_noc_n) !rtr_link_flit[p].valid);
-    end
+    no_flit_to_edge_a :
+    assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+        !port_exists(MESH_X, MESH_Y, router_x, router_y, p) |-> !rtr_link_flit[p].valid);
   end
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_conserve
-    flit_conservation :
+    flit_conservation_a :
     assert property (@(posedge clk_noc) disable iff (!rst_noc_n) freed_count[v] == sent_count[v]);
   end
 
-  watch_single_arrival :
-  assert property (@(posedge clk_noc) disable iff (!rst_noc_n) (watch_arrive & (watch_arrive - 1'b1)) == '0);
-  watch_single_path :
+  if (BYPASS) begin : g_bypass
+    for (genvar dir = 0; dir < NUM_DIRS; dir++) begin : g_dir
+      link_expected_a :
+      assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+          link_rtr_flit[dir].valid |->
+          in_top_q[dir].valid && flit_matches(link_rtr_flit[dir].flit, in_top_q[dir]));
+      link_sent_as_ranked_a :
+      assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+          rtr_link_flit[dir].valid |->
+          out_top_q[dir].valid && flit_matches(rtr_link_flit[dir].flit, out_top_q[dir]));
+      bypass_carries_input_a :
+      assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+          pass_out[dir] |->
+          link_rtr_flit[opposite(dir)].valid &&
+          link_rtr_flit[opposite(dir)].flit == rtr_link_flit[dir].flit);
+      request_in_range_a :
+      assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+          rtr_link_ssr[dir].valid |->
+          rtr_link_ssr[dir].hops != '0 && int'(rtr_link_ssr[dir].hops) <= int'(HOP_LIMIT) &&
+          port_exists(MESH_X, MESH_Y, router_x, router_y, dir));
+    end
+  end
+
+  watch_single_arrival_a :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n) watch_single_arrival);
+  watch_single_path_a :
   assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
       |watch_arrive && watch_seen_q |->
       watch_arrive_port == watch_input_q && watch_arrive_vc == watch_vc_q);
-  watch_leaves_in_turn :
-  assert property (@(posedge clk_noc) disable iff (!rst_noc_n) |watch_send == watch_leave);
-  watch_leaves_on_route :
+  watch_leaves_in_turn_a :
   assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
-      watch_leave |->
-      watch_send == (NUM_PORTS'(1) << watch_route_q) && watch_send_vc &&
+      |watch_send == (watch_leave || watch_pass));
+  watch_leaves_on_route_a :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+      watch_leave || watch_pass |->
+      watch_send == (NUM_PORTS'(1) << watch_route_now) && watch_send_vc &&
       watch_send_index == watch_next_q && watch_send_head == (watch_next_q == '0));
-  head_of_line_bound :
+  watch_passes_straight_a :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+      watch_pass |->
+      watch_count_q == '0 && int'(watch_route_now) == int'(opposite(watch_arrive_port)));
+  head_of_line_bound_a :
   assert property (@(posedge clk_noc) disable iff (!rst_noc_n) front_losses_d <= front_limit);
+  router_state_a :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n) state_ok);
+  router_packet_state_a :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n) packet_state_ok);
+  head_of_line_claims_a :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+      front_claims_d <= claim_t'(HOL_CLAIMS));
 `endif
 
 endmodule
