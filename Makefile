@@ -21,10 +21,12 @@ BUILD_DIR := build/$(BUILD)
 RTL_F := rtl/wp_noc.f
 VLT_WAIVERS := lint/verilator.vlt
 
-# Verilator options shared by every testbench
+# Verilator options shared by every testbench. The generated C++ of a testbench compiles several
+# times faster unoptimized, which outweighs the slower runs of the unit tests.
+TB_OPT ?= -O0
 VERILATOR_TB_FLAGS := --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -j $(JOBS) -O2 \
-  -CFLAGS -O1 -CFLAGS -std=c++17
+  -CFLAGS $(TB_OPT) -CFLAGS -std=c++17
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 TEST_TARGETS :=

@@ -4,7 +4,8 @@ HARNESS_SRCS := $(sort $(wildcard dv/harness/*.cpp))
 HARNESS_SVA := $(sort $(wildcard dv/sva/*.sv))
 HARNESS_DEFINES = $(foreach param,$(TOP_PARAMS),-CFLAGS -DWP_$(param))
 # Limited unrolling and no inlining shrink the generated C++ to less than half, and the build time with it
-HARNESS_VFLAGS := --unroll-count 4 --unroll-stmts 100 -fno-inline
+# The long 6x6 figure runs need optimized C++
+HARNESS_VFLAGS := --unroll-count 4 --unroll-stmts 100 -fno-inline -CFLAGS -O1
 HARNESS_CASES_2X2 := random_traffic decode_error_order firewall_write_midburst \
   firewall_write_wstall firewall_read_held exclusive_pairs reset_noc_idle \
   reset_noc_tiles_traffic reset_tile_initiator reset_tile_target target_fence registers \
