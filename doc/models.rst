@@ -232,8 +232,12 @@ cover point is reached in the runs that carry it.
 Counterexamples
 ---------------
 
-Each of these became a rule above and should become a directed test of the
-router or initiator testbench.
+Each of these became a rule above and a directed test. The mesh testbench runs
+the bypass cases as ``ce_naive_promotion``, ``ce_lost_upstream``,
+``ce_aged_local_stop`` and ``ce_token_twice`` (test-mesh). The first, and the
+missing-token reason of the third, are not reached by its stimulus yet and are
+listed as known failures. The reorder-buffer case is covered by
+``ni_init_tables_full`` and ``ni_init_same_id_reverse`` (test-ni_init).
 
 .. list-table::
    :header-rows: 1

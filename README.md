@@ -110,10 +110,10 @@ These work and are tested in `make test`:
 | Figure | Target | Default build | Minimum build | Measured by |
 |---|---|---|---|---|
 | Zero load, (0,0) to (5,5), router to router | 8 cycles (default), 20 (min) | 8 cycles | 20 cycles | `make test` (test-mesh) |
-| Uniform random saturation throughput | at least 0.35 flits per node per cycle | @UNIFORM@ | @UNIFORM_MIN@ | `make test` (test-top) |
-| Isolation, victim 99th percentile above unloaded | at most 16 cycles | @ISO@ cycles, @ISO_REG@ with regulators | @ISO_MIN@ cycles | `make test` (test-top) |
-| Hotspot, worst deviation from the configured share | at most 10% | @HOT@ (@HOT_NOESC@ without escalation) | no regulators | `make test` (test-top) |
-| Slow target, other tenant's worst latency beside it, stall limit 300 | at most its unloaded worst plus 4 x 300 + 256 cycles | @SLOW@ | @SLOW_MIN@ | `make test` (test-top) |
+| Uniform random saturation throughput | at least 0.35 flits per node per cycle | 0.326 | 0.348 (the target applies to the default build) | `make test` (test-top) |
+| Isolation, victim 99th percentile above unloaded | at most 16 cycles | 11 cycles, 11 with regulators | 5 cycles | `make test` (test-top) |
+| Hotspot, worst deviation from the configured share | at most 10% | 33.7% (32.7% without escalation) | no regulators | `make test` (test-top) |
+| Slow target, other tenant's worst latency beside it, stall limit 300 | at most its unloaded worst plus 4 x 300 + 256 cycles | 667 cycles (95 alone, bound 1,551) | 656 cycles (77 alone, bound 1,533) | `make test` (test-top) |
 | One VC streaming through a row of routers | 1 flit per cycle | 1.000 | 1.000 | `make test` (test-mesh) |
 | Router with bypass, ASAP7 slow corner, 2,222 ps, synthesized netlist | no negative slack | -1,222 ps at the ports, -614 ps flop to flop, 115,061 cells | | `make synth-router` |
 | Four-link traversal with 379 um links | no negative slack | -846 ps | | `make synth-bypass` |
@@ -128,8 +128,8 @@ Each line is a failing test, a missed target or a feature not built yet.
 
 - The router misses the 450 MHz network clock with the bypass. Local allocation and the setup requests cannot finish in one cycle (-1,222 ps at the router's ports, -1,682 ps across three links), the four-link traversal misses by 846 ps with links at the 379 um node pitch, and the allocator's flop-to-flop path misses by 614 ps. Meeting the clock needs a change of the pipeline (see the router document, Timing). These figures were taken before the allocator's selects were rewritten as AND-OR trees and have not been retaken.
 - The router is 115,061 cells against an estimate of about 60,000. Nine tenths are input buffers, whose flops need hold multiplexers on ASAP7. Gating the clock of each buffer entry through a clock-gate wrapper would about halve it, and is not built.
-- Uniform random saturation on the default build is @UNIFORM@ flits per node per cycle, below the 0.35 target (`default/top_figure_uniform`). With the latency hints' masking removed in a trial build it reached 0.363, so the hints cost throughput. Whether the isolation target holds without them was not measured.
-- The hotspot share misses its target: @HOT@ worst deviation against 10% (`default/top_figure_hotspot`, `default/top_figure_hotspot_no_escalation`). The port is saturated and 18 of the 24 initiators get exactly their rate, while the whole shortfall falls on the initiators farthest from the port. Escalation makes no difference in this case, which suggests that the requests wait in the mesh rather than at injection.
+- Uniform random saturation on the default build is 0.326 flits per node per cycle, below the 0.35 target (`default/top_figure_uniform`). With the latency hints' masking removed in a trial build it reached 0.363, so the hints cost throughput. Whether the isolation target holds without them was not measured.
+- The hotspot share misses its target: 33.7% worst deviation against 10% (`default/top_figure_hotspot`, `default/top_figure_hotspot_no_escalation`). The port is saturated and 18 of the 24 initiators get exactly their rate, while the whole shortfall falls on the initiators farthest from the port. Escalation makes no difference in this case, which suggests that the requests wait in the mesh rather than at injection.
 - Timing of the other blocks: the host and peripheral nodes miss by 97 ps on the path from the router's credit input through the injection arbiter to the write table. The node and register figures were taken before the regulators and the fence change landed. `make pnr` is not built, so nothing has been placed or routed, and no hold, gate-level or tile-clock check after layout has been run.
 - In synthesis the reorder buffer's RAM is replaced by a macro wrapper under `syn/` whose read data is not held while the read enable is low, unlike the behavioural model. The reorder buffer does not depend on it, but the two are not the same.
 - Formal (`make formal`): three proofs complete (no flit at a full buffer on the 1x4 row and the 2x2 mesh, delivery counts on the 1x4 row, all at hop limit 1). Nothing at hop limit 3 is proved, and the bypass agreement, order, head-of-line and lost-claim checks are bounded far short of the depth they need or time out (see the formal document). Formal is not part of the per-landing CI.
