@@ -120,7 +120,7 @@ These work and are tested in `make test`:
 | Setup path across three links | no negative slack | -1,682 ps | | `make synth-bypass` |
 | Whole 6x6 mesh, sum of the blocks | | 17.5 million cells | | `make synth` |
 | RTL line and branch coverage, unit tests and 2x2 top-level tests | 90% | 94.2% lines, 95.5% branch arms, measured before the bypass and the regulators | | `make coverage` |
-| Per-landing `.ci/run` on 8 cores | about 10 minutes | @CI@ | | `.ci/run` |
+| Per-landing `.ci/run` on 8 cores | about 10 minutes | 26 minutes | | `.ci/run` |
 
 ## Known issues
 
@@ -140,5 +140,5 @@ Each line is a failing test, a missed target or a feature not built yet.
 - Mutants: rows 45 and 47 are waived as equivalent without an eqy proof. The four rows tested by the top-level harness (18, 30, 32, 40) have no verdict and are not in `make test`. Row 30 lies in a branch that only a node kind without a target elaborates and is likely equivalent, and row 32 lies in the minimum build's direct connection, so both need another test or a proof.
 - `make coverage` counts the unit tests and the 2x2 top-level tests of the default build only, and its figure predates the bypass and the regulators.
 - The flat latch, loop and net check of `make elab` runs on the 2x2 mesh, which holds every module and node kind. On the 6x6 mesh Yosys reads and elaborates the whole design, but the flat check did not finish within 20 minutes.
-- A per-landing CI run takes @CI@ on 8 cores, above the ten-minute aim, mostly in compiling the 6x6 harness and the mutant copies.
+- A per-landing CI run takes 26 minutes on 8 cores, above the ten-minute aim, mostly in compiling the 6x6 harness and the mutant copies.
 - At peripheral nodes the width converter keeps at most four reads and four writes outstanding per direction, and a FIXED read wider than 8 bytes waits until no other read is outstanding.
