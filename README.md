@@ -14,7 +14,7 @@ block holds the firewall, the per-node settings, error logs and counters.
  | AXI4      |   | wp_axi_ |   | wp_ni_init         |   |         |   |           |
  | initiator |-->| cdc     |-->|  decode, firewall, |   |         |   |           |
  | (compute, |   | (async  |   |  chunking, reorder |   |         |   |           |
- | host)     |<--| FIFOs)  |<--|  buffer            |<->| wp_node |<->| wp_router |
+ | host)     |<--| FIFOs)  |<--|  buffer, regulators|<->| wp_node |<->| wp_router |
  +-----------+   +---------+   +--------------------+   | inject/ |   | 5 ports,  |
  +-----------+   +---------+   +--------------------+   | eject   |   | 4 VCs     |
  | AXI4      |<--| wp_axi_ |<--| wp_ni_targ         |<->|         |   +-----------+
@@ -22,6 +22,7 @@ block holds the firewall, the per-node settings, error logs and counters.
  | device    |-->|         |-->|  response assembly |   |         |   6x6 wp_mesh
  +-----------+   +---------+   +--------------------+   +---------+
                                   peripheral nodes add wp_axi_dwc (256 to 64 bits)
+                                  routers pass flits across up to four links per cycle
  APB4 ------------------------------> wp_regs (firewall, tenants, logs, counters)
 ```
 
@@ -138,7 +139,7 @@ Each line is a failing test, a missed target or a feature not built yet.
 - The reorder buffer now walks reads per traffic class. The Murphi reorder model checks one allocation queue in acceptance order and has not been rerun for the per-class walk.
 - A held regulator class can still stall the other class through the port's shared W order and tables, as the interface specification states.
 - Mutants: rows 45 and 47 are waived as equivalent without an eqy proof. The four rows tested by the top-level harness (18, 30, 32, 40) have no verdict and are not in `make test`. Row 30 lies in a branch that only a node kind without a target elaborates and is likely equivalent, and row 32 lies in the minimum build's direct connection, so both need another test or a proof.
-- `make coverage` counts the unit tests and the 2x2 top-level tests of the default build only, and its figure predates the bypass and the regulators.
+- `make coverage` counts the unit tests and the 2x2 top-level tests of the default build only, its figure predates the bypass and the regulators, and neither coverage nor formal runs in the per-landing CI.
 - The flat latch, loop and net check of `make elab` runs on the 2x2 mesh, which holds every module and node kind. On the 6x6 mesh Yosys reads and elaborates the whole design, but the flat check did not finish within 20 minutes.
-- A per-landing CI run takes 26 minutes on 8 cores, above the ten-minute aim, mostly in compiling the 6x6 harness and the mutant copies.
+- A per-landing CI run takes 26 minutes on 8 cores, above the ten-minute aim: about 4 minutes of lint, 16 of tests, most of it building and running the 6x6 harness, and 6 of elaboration.
 - At peripheral nodes the width converter keeps at most four reads and four writes outstanding per direction, and a FIXED read wider than 8 bytes waits until no other read is outstanding.
