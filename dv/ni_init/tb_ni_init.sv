@@ -576,6 +576,22 @@ module tb_ni_init;
     repeat (20) @(negedge clk);
   endtask
 
+  // Drop every queued request and expectation at a tile reset
+  task automatic forget_traffic();
+    ar_queue.delete();
+    aw_queue.delete();
+    w_queue.delete();
+    w_shadow.delete();
+    ar_valid_q = 0;
+    aw_valid_q = 0;
+    w_valid_q  = 0;
+    for (int i = 0; i < 256; i++) begin
+      read_exp[i].delete();
+      write_exp[i].delete();
+    end
+    ref_mem.delete();
+  endtask
+
   task automatic pulse_fw();
     @(posedge clk);
     fw_written <= 1'b1;
@@ -1112,18 +1128,7 @@ module tb_ni_init;
     repeat (60) @(negedge clk);
     // Reset the tile; the testbench forgets every transaction in flight
     tile_rst_sync_n = 1'b0;
-    ar_queue.delete();
-    aw_queue.delete();
-    w_queue.delete();
-    w_shadow.delete();
-    ar_valid_q = 0;
-    aw_valid_q = 0;
-    w_valid_q  = 0;
-    for (int i = 0; i < 256; i++) begin
-      read_exp[i].delete();
-      write_exp[i].delete();
-    end
-    ref_mem.delete();
+    forget_traffic();
     hold_w = 0;
     repeat (5) @(negedge clk);
     hold_rsp = 0;
@@ -1325,18 +1330,7 @@ module tb_ni_init;
     repeat (200) @(negedge clk);
     if (done_by_class[0] != 6) fail("latency reads held behind the held bulk class");
     tile_rst_sync_n = 1'b0;
-    ar_queue.delete();
-    aw_queue.delete();
-    w_queue.delete();
-    w_shadow.delete();
-    ar_valid_q = 0;
-    aw_valid_q = 0;
-    w_valid_q  = 0;
-    for (int i = 0; i < 256; i++) begin
-      read_exp[i].delete();
-      write_exp[i].delete();
-    end
-    ref_mem.delete();
+    forget_traffic();
     repeat (100) @(negedge clk);
     // Access in the first cycle after the release, with a small rate so the balance shows
     ar_pct = 100;
