@@ -502,7 +502,8 @@ router at (2,2) of a 6x6 mesh and plays its neighbours and its node.
 a node model to every local port and reads the link, credit, token and
 setup-request ports of every router. The router checker is bound into every
 router in both. Each case prints ``PASS`` or ``FAIL`` with its name, a
-``_1x6_h3`` suffix on the 1x6 row at hop limit 3, and its log is in
+``_1x6_h3`` suffix on the 1x6 row at hop limit 3 and a ``_1x4_h1`` suffix on
+the 1x4 row at hop limit 1 of the default build, and its log is in
 ``build/<build>/router`` or ``build/<build>/mesh/<variant>``.
 
 The mesh testbench rebuilds every input buffer, the credits and landing tokens
@@ -660,11 +661,88 @@ and random destination bits with a body flit.
        node 1 keeps non-aged bulk flits for node 3 with credits. Over 240
        cycles every north cycle of router 1 carries the stream and no bulk
        flit (``class_pending_latency_share`` of 1.000).
+   * - ``mesh_pass_stream_starve``
+     - 1x4 at hop limits 4 and 1, 1x6 at hop limit 3
+     - Node 0 streams 5-flit packets to the last node of the row on one VC,
+       through router 1, and node 1 injects one packet to the same node on
+       the same VC. The case runs on VC 0 and VC 2, with a victim of 1 and
+       of 5 flits injected at 4 offsets into a stream packet, and with 0, 1
+       and 2 idle cycles between stream packets. The victim is delivered
+       within the starvation limits below.
+   * - ``mesh_pass_single_starve``
+     - 1x4 at hop limits 4 and 1, 1x6 at hop limit 3
+     - The same with a stream of single-flit packets.
+   * - ``mesh_pass_two_stream_starve``
+     - 1x4 at hop limits 4 and 1, 1x6 at hop limit 3
+     - Nodes 0 and 1 stream 5-flit packets through router 2, whose node
+       injects the victim. The gaps between stream packets are 0, 6 and 7
+       cycles, so the merged stream leaves an idle cycle now and then.
+   * - ``mesh_stream_random_bound``
+     - 1x4 at hop limits 4 and 1, 1x6 at hop limit 3
+     - Six phases of 500 cycles. In each, 2 to ``NUM_NODES / 2 + 1`` random
+       nodes stream on one or two shared VCs to random destinations, back to
+       back or with 1 or 2 idle cycles between packets. Random nodes add one
+       packet on the same VCs every 12 cycles on average, and the aging
+       thresholds are drawn from 0 to 8 and 0 to 12. Every packet is
+       delivered exactly once and within its bound, and every waiting head
+       stays within the starvation limits.
 
 A directed case also fails when its scenario never occurs, and it prints how
 often it occurred. ``ce_lost_upstream``, ``pipe_credit_taken``,
 ``pipe_forecast_lock`` and ``pipe_body_turn`` fail when they reach their
 scenario fewer than 10 times in a run.
+
+Starvation limits
+~~~~~~~~~~~~~~~~~
+
+The starvation cases check the head-of-line bound and the claim limit of the
+router design document (Head-of-line bound, Lost claims) at mesh level. The
+directed cases run with aging thresholds of 4 for the latency class and 8 for
+the bulk class. The testbench stamps ``inject_time`` with the injection
+cycle, keeps every node's ejection free, and watches every head flit from its
+first setup cycle at the front of its VC until it leaves. It counts the heads
+of other packets that leave the same router on the same output and VC in that
+time. Each of them costs the waiting head a lost cycle or a lost claim, so
+with ``C = 4`` and the window of ``T(c) + 43`` lost cycles (``T(c) + 21`` at
+hop limit 1) a head fails the case when it sees more than the following:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Limit
+     - Reason
+   * - Heads of multi-flit packets (claims)
+     - ``T(c) + 6``
+     - ``T(c) + 1`` lost cycles before the head is aged, ``C`` claims after,
+       and one for a claim registered in its first setup cycle
+   * - Heads of any other packet
+     - ``T(c) + 2 + (C + 1) · (T(c) + 43)``
+     - ``T(c) + 1`` lost cycles before aging, one window before each claim
+       and after the last, and the same one extra
+
+A packet must also be delivered within ``20 + R · (W + L · (N(c) + 3))``
+cycles of its injection, where ``R`` is the number of routers on its path,
+``L`` its length, and ``W`` the wait at one router: the head limit plus, for
+every claim, the stream packet length times the routers from the farthest
+stream source times ``N(c) + 3``. Each flit is granted within ``N(c)`` of its
+credit, a credit comes back within three cycles, and 20 is the zero-load
+limit of the minimum build. The random case takes the whole row as the stream
+path. This bound is loose, and the claim count is the sharp check.
+
+A starvation trial ends when its victim is delivered, when its head has seen
+three times its claim or head limit, or when the watchdog has seen it in the
+mesh for 3,000 cycles, so a starved victim fails its case.
+
+At hop limits 4 and 3, ``mesh_pass_stream_starve`` fails in every trial with
+one idle cycle between stream packets, on both VCs and for both victim
+lengths. Each stream head passes router 1 and claims its east VC in the setup
+cycle after the previous tail has crossed, router 1 drives no setup request
+for its own head, and the head stays at the front of its VC until the stream
+stops. The case is listed with the known failures. At hop limit 1 every
+starvation case passes, and in the directed cases no head sees more than
+three claims. Each case prints its largest victim latency, the most claims
+that one head saw and the number of starved trials as figures.
 
 Mutants
 -------

@@ -60,6 +60,8 @@ module tb_mesh;
     int unsigned dst_b;
     int unsigned length;
     int unsigned urgency;
+    int unsigned gap;
+    int unsigned idle;
   } feed_t;
 
   logic clk_noc;
@@ -156,6 +158,7 @@ module tb_mesh;
   bit cut_arriving[NUM_NODES][NUM_DIRS][NUM_VCS];
   int link_open_prev[NUM_NODES][NUM_DIRS][NUM_VCS];
   int unsigned crossings[NUM_NODES][NUM_DIRS][NUM_VCS];
+  int unsigned passed_at[NUM_NODES][NUM_DIRS][NUM_VCS];
   bit claimed_passing[NUM_NODES][NUM_DIRS][NUM_VCS];
 
   // Setup requests and their ranking, one cycle back
@@ -196,6 +199,30 @@ module tb_mesh;
 
   feed_t feed_q[$];
   bit trace;
+
+  // Head-of-line watch: heads of other packets that leave on a waiting head's output VC
+  bit watch_heads;
+  bit stamp_time;
+  int unsigned overtakes[int unsigned];
+  int unsigned claims[int unsigned];
+  int unsigned heads_watched;
+  int unsigned most_overtakes;
+  int unsigned most_claims;
+  int unsigned tails_at[NUM_NODES][NUM_VCS];
+  int unsigned head_inject[int unsigned];
+  int unsigned delivery_limit[int unsigned];
+  int unsigned latency_max;
+  int unsigned stream_length_max;
+  int unsigned stream_routers;
+
+  // Victim packet of a starvation trial
+  int victim_serial;
+  int victim_packet;
+  int victim_done;
+  int unsigned victim_inject;
+  int unsigned victim_base;
+  int unsigned victim_ahead;
+  int unsigned victim_overtakes;
 
   // Show the first few errors of every kind, where a kind is the message without its numbers
   int unsigned kind_count[string];
@@ -470,6 +497,14 @@ module tb_mesh;
     release_q[node][vc].push_back(last_release[node][vc]);
     eject_cycle_q.push_back(cycle);
     delivered_count++;
+    if (flit.tail) begin
+      if (int'(record.packet) == victim_packet) begin
+        victim_done  = int'(cycle);
+        victim_ahead = tails_at[node][vc] - victim_base;
+      end
+      tails_at[node][vc]++;
+      if (watch_heads && head_inject.exists(record.packet)) check_delivery(record);
+    end
     if (head_passed.exists(record.packet) && flit.tail) head_passed.delete(record.packet);
   endfunction
 
@@ -767,6 +802,7 @@ module tb_mesh;
     for (int unsigned step = 0; step < chain.length; step++) begin
       here = advance(chain.start, chain.dir, step);
       crossings[here][chain.dir][record.flit.vc]++;
+      if (step != 0) passed_at[here][chain.dir][record.flit.vc]++;
       if (step != 0 && record.flit.head && !record.flit.tail) begin
         claimed_passing[here][chain.dir][record.flit.vc] = 1'b1;
       end
@@ -1075,6 +1111,7 @@ module tb_mesh;
     int serial;
     int sender;
     chain_t chain;
+    head_t head;
 
     for (int unsigned node = 0; node < NUM_NODES; node++) begin
       ssr_now[node] = probe_ssr[node];
@@ -1098,6 +1135,7 @@ module tb_mesh;
 
     // Departures: flits leaving a buffer on a link or to the node
     observe_links();
+    if (watch_heads) watch_overtakes();
     foreach (chain_q[index]) begin
       leave_buffer(chain_q[index].serial, chain_q[index].start, "leaves");
       track_packets(chain_q[index]);
@@ -1251,6 +1289,18 @@ module tb_mesh;
       if (candidates.size() != 0 && $urandom_range(99, 0) < send_rate[node]) begin
         vc = candidates[$urandom_range(candidates.size()-1, 0)];
         pending_q[node][vc][0].inject_cycle = cycle + 1;
+        if (stamp_time && pending_q[node][vc][0].flit.head) begin
+          head = payload_to_head(pending_q[node][vc][0].flit.payload);
+          head.inject_time = TIME_W'(cycle + 1);
+          pending_q[node][vc][0].flit.payload[HEAD_USED_W-1:0] = head;
+        end
+        if (watch_heads && pending_q[node][vc][0].flit.head) begin
+          head_inject[pending_q[node][vc][0].packet] = cycle + 1;
+        end
+        if (int'(pending_q[node][vc][0].serial) == victim_serial) begin
+          victim_inject = cycle + 1;
+          victim_base = tails_at[pending_q[node][vc][0].dst][vc];
+        end
         last_inject_cycle = cycle + 1;
         flit_next[node].valid = 1'b1;
         flit_next[node].flit = pending_q[node][vc][0].flit;
@@ -1361,6 +1411,13 @@ module tb_mesh;
     enter_cycle.delete();
     first_request.delete();
     feed_q.delete();
+    overtakes.delete();
+    claims.delete();
+    head_inject.delete();
+    delivery_limit.delete();
+    victim_serial = -1;
+    victim_packet = -1;
+    victim_done = -1;
     history_valid = 1'b0;
     for (int unsigned node = 0; node < NUM_NODES; node++) begin
       for (int unsigned dst = 0; dst < NUM_NODES; dst++) begin
@@ -1376,6 +1433,7 @@ module tb_mesh;
       for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
         up_credit[node][channel] = VC_DEPTH;
         sink_count[node][channel] = 0;
+        tails_at[node][channel] = 0;
         last_release[node][channel] = 0;
         received[node][channel] = 0;
         open_packet[node][channel] = -1;
@@ -1395,6 +1453,7 @@ module tb_mesh;
           credit_free_prev[node][dir][channel] = MESH_SLOTS;
           credit_returned_prev[node][dir][channel] = 0;
           crossings[node][dir][channel] = 0;
+          passed_at[node][dir][channel] = 0;
         end
       end
     end
@@ -1565,7 +1624,7 @@ module tb_mesh;
   // Keep the directed sources busy, two packets deep per node and VC
   function automatic void add_feed(int unsigned node, int unsigned vc, int unsigned dst_a,
                                    int unsigned dst_b, int unsigned length,
-                                   int unsigned urgency = 0);
+                                   int unsigned urgency = 0, int unsigned gap = 0);
     feed_t feed;
     feed.node = node;
     feed.vc = vc;
@@ -1573,6 +1632,8 @@ module tb_mesh;
     feed.dst_b = dst_b;
     feed.length = length;
     feed.urgency = urgency;
+    feed.gap = gap;
+    feed.idle = 0;
     feed_q.push_back(feed);
   endfunction
 
@@ -1585,11 +1646,23 @@ module tb_mesh;
     int unsigned start = cycle;
     while (cycle < start + cycles) begin
       foreach (feed_q[index]) begin
-        if (pending_q[feed_q[index].node][feed_q[index].vc].size() < 2) begin
-          make_packet(feed_q[index].node, feed_q[index].vc,
-                      $urandom_range(1, 0) ? feed_q[index].dst_a : feed_q[index].dst_b,
-                      feed_q[index].length, feed_q[index].urgency);
+        if (feed_q[index].gap != 0) begin
+          // Leave gap idle cycles between the tail of one packet and the head of the next
+          if (pending_q[feed_q[index].node][feed_q[index].vc].size() != 0) begin
+            feed_q[index].idle = 0;
+            continue;
+          end
+          if (feed_q[index].idle < feed_q[index].gap) begin
+            feed_q[index].idle++;
+            continue;
+          end
+          feed_q[index].idle = 0;
+        end else if (pending_q[feed_q[index].node][feed_q[index].vc].size() >= 2) begin
+          continue;
         end
+        make_packet(feed_q[index].node, feed_q[index].vc,
+                    $urandom_range(1, 0) ? feed_q[index].dst_a : feed_q[index].dst_b,
+                    feed_q[index].length, feed_q[index].urgency);
       end
       tick();
     end
@@ -2014,6 +2087,357 @@ module tb_mesh;
     end
   endtask
 
+  // Head-of-line limits of the router design: the claim limit C, and the aging thresholds of
+  // the starvation cases (those of the router testbench)
+  localparam int unsigned AGED_CLAIMS = NUM_PORTS - 1;
+  localparam int unsigned CREDIT_LOOP = 3;
+  localparam int unsigned ZERO_LOAD_LIMIT = 20;
+  localparam int unsigned LATENCY_THRESHOLD = 4;
+  localparam int unsigned BULK_THRESHOLD = 8;
+  localparam int unsigned STREAM_WARM_UP = 30;
+  localparam int unsigned STARVE_OFFSETS = 4;
+  localparam int unsigned STARVE_FACTOR = 3;
+
+  function automatic int unsigned threshold_of(int unsigned vc);
+    return regs_rtr_cfg.aging_threshold[class_of_vc(vc_t'(vc))];
+  endfunction
+
+  // Lost cycles in one window of unbroken eligibility: T(c) + 43, or T(c) + 21 at hop limit 1
+  function automatic int unsigned window_bound(int unsigned vc);
+    return threshold_of(vc) + (BYPASS ? 2 * (NUM_PORTS * NUM_VCS + 1) + 1 :
+                                        NUM_PORTS * NUM_VCS + 1);
+  endfunction
+
+  // Claims of a waiting head's output VC by other heads. Each one before the head is aged costs
+  // it a lost cycle, of which it has T(c) + 1, and C more follow once it is aged. One more covers
+  // a claim registered in the setup cycle in which the wait began.
+  function automatic int unsigned claim_bound(int unsigned vc);
+    return threshold_of(vc) + 1 + AGED_CLAIMS + 1;
+  endfunction
+
+  // Other heads, single flits included, that leave ahead of a waiting head. Each is a lost cycle:
+  // T(c) + 1 before aging, then one window before each of the C claims and one after the last.
+  function automatic int unsigned overtake_bound(int unsigned vc);
+    return threshold_of(vc) + 1 + (AGED_CLAIMS + 1) * window_bound(vc) + 1;
+  endfunction
+
+  // Cycles a head can wait at one router: its lost cycles, and the cycles in which a claiming
+  // packet holds the output VC. Every flit of that packet is granted within N(c) of its credit at
+  // each router it stops at, and with free ejection a credit comes back within the credit loop.
+  function automatic int unsigned wait_bound(int unsigned vc);
+    return overtake_bound(vc) + claim_bound(vc) * stream_length_max * stream_routers *
+        (window_bound(vc) + 1 + CREDIT_LOOP);
+  endfunction
+
+  function automatic int unsigned path_routers(int unsigned src, int unsigned dst);
+    int x_hops = int'(src % MESH_X) - int'(dst % MESH_X);
+    int y_hops = int'(src / MESH_X) - int'(dst / MESH_X);
+    return ((x_hops < 0) ? -x_hops : x_hops) + ((y_hops < 0) ? -y_hops : y_hops) + 1;
+  endfunction
+
+  // Injection to delivery of a packet that can wait at every router of its path
+  function automatic int unsigned delivery_bound(int unsigned src, int unsigned dst,
+                                                 int unsigned vc, int unsigned length);
+    return ZERO_LOAD_LIMIT + path_routers(src, dst) *
+        (wait_bound(vc) + length * (window_bound(vc) + 1 + CREDIT_LOOP));
+  endfunction
+
+  // Count heads of other packets that leave on the output and VC that a front head waits for
+  function automatic void watch_overtakes();
+    int unsigned serial;
+    foreach (chain_q[index]) begin
+      for (int unsigned step = 0; step < chain_q[index].length; step++) begin
+        note_overtake(advance(chain_q[index].start, chain_q[index].dir, step), chain_q[index].dir,
+                      chain_q[index].serial);
+      end
+    end
+    for (int unsigned node = 0; node < NUM_NODES; node++) begin
+      if (rtr_node_flit[node].valid !== 1'b1) continue;
+      serial = rtr_node_flit[node].flit.payload[SERIAL_LSB+:SERIAL_W];
+      if (outstanding.exists(serial)) note_overtake(node, PORT_LOCAL, serial);
+    end
+  endfunction
+
+  function automatic void note_overtake(int unsigned node, int unsigned out, int unsigned serial);
+    flit_rec_t record = outstanding[serial];
+    flit_rec_t waiter;
+    int unsigned vc = record.flit.vc;
+    int unsigned waiting;
+    if (!record.flit.head) return;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (buffer_q[node][port][vc].size() == 0) continue;
+      waiting = buffer_q[node][port][vc][0];
+      waiter = outstanding[waiting];
+      if (!waiter.flit.head || xy_port(node, waiter.dst) != out) continue;
+
+      // Close the wait of the head that leaves
+      if (waiting == serial) begin
+        close_wait(waiting);
+        continue;
+      end
+
+      // Count a claim decided in or after the waiting head's first setup cycle
+      if (cycle <= first_setup(waiting, port)) continue;
+      if (!overtakes.exists(waiting)) begin
+        overtakes[waiting] = 0;
+        claims[waiting] = 0;
+      end
+      overtakes[waiting]++;
+      if (!record.flit.tail) claims[waiting]++;
+      if (trace) begin
+        $display("trace %0d: router %0d %s vc%0d: packet %0d leaves ahead of waiting packet %0d (%0d heads, %0d claims)",
+                 cycle, node, dir_name(out), vc, record.packet, waiter.packet, overtakes[waiting],
+                 claims[waiting]);
+      end
+      if (!record.flit.tail && claims[waiting] == claim_bound(vc) + 1) begin
+        fail($sformatf("router %0d %s vc%0d: head of packet %0d (node %0d to %0d) lost its output VC to %0d other packets, limit %0d with T(c) = %0d",
+                       node, dir_name(out), vc, waiter.packet, waiter.src, waiter.dst,
+                       claims[waiting], claim_bound(vc), threshold_of(vc)));
+      end
+      if (overtakes[waiting] == overtake_bound(vc) + 1) begin
+        fail($sformatf("router %0d %s vc%0d: head of packet %0d (node %0d to %0d) saw %0d other heads leave ahead of it, limit %0d with T(c) = %0d",
+                       node, dir_name(out), vc, waiter.packet, waiter.src, waiter.dst,
+                       overtakes[waiting], overtake_bound(vc), threshold_of(vc)));
+      end
+    end
+  endfunction
+
+  function automatic void close_wait(int unsigned serial);
+    heads_watched++;
+    if (!overtakes.exists(serial)) return;
+    if (overtakes[serial] > most_overtakes) most_overtakes = overtakes[serial];
+    if (claims[serial] > most_claims) most_claims = claims[serial];
+    if (int'(serial) == victim_serial) victim_overtakes += overtakes[serial];
+    overtakes.delete(serial);
+    claims.delete(serial);
+  endfunction
+
+  // Check a delivered packet against its bound from injection to delivery
+  function automatic void check_delivery(flit_rec_t record);
+    int unsigned latency = cycle - head_inject[record.packet];
+    if (latency > latency_max) latency_max = latency;
+    if (delivery_limit.exists(record.packet) && latency > delivery_limit[record.packet]) begin
+      fail($sformatf("packet %0d (node %0d to %0d vc%0d) delivered %0d cycles after injection, bound %0d",
+                     record.packet, record.src, record.dst, record.flit.vc, latency,
+                     delivery_limit[record.packet]));
+    end
+    head_inject.delete(record.packet);
+    delivery_limit.delete(record.packet);
+  endfunction
+
+  // Queue a packet with its delivery bound
+  function automatic void make_bounded_packet(int unsigned src, int unsigned vc, int unsigned dst,
+                                              int unsigned length);
+    make_packet(src, vc, dst, length);
+    delivery_limit[packet_count] = delivery_bound(src, dst, vc, length);
+  endfunction
+
+  function automatic void start_watch(int unsigned length, int unsigned routers);
+    watch_heads = 1'b1;
+    stamp_time = 1'b1;
+    stream_length_max = length;
+    stream_routers = routers;
+    heads_watched = 0;
+    most_overtakes = 0;
+    most_claims = 0;
+    latency_max = 0;
+    victim_overtakes = 0;
+  endfunction
+
+  // Stop a trial once the victim head has lost its output VC several times the bound allows, or
+  // once the watchdog has seen it in the mesh too long, so a starved trial ends early
+  function automatic bit victim_starved(int unsigned vc);
+    if (cycle > victim_inject + STARVE_LIMIT + 256) return 1'b1;
+    if (!overtakes.exists(victim_serial)) return 1'b0;
+    return claims[victim_serial] > STARVE_FACTOR * claim_bound(vc) ||
+        overtakes[victim_serial] > STARVE_FACTOR * overtake_bound(vc);
+  endfunction
+
+  // One starvation trial. The sources stream back to back on one VC to the destination, through
+  // the victim's router, and the victim node injects one packet to the same destination once the
+  // streams are warm.
+  task automatic starve_trial(int unsigned first_source, int unsigned source_count,
+                              int unsigned victim, int unsigned dst, int unsigned vc,
+                              int unsigned stream_length, int unsigned victim_length,
+                              int unsigned gap, int unsigned offset,
+                              ref int unsigned latency_most, ref int unsigned ahead_most,
+                              ref int unsigned contested, ref int unsigned passes,
+                              ref int unsigned starved);
+    int unsigned out = xy_port(victim, dst);
+    int unsigned crossed_base;
+    int unsigned passed_base;
+    int unsigned start;
+    int unsigned limit;
+    int unsigned latency;
+    int unsigned ahead_limit;
+    int unsigned routers = path_routers(victim, dst);
+    for (int unsigned source = first_source; source < first_source + source_count; source++) begin
+      add_feed(source, vc, dst, dst, stream_length, 0, gap);
+    end
+    run_feeds_keep(STREAM_WARM_UP + offset);
+
+    // Inject the victim and keep the streams going until it is delivered or its bound runs out
+    victim_serial = int'(serial_count);
+    make_bounded_packet(victim, vc, dst, victim_length);
+    victim_packet = int'(packet_count);
+    victim_done = -1;
+    victim_inject = cycle;
+    limit = delivery_limit[packet_count];
+    start = cycle;
+    crossed_base = crossings[victim][out][vc];
+    passed_base = passed_at[victim][out][vc];
+    while (victim_done < 0 && cycle < start + limit + 2 && !victim_starved(vc)) run_feeds_keep(1);
+    feed_q.delete();
+    if (crossings[victim][out][vc] - crossed_base > victim_length) contested++;
+    passes += passed_at[victim][out][vc] - passed_base;
+
+    // Stream packets delivered ahead: the claims at every router of the path, and the flits
+    // already between the victim's router and its destination
+    ahead_limit = routers * ((stream_length > 1) ? claim_bound(vc) : overtake_bound(vc)) +
+        routers * VC_DEPTH + EJECT_DEPTH;
+    if (victim_done < 0) begin
+      starved++;
+      fail($sformatf("starved: node %0d vc%0d packet of %0d flits injected in cycle %0d, not delivered at node %0d after %0d cycles, %0d stream packets of %0d flits with gap %0d delivered meanwhile",
+                     victim, vc, victim_length, victim_inject, dst, cycle - victim_inject,
+                     tails_at[dst][vc] - victim_base, stream_length, gap));
+      if (overtakes.exists(victim_serial)) begin
+        $display("%s: the waiting victim head saw %0d heads leave ahead of it, %0d of them claims",
+                 case_name, overtakes[victim_serial], claims[victim_serial]);
+      end
+    end else begin
+      latency = victim_done - victim_inject;
+      if (latency > latency_most) latency_most = latency;
+      if (victim_ahead > ahead_most) ahead_most = victim_ahead;
+      $display("%s: vc%0d, gap %0d, %0d-flit packet at offset %0d: injected in cycle %0d, delivered after %0d cycles (bound %0d) behind %0d stream packets (bound %0d)",
+               case_name, vc, gap, victim_length, offset, victim_inject, latency, limit,
+               victim_ahead, ahead_limit);
+      if (victim_ahead > ahead_limit) begin
+        fail($sformatf("node %0d vc%0d packet delivered behind %0d stream packets, bound %0d",
+                       victim, vc, victim_ahead, ahead_limit));
+      end
+    end
+    drain_and_check();
+    victim_serial = -1;
+    victim_packet = -1;
+  endtask
+
+  // Starvation trials on one latency and one bulk VC, for a single-flit and a full-length victim,
+  // injected at several offsets into a stream packet. The streams run back to back, then with
+  // gaps between packets that leave the merged stream one or two idle cycles in a while.
+  task automatic run_starve(int unsigned first_source, int unsigned source_count,
+                            int unsigned victim, int unsigned dst, int unsigned stream_length);
+    localparam int unsigned GAPS = 3;
+    vc_t starve_vcs[2] = '{VC_LAT_REQ, VC_BULK_REQ};
+    int unsigned victim_lengths[2] = '{1, MAX_DATA_FLITS + 1};
+    int unsigned latency_most = 0;
+    int unsigned ahead_most = 0;
+    int unsigned contested = 0;
+    int unsigned passes = 0;
+    int unsigned trials = 0;
+    int unsigned starved = 0;
+    int unsigned gap;
+    string label = $sformatf("%s_%0dx%0d_h%0d", case_name, MESH_Y, MESH_X, HOP_LIMIT);
+    set_thresholds(LATENCY_THRESHOLD, BULK_THRESHOLD);
+    start_watch(stream_length, victim - first_source + 1);
+    $display("%s: nodes %0d to %0d stream %0d-flit packets to node %0d, node %0d injects one packet",
+             case_name, first_source, first_source + source_count - 1, stream_length, dst, victim);
+    $display("%s: claim bound %0d and %0d, head bound %0d and %0d (latency and bulk class)",
+             case_name, claim_bound(VC_LAT_REQ), claim_bound(VC_BULK_REQ),
+             overtake_bound(VC_LAT_REQ), overtake_bound(VC_BULK_REQ));
+    foreach (starve_vcs[vc_index]) begin
+      foreach (victim_lengths[length_index]) begin
+        for (int unsigned step = 0; step < GAPS; step++) begin
+          gap = (step == 0) ? 0 : (source_count - 1) * stream_length + step;
+          for (int unsigned offset = 0; offset < STARVE_OFFSETS; offset++) begin
+            starve_trial(first_source, source_count, victim, dst, starve_vcs[vc_index],
+                         stream_length, victim_lengths[length_index], gap, offset, latency_most,
+                         ahead_most, contested, passes, starved);
+            trials++;
+          end
+        end
+      end
+    end
+    $display("%s: %0d trials, %0d starved, %0d with stream flits on the victim's output while it waited, %0d stream flits passed the victim's router in bypass",
+             case_name, trials, starved, contested, passes);
+    $display("%s: %0d heads watched, at most %0d heads and %0d claims ahead of one, %0d heads ahead of victims in all",
+             case_name, heads_watched, most_overtakes, most_claims, victim_overtakes);
+    $display("FIGURE %s_victim_latency_max %0d", label, latency_most);
+    $display("FIGURE %s_head_claims_max %0d", label, most_claims);
+    $display("FIGURE %s_victims_starved %0d", label, starved);
+    expect_seen("trials with stream flits on the victim's output while it waited", contested);
+    if (BYPASS) expect_seen("stream flits that passed the victim's router in bypass", passes);
+    report_bypass();
+  endtask
+
+  // Case: random streams on shared VCs at random nodes, back to back or with one or two idle
+  // cycles between packets, and single packets from random nodes on the same VCs. Every packet
+  // is checked against its delivery bound.
+  task automatic run_stream_random_bound();
+    localparam int unsigned PHASES = 6;
+    localparam int unsigned PHASE_CYCLES = 500;
+    int unsigned shared_vc[2];
+    int unsigned streams;
+    int unsigned node;
+    int unsigned dst_a;
+    int unsigned dst_b;
+    int unsigned vc;
+    int unsigned made;
+    start_watch(MAX_DATA_FLITS + 1, MESH_X + MESH_Y - 1);
+    for (int unsigned phase = 0; phase < PHASES; phase++) begin
+      set_thresholds($urandom_range(8, 0), $urandom_range(12, 0));
+      shared_vc[0] = $urandom_range(NUM_VCS - 1, 0);
+      shared_vc[1] = $urandom_range(1, 0) ? shared_vc[0] : $urandom_range(NUM_VCS - 1, 0);
+      streams = $urandom_range(NUM_NODES / 2 + 1, 2);
+      for (int unsigned index = 0; index < streams; index++) begin
+        node = $urandom_range(NUM_NODES - 1, 0);
+        dst_a = (node + $urandom_range(NUM_NODES - 1, 1)) % NUM_NODES;
+        dst_b = $urandom_range(1, 0) ? dst_a : (node + $urandom_range(NUM_NODES - 1, 1)) % NUM_NODES;
+        add_feed(node, shared_vc[$urandom_range(1, 0)], dst_a, dst_b,
+                 $urandom_range(MAX_DATA_FLITS + 1, 1), 0, $urandom_range(2, 0));
+      end
+      $display("%s: phase %0d, %0d streams on vc%0d and vc%0d, thresholds %0d and %0d", case_name,
+               phase, streams, shared_vc[0], shared_vc[1], threshold_of(VC_LAT_REQ),
+               threshold_of(VC_BULK_REQ));
+
+      // Keep the streams busy and add single packets from random nodes
+      made = packet_count;
+      for (int unsigned step_index = 0; step_index < PHASE_CYCLES; step_index++) begin
+        foreach (feed_q[index]) begin
+          if (pending_q[feed_q[index].node][feed_q[index].vc].size() < 2) begin
+            make_bounded_packet(feed_q[index].node, feed_q[index].vc,
+                                $urandom_range(1, 0) ? feed_q[index].dst_a : feed_q[index].dst_b,
+                                feed_q[index].length);
+          end
+        end
+        if ($urandom_range(11, 0) == 0) begin
+          node = $urandom_range(NUM_NODES - 1, 0);
+          vc = shared_vc[$urandom_range(1, 0)];
+          make_bounded_packet(node, vc, (node + $urandom_range(NUM_NODES - 1, 1)) % NUM_NODES,
+                              $urandom_range(MAX_DATA_FLITS + 1, 1));
+        end
+        tick();
+      end
+      feed_q.delete();
+      drain_and_check();
+      $display("%s: phase %0d done in cycle %0d, %0d packets, %0d flits delivered so far",
+               case_name, phase, cycle, packet_count - made, delivered_count);
+    end
+
+    // Every flit sent is delivered exactly once
+    if (delivered_count != serial_count) begin
+      fail($sformatf("%0d flits made, %0d delivered", serial_count, delivered_count));
+    end
+    if (delivery_limit.size() != 0) begin
+      fail($sformatf("%0d packets were never checked against their bound", delivery_limit.size()));
+    end
+    $display("%s: %0d packets, %0d heads watched, at most %0d heads and %0d claims ahead of one, latency at most %0d cycles",
+             case_name, packet_count, heads_watched, most_overtakes, most_claims, latency_max);
+    $display("FIGURE %s_%0dx%0d_h%0d_latency_max %0d", case_name, MESH_Y, MESH_X, HOP_LIMIT,
+             latency_max);
+    expect_seen("heads that left ahead of a waiting head", most_overtakes);
+    report_bypass();
+  endtask
+
   // Directed bypass cases run only where their routers exist
   function automatic bit needs_row(int unsigned length, int unsigned rows, int unsigned hop_limit);
     if (!BYPASS || MESH_X < length || MESH_Y < rows || HOP_LIMIT < hop_limit) begin
@@ -2057,6 +2481,10 @@ module tb_mesh;
       "pipe_landing_missing": if (needs_row(4, 1, 3)) run_pipe_landing_missing();
       "pipe_body_turn": if (needs_row(4, 2, 3)) run_pipe_body_turn();
       "pipe_class_pending": run_pipe_class_pending();
+      "mesh_pass_stream_starve": run_starve(0, 1, 1, MESH_X - 1, MAX_DATA_FLITS + 1);
+      "mesh_pass_single_starve": run_starve(0, 1, 1, MESH_X - 1, 1);
+      "mesh_pass_two_stream_starve": run_starve(0, 2, 2, MESH_X - 1, MAX_DATA_FLITS + 1);
+      "mesh_stream_random_bound": run_stream_random_bound();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
     if (error_count == 0) begin
