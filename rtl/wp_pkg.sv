@@ -67,6 +67,27 @@ package wp_pkg;
     return (hop_limit > 1) ? VC_DEPTH - 1 : VC_DEPTH;
   endfunction
 
+  // Round-robin arbitration. The widest arbiters pick among 64 read entries, in
+  // the reorder buffer and in the target interface of an HBM port.
+  localparam int unsigned MAX_PICK_REQ = 64;
+
+  typedef logic [MAX_PICK_REQ-1:0] pick_req_t;
+
+  // Take the first request at or above the pointer, else the first overall. A
+  // narrower arbiter zero-extends both vectors and keeps the low bits of the
+  // pick, which leaves its result unchanged.
+  function automatic pick_req_t round_robin_pick(pick_req_t requests, pick_req_t pointer);
+    pick_req_t masked;
+    pick_req_t pick;
+    masked = requests & ~(pointer - 1'b1);
+    if (masked != '0) begin
+      pick = masked & (~masked + 1'b1);
+    end else begin
+      pick = requests & (~requests + 1'b1);
+    end
+    return pick;
+  endfunction
+
   // Flits and links
   localparam int unsigned FLIT_DATA_W = 256;
   localparam int unsigned FLIT_BYTES = FLIT_DATA_W / 8;

@@ -27,7 +27,38 @@ equiv-node-one:
 	$(YOSYS) -q -l $(EQY_DIR)/gate.log -p "$(EQY_READ); write_rtlil $(EQY_DIR)/gate.il"
 	@echo "equiv-node: running eqy ($(BUILD) build)"
 	cd $(EQY_DIR) && $(EQY) -f -j 2 -d run $(CURDIR)/dv/eqy/wp_node.eqy > eqy.log 2>&1 \
-	  || { tail -n 20 $(EQY_DIR)/eqy.log; echo "equiv-node: wp_node $(NODE_KIND) differs on the $(BUILD) build"; exit 1; }
+	  || { tail -n 20 $(abspath $(EQY_DIR))/eqy.log; echo "equiv-node: wp_node $(NODE_KIND) differs on the $(BUILD) build"; exit 1; }
 	@grep -q 'DONE (PASS' $(EQY_DIR)/eqy.log \
 	  || { echo "equiv-node: eqy reported no pass on the $(BUILD) build"; exit 1; }
 	@echo "equiv-node: $(BUILD) build equivalent"
+
+# Router unit equivalence proofs. eqy cannot partition the whole router in useful time, so one
+# unit is proved at a time, the allocator and its arbiters unless ROUTER_UNIT names another.
+ROUTER_UNIT ?= wp_router_alloc
+ROUTER_EQY_DIR = $(BUILD_DIR)/eqy/$(ROUTER_UNIT)
+ROUTER_EQY_READ = read_slang -f $(RTL_F) --top $(ROUTER_UNIT) \
+  $(addprefix -G ,$(filter HOP_LIMIT=%,$(TOP_PARAMS))); prep -top $(ROUTER_UNIT)
+
+.PHONY: equiv-router equiv-router-one
+
+equiv-router:
+	@if [ -z "$(MUTANT_GOLD)" ]; then echo "equiv-router: MUTANT_GOLD does not name the unchanged repository"; exit 1; fi
+	@for build in $(BUILDS); do \
+	  $(MAKE) --no-print-directory equiv-router-one BUILD=$$build || exit 1; \
+	done
+	@echo "EQUIVALENT $(ROUTER_UNIT) on builds $(BUILDS)"
+
+equiv-router-one:
+	@rm -rf $(ROUTER_EQY_DIR)
+	@mkdir -p $(ROUTER_EQY_DIR)
+	@echo "equiv-router: reading the unchanged $(ROUTER_UNIT) ($(BUILD) build)"
+	cd $(MUTANT_GOLD) && $(YOSYS) -q -l $(abspath $(ROUTER_EQY_DIR))/gold.log \
+	  -p "$(ROUTER_EQY_READ); write_rtlil $(abspath $(ROUTER_EQY_DIR))/gold.il"
+	@echo "equiv-router: reading this tree's $(ROUTER_UNIT) ($(BUILD) build)"
+	$(YOSYS) -q -l $(ROUTER_EQY_DIR)/gate.log -p "$(ROUTER_EQY_READ); write_rtlil $(ROUTER_EQY_DIR)/gate.il"
+	@echo "equiv-router: running eqy ($(BUILD) build)"
+	cd $(ROUTER_EQY_DIR) && $(EQY) -f -j 2 -d run $(CURDIR)/dv/eqy/wp_router.eqy > eqy.log 2>&1 \
+	  || { tail -n 20 $(abspath $(ROUTER_EQY_DIR))/eqy.log; echo "equiv-router: $(ROUTER_UNIT) differs on the $(BUILD) build"; exit 1; }
+	@grep -q 'DONE (PASS' $(ROUTER_EQY_DIR)/eqy.log \
+	  || { echo "equiv-router: eqy reported no pass on the $(BUILD) build"; exit 1; }
+	@echo "equiv-router: $(BUILD) build equivalent"

@@ -1285,16 +1285,12 @@ module tb_ni_targ;
     if (fence_rises != 1) fail($sformatf("%0d fences, expected 1", fence_rises));
   endtask
 
-  // WREADY stalls in mid-burst until the fence: the burst completes without strobes
-  task automatic case_fence_wstall();
-    int limit = 200;
+  // Stall W after two beats of a four-beat write until the target is fenced, and note the
+  // memory bytes of the burst before it
+  task automatic stall_write_until_fence(string name, logic [39:0] base, int limit,
+                                         output Txn first, output int taken,
+                                         output logic [7:0] expected[int]);
     int waited = 0;
-    int taken;
-    Txn first;
-    Txn second;
-    Txn check;
-    logic [7:0] expected[int];
-    logic [39:0] base = 40'h00_0900_0000;
     cfg.stall_limit = 20'(limit);
     err_pct = 0;
     for (int offset = 0; offset < 128; offset++) expected[offset] = mem_read(base + 40'(offset));
@@ -1305,7 +1301,7 @@ module tb_ni_targ;
     fill_wdata(first);
     w_beats_allowed = 2;
     send(first);
-    $display("fence_wstall: 4-beat write, WREADY stops after 2 beats, stall limit %0d", limit);
+    $display("%s: 4-beat write, WREADY stops after 2 beats, stall limit %0d", name, limit);
     while (!fenced && waited < 4 * limit) begin
       step();
       waited++;
@@ -1314,9 +1310,13 @@ module tb_ni_targ;
     taken = first.rx_strb.size();
     drain(2000);
     if (!first.answered) fail("stalled write not answered with SLVERR");
-    run_cycles(50);
+  endtask
+
+  // Let W run again and check the strobes of every beat of the stalled write
+  task automatic release_stalled_write(string name, Txn first, int taken,
+                                       inout logic [7:0] expected[int]);
+    int waited = 0;
     w_beats_allowed = -1;
-    waited = 0;
     while ((sub_aw_order.size() != 0 || sub_b.exists(first.src * 256 + first.axi_id) &&
             sub_b[first.src*256+first.axi_id].size() != 0) && waited < 2000) begin
       step();
@@ -1333,23 +1333,13 @@ module tb_ni_targ;
         if (want[lane]) expected[beat*32+lane] = first.wdata[beat][lane*8+:8];
       end
     end
-    $display("fence_wstall: %0d beats sent with strobes, %0d after the fence without", taken + 1,
+    $display("%s: %0d beats sent with strobes, %0d after the fence without", name, taken + 1,
              3 - taken);
-    pulse_fence_clear();
+  endtask
 
-    // Write part of the range again and read all of it back
-    second = make_txn(1'b1, 0, base + 40'd32, 1);
-    second.size  = 5;
-    second.len   = 1;
-    second.burst = BURST_INCR;
-    fill_wdata(second);
-    send(second);
-    drain(2000);
-    for (int beat = 0; beat <= 1; beat++) begin
-      for (int lane = 0; lane < 32; lane++) begin
-        if (second.wstrb[beat][lane]) expected[32+beat*32+lane] = second.wdata[beat][lane*8+:8];
-      end
-    end
+  // Read the 128 bytes of the stalled burst back and compare them
+  task automatic check_read_back(logic [39:0] base, logic [7:0] expected[int]);
+    Txn check;
     check = make_txn(1'b0, 0, base, 1);
     check.size  = 5;
     check.len   = 3;
@@ -1369,82 +1359,52 @@ module tb_ni_targ;
     end
   endtask
 
+  // WREADY stalls in mid-burst until the fence: the burst completes without strobes
+  task automatic case_fence_wstall();
+    int taken;
+    Txn first;
+    Txn second;
+    logic [7:0] expected[int];
+    logic [39:0] base = 40'h00_0900_0000;
+    stall_write_until_fence("fence_wstall", base, 200, first, taken, expected);
+    run_cycles(50);
+    release_stalled_write("fence_wstall", first, taken, expected);
+    pulse_fence_clear();
+
+    // Write part of the range again and read all of it back
+    second = make_txn(1'b1, 0, base + 40'd32, 1);
+    second.size  = 5;
+    second.len   = 1;
+    second.burst = BURST_INCR;
+    fill_wdata(second);
+    send(second);
+    drain(2000);
+    for (int beat = 0; beat <= 1; beat++) begin
+      for (int lane = 0; lane < 32; lane++) begin
+        if (second.wstrb[beat][lane]) expected[32+beat*32+lane] = second.wdata[beat][lane*8+:8];
+      end
+    end
+    check_read_back(base, expected);
+  endtask
+
   // Clear the fence while the W beats of an answered write are still stalled. The beats offered
   // after the fence carry no strobes, also those offered after the clear, because the write was
   // already answered with SLVERR.
   task automatic case_fence_clear_wstall();
-    int limit = 200;
-    int waited = 0;
     int taken;
     Txn first;
-    Txn check;
     logic [7:0] expected[int];
     logic [39:0] base = 40'h00_0a00_0000;
-    cfg.stall_limit = 20'(limit);
-    err_pct = 0;
-    for (int offset = 0; offset < 128; offset++) expected[offset] = mem_read(base + 40'(offset));
-
-    // Stall W after two beats of a four-beat write until the target is fenced
-    first = make_txn(1'b1, 0, base, 1);
-    first.size  = 5;
-    first.len   = 3;
-    first.burst = BURST_INCR;
-    fill_wdata(first);
-    w_beats_allowed = 2;
-    send(first);
-    $display("fence_clear_wstall: 4-beat write, WREADY stops after 2 beats, stall limit %0d",
-             limit);
-    while (!fenced && waited < 4 * limit) begin
-      step();
-      waited++;
-    end
-    if (!fenced) fail("not fenced with WREADY stalled");
-    taken = first.rx_strb.size();
-    drain(2000);
-    if (!first.answered) fail("stalled write not answered with SLVERR");
+    stall_write_until_fence("fence_clear_wstall", base, 200, first, taken, expected);
 
     // Clear the fence with the remaining beats still held, then let W run
     pulse_fence_clear();
     run_cycles(20);
-    w_beats_allowed = -1;
-    waited = 0;
-    while ((sub_aw_order.size() != 0 || sub_b.exists(first.src * 256 + first.axi_id) &&
-            sub_b[first.src*256+first.axi_id].size() != 0) && waited < 2000) begin
-      step();
-      waited++;
-    end
-    if (first.rx_strb.size() != 4) fail($sformatf("%0d W beats of 4", first.rx_strb.size()));
-    foreach (first.rx_strb[beat]) begin
-      logic [31:0] want = (beat <= taken) ? first.wstrb[beat] : 32'd0;
-      if (first.rx_strb[beat] != want) begin
-        fail($sformatf("W beat %0d strobes %h, expected %h", beat, first.rx_strb[beat], want));
-      end
-      for (int lane = 0; lane < 32; lane++) begin
-        if (want[lane]) expected[beat*32+lane] = first.wdata[beat][lane*8+:8];
-      end
-    end
-    $display("fence_clear_wstall: %0d beats sent with strobes, %0d after the fence without",
-             taken + 1, 3 - taken);
+    release_stalled_write("fence_clear_wstall", first, taken, expected);
     if (fenced) fail("target fenced again after the clear");
 
     // Read the range back through the cleared target
-    check = make_txn(1'b0, 0, base, 1);
-    check.size  = 5;
-    check.len   = 3;
-    check.burst = BURST_INCR;
-    send(check);
-    drain(2000);
-    if (check.rdata.size() != 4) begin
-      fail("read-back incomplete");
-    end else begin
-      for (int offset = 0; offset < 128; offset++) begin
-        if (check.rdata[offset/32][(offset%32)*8+:8] != expected[offset]) begin
-          fail($sformatf("memory byte %0d reads %h, expected %h", offset,
-                         check.rdata[offset/32][(offset%32)*8+:8], expected[offset]));
-          break;
-        end
-      end
-    end
+    check_read_back(base, expected);
   endtask
 
   // Stop the subordinate under traffic until fenced, resume it, and clear with traffic running

@@ -1,6 +1,8 @@
 // Round-robin arbiter
 
-module wp_rr_arbiter #(
+module wp_rr_arbiter
+  import wp_pkg::*;
+#(
     parameter int unsigned NUM_REQ = 4
 ) (
     input  logic               clk,
@@ -11,15 +13,13 @@ module wp_rr_arbiter #(
 );
 
   logic [NUM_REQ-1:0] priority_q;
-  logic [NUM_REQ-1:0] masked_req;
-  logic [NUM_REQ-1:0] masked_grant;
-  logic [NUM_REQ-1:0] plain_grant;
+
+  if (NUM_REQ > MAX_PICK_REQ) begin : gen_width_check
+    $error("wp_rr_arbiter: NUM_REQ exceeds MAX_PICK_REQ");
+  end
 
   // Pick the first request at or above the pointer, else the first overall
-  assign masked_req = req & ~(priority_q - 1'b1);
-  assign masked_grant = masked_req & (~masked_req + 1'b1);
-  assign plain_grant = req & (~req + 1'b1);
-  assign grant = (masked_req != '0) ? masked_grant : plain_grant;
+  assign grant = NUM_REQ'(round_robin_pick(pick_req_t'(req), pick_req_t'(priority_q)));
 
   // Move the pointer past the winner
   always_ff @(posedge clk or negedge rst_n) begin

@@ -31,17 +31,6 @@ module wp_router_alloc
   localparam int unsigned KEY_W = 2 + URGENCY_W;
   localparam logic [NUM_VCS-1:0] LATENCY_VCS = 4'b0011;
 
-  // Take the first request at or above the pointer, else the first overall
-  function automatic logic [NUM_REQ-1:0] round_robin(logic [NUM_REQ-1:0] requests,
-                                                     logic [NUM_REQ-1:0] pointer);
-    logic [NUM_REQ-1:0] masked;
-    masked = requests & ~(pointer - 1'b1);
-    if (masked != '0) begin
-      return masked & (~masked + 1'b1);
-    end
-    return requests & (~requests + 1'b1);
-  endfunction
-
   // What allocation sees of every input VC and output VC
   rtr_front_t [NUM_PORTS-1:0][NUM_VCS-1:0] flit;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] flit_aged;
@@ -291,7 +280,8 @@ module wp_router_alloc
   assign rotation_turn = rotation_keep_q ? rotation_held_q : rotation_offer_q;
   assign rotation_pointer = (rotation_keep_q || (rotation_offer_q == '0)) ? rotation_base_q :
       {rotation_offer_q[NUM_REQ-2:0], rotation_offer_q[NUM_REQ-1]};
-  assign rotation_next = round_robin(rotation_req, rotation_pointer);
+  assign rotation_next = NUM_REQ'(round_robin_pick(pick_req_t'(rotation_req),
+                                                   pick_req_t'(rotation_pointer)));
 
   always_ff @(posedge clk_noc or negedge rst_noc_n) begin
     if (!rst_noc_n) begin

@@ -1,6 +1,8 @@
 // Tiered round-robin arbiter of the router allocator
 
-module wp_router_prio_arb #(
+module wp_router_prio_arb
+  import wp_pkg::*;
+#(
     parameter int unsigned NUM_REQ = 4
 ) (
     input  logic                            clk_noc,
@@ -15,24 +17,17 @@ module wp_router_prio_arb #(
   logic [NUM_REQ-1:0] rank_grant;
   logic [NUM_REQ-1:0] time_grant;
 
-  // Take the first request at or above the pointer, else the first overall
-  function automatic logic [NUM_REQ-1:0] round_robin(logic [NUM_REQ-1:0] requests,
-                                                     logic [NUM_REQ-1:0] pointer);
-    logic [NUM_REQ-1:0] masked;
-    masked = requests & ~(pointer - 1'b1);
-    if (masked != '0) begin
-      return masked & (~masked + 1'b1);
-    end
-    return requests & (~requests + 1'b1);
-  endfunction
+  if (NUM_REQ > MAX_PICK_REQ) begin : gen_width_check
+    $error("wp_router_prio_arb: NUM_REQ exceeds MAX_PICK_REQ");
+  end
 
   // Skip the time tier when it removes every request. Three or more times
   // spread over more than half the range can each be earlier than another.
   // Both tiers run round robin from the one pointer, so the skip only selects.
   // The allocator removes outranked requests from both masks and the later
   // injections from the time mask.
-  assign time_grant = round_robin(time_req, priority_q);
-  assign rank_grant = round_robin(rank_req, priority_q);
+  assign time_grant = NUM_REQ'(round_robin_pick(pick_req_t'(time_req), pick_req_t'(priority_q)));
+  assign rank_grant = NUM_REQ'(round_robin_pick(pick_req_t'(rank_req), pick_req_t'(priority_q)));
   assign grant = (time_req != '0) ? time_grant : rank_grant;
 
   // Move the pointer past the winner
