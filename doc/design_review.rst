@@ -329,3 +329,52 @@ the VC was never offered. Allocation now applies a candidate's effects only
 where it passes the matching check on the registered state. The case is in the
 counterexamples of the Murphi models document and is the mesh case
 ``pipe_forecast_lock``.
+
+Fifth review
+------------
+
+With a hop limit above 1 an aged head could lose its output VC to passing heads
+without bound. A passing tail releases the output VC at the end of its
+traversal cycle, so allocation in that cycle offers no head for it, and in the
+next setup cycle the next passing head claims the free VC. The router case
+``router_claim_stream`` lost 32 claims after aging against the limit of four,
+and the mesh case ``mesh_pass_stream_starve`` delivered the waiting packet only
+when the stream stopped. A first fix, an output VC reserved by aged heads, was
+dropped after its review showed a new endpoint after the failing setup path,
+eligibility left on the old definition, and one grant every two cycles for
+aged single-flit heads at different inputs. The rule adopted stops a passing
+head at a router where an aged head waits for its output VC. It was reviewed
+before its RTL against the requirements and the Bypass control, Aging and
+Head-of-line bound sections of the router design and the bypass rules of the
+Murphi models document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - The bypass rules, which specify ``wp_router_bypass``, still let a single
+       flit from router 0 to router 3 of a row pass router 1 while an aged head
+       there waits for the same output VC, so the new stop contradicts its own
+       specification, and the Murphi model has no aged front flit.
+     - medium
+     - Rule 2 of the bypass rules names the aged head. The bypass model has a
+       free aged-wait bit per router and VC that can only stop a passing head,
+       with the cover point of a head cut short by it.
+     - ``make model-bypass``; ``router_claim_stream``,
+       ``router_single_flit_pass`` (test-router); ``mesh_pass_stream_starve``,
+       ``mesh_pass_single_starve``, ``mesh_pass_two_stream_starve`` (test-mesh)
+   * - A2
+     - The mask read the front flit of the input unit, which follows the grant
+       multiplexer at the start of the worst allocation path.
+     - low
+     - The mask reads the head registers. An aged VC was not granted in the
+       cycle before, so its front flit is in the head register, and the router
+       checker asserts that no VC is aged while its grant is in traversal.
+     - Router checker assertions (every router and mesh case);
+       ``make synth-router``

@@ -38,7 +38,11 @@ not safety. The local output takes the lowest VC whose front flit is routed to
 it. A west input may hold a candidate for each of its two outputs in the same
 cycle, which the router does not allow. This only adds behavior. The aged bit
 of a candidate is chosen freely in its setup cycle whenever another router
-also sends a request. The state holds these tables:
+also sends a request. A router with a west input also chooses freely, for
+every VC whose local front flit is a head, whether that head is aged and stops
+passing heads of its VC, whenever a router upstream sends a request. A flit in
+the west buffer stops them anyway, so only the local input needs the choice.
+The state holds these tables:
 
 .. list-table::
    :header-rows: 1
@@ -68,8 +72,9 @@ also sends a request. The state holds these tables:
 The credit counter in the model already holds the returns that arrive in the
 current cycle. Qualification counts them, as the router does, and allocation
 does not need them because it does not check credits. Aged bits, traffic
-classes and urgency only decide which flit is offered and how it ranks, and
-the aged bit is free, so every threshold and aging history is covered.
+classes and urgency only decide which flit is offered, how it ranks and which
+passing heads stop, and the aged bits are free, so every threshold and aging
+history is covered.
 
 Bypass rules
 ~~~~~~~~~~~~
@@ -90,8 +95,9 @@ and of the bypass additions to ``wp_router_credit``.
    has no write registered for the current cycle, the router holds a credit
    (the flit stops at the next router) or the landing token (it passes the
    next router), and the output VC is free for a head or held by the west input
-   for a body flit. In every other case the link stays idle for the cycle. A
-   lower-ranked request is never promoted.
+   for a body flit. A head also needs that no front flit of the router is an
+   aged head routed to the same output VC. In every other case the link stays
+   idle for the cycle. A lower-ranked request is never promoted.
 #. The receiver of a link takes the top-ranked request of that link. If it
    stops here, the flit is written into the input buffer. If it passes and
    this router granted its own output to it, the bypass multiplexer is set.
@@ -319,15 +325,15 @@ Runs
      - Time
    * - ``bypass``
      - 4 routers, hop limit 3, 2 slots per VC (1 credit), 3 packets
-     - 630,461
-     - 145 s (2 threads)
+     - 723,577
+     - 265 s (2 threads)
    * - ``bypass_three_slots``
      - as above with 3 slots per VC (2 credits)
-     - 315,679
-     - 95 s (2 threads)
+     - 386,249
+     - 128 s (2 threads)
    * - ``bypass_row_of_five``
      - 5 routers, hop limit 4, 2 slots per VC, 2 packets
-     - 27,557
+     - 29,621
      - 9 s (2 threads)
    * - ``reorder``
      - 3 entries, 4 slots, 2 classes, 2 IDs, 3 reads, 1 refused chunk, 1
@@ -344,7 +350,8 @@ Runs
      - 8 s (1 thread)
 
 Times were measured on a shared, heavily loaded machine and vary with its
-load (the four-router run has also taken 254 s). The bypass runs keep the
+load. The free aged-wait choice took the four-router run from about 145 s to
+265 s, close to the five-minute limit. The bypass runs keep the
 sizes they had before allocation moved ahead of setup. The liveness proof after the search runs on one thread and takes a
 third to a half of the time of the four-router runs. Deadlock detection is
 limited to states with no enabled rule, because a drained row repeats its own
@@ -361,9 +368,10 @@ the model injects, so that cover point is dropped from the run. Every other
 cover point is reached in the runs that carry it. Besides the cases listed
 under Counterexamples, the cover points show a candidate dropped behind a
 candidate that a passing request outranked, a head candidate that finds its
-output VC taken by a passing head, a landing flit allocated in its traversal
-cycle for either output, a landing flit that does not arrive with its
-candidate dropped, and a planned stop cut to one hop at qualification.
+output VC taken by a passing head, a passing head cut short by an aged head,
+a landing flit allocated in its traversal cycle for either output, a landing
+flit that does not arrive with its candidate dropped, and a planned stop cut
+to one hop at qualification.
 
 Counterexamples
 ---------------

@@ -310,23 +310,43 @@ cycles above starts again.
 
 Aging does not start again. The wait counter counts every lost cycle of the
 head, consecutive or not, and is cleared only by a grant, so the head is aged
-after ``T(c) + 1`` lost cycles in all. How many further claims an aged head can
-lose is not established. The checkers and ``make formal`` test a limit of
+after ``T(c) + 1`` lost cycles in all.
+
+With a hop limit above 1, passing packets cannot take a claim from an aged
+head. While an aged head is the front flit of an input VC, no head routed to
+the same output VC passes the router (Bypass control). Such a head, including a
+single-flit packet, is cut short onto its landing slot and takes neither the
+output VC nor a credit nor the landing token. Only the flits of the router
+itself then compete with the aged head, in allocation, where aged flits rank
+first. A passing body flit moves only while its own packet holds the output VC,
+and the aged head is not eligible then. A passing head can still take the claim
+in the setup cycle of the ``T(c) + 1``-th loss, because the aged bit is
+registered at the end of that cycle, and that claim counts as one before aging.
+Note that the stop does not look at credits, so passing heads also land while
+the aged head waits for a credit. They need the same credit downstream, so this
+costs throughput only while a head is aged.
+
+From the first aged cycle on, a head can therefore lose claims only to the
+heads of other inputs of its own router, through allocation, at every hop
+limit. The checkers and ``make formal`` test a limit of
 
 .. math::
 
    C = P - 1 = 4
 
 further lost claims, one to each other input, between which the bound of
-unbroken eligibility applies. This limit is checked in simulation and by
-bounded proofs that stop far short of the depth that aging and four lost claims
-need, so it is not proved. An aged head is not protected from a claim while it
-is not the candidate of its output. With a hop limit above 1 this happens in
-the setup cycle after a candidate that did not qualify, because allocation then
-offers the flit behind it, and a passing head or single-flit packet from
-upstream can take the output VC or a credit that returns in that cycle. Until a
-limit is proved, a head that keeps losing its output VC claim has no stated
-bound, and the known issues of the README list it.
+unbroken eligibility applies. This limit is tested, not proved, because the
+bounded proofs stop far short of the depth that aging and four lost claims
+need. The router testbench streams packets past the router on the output
+VC of a waiting head from the node, from every distance that can pass it, at
+hop limits 4 and 3. In ``router_claim_stream`` the packets have two flits and
+each head follows the previous tail after one idle cycle, so it finds the
+output VC free in the setup cycle after the tail. In
+``router_single_flit_pass`` the packets have one flit, the credits of the
+output VC come back one at a time, and a packet is requested in exactly the
+cycles in which one comes back. In both cases the head loses no claim after
+aging and at most ``T(c) + 1`` before it. Without the stop it lost 32 or 33
+claims after aging and was granted only when the stream ended.
 
 The bound assumes the following:
 
@@ -374,10 +394,18 @@ and the receiver of a link compute the same top request for it.
   of that VC is expected to be written here in this cycle, the router holds a
   credit for the output VC (``hops`` is ``d + 1``) or the landing token (``hops``
   above ``d + 1``), and the output VC is free for a head or held by this input
-  for a body flit. Otherwise the outgoing link stays idle for the cycle.
+  for a body flit. A head also stops when an aged head at the front of one of
+  the router's input VCs is routed to the same output VC (Head-of-line bound,
+  Lost claims). Otherwise the outgoing link stays idle for the cycle.
 * The top request of the incoming link is expected. It is written if it stops
   here (``hops`` equals ``d``) and cut short onto the landing slot if it was
   meant to pass but is not let through.
+
+The router marks every mesh output VC that an aged head waits for from the
+aged bits and the front flits of its input VCs. An aged VC was not granted in
+the cycle before, so its front flit is the head register. The mark is combined
+with the held bit of each output VC before the request's VC selects it, so the
+setup-request path gains no gate level.
 
 In parallel with the ranking, the router computes the plan at this router of
 every request on a mesh input from its ``dst_x``, ``dst_y`` and urgency, and
@@ -549,11 +577,15 @@ credit counters, token bits and landing bits are read from inside the router.
      - a VC is granted only in a cycle in which it was eligible
    * - Head-of-line bound
      - a flit loses at most ``T(c) + 43`` consecutive eligible cycles
+   * - Aged heads
+     - a VC is never aged while its grant is in traversal, and no head passes
+       while an aged head at the front of an input VC waits for its output VC
 
 Cover points record an aged request from farther upstream that outranks a
 non-aged local candidate, a bypass grant left unused, a flit cut short onto the
 landing slot, onto the last free slot, a body flit cut short where its head
-passed, and a candidate that fails qualification.
+passed, a head cut short while an aged head waits for its output VC, and a
+candidate that fails qualification.
 
 The checker sees one router, so the conservation of a whole link (sender's
 credits and token, flits in flight and the receiver's buffer) is checked from

@@ -580,6 +580,18 @@ and random destination bits with a body flit.
        a higher rank on its output is granted after exactly ``T(c) + 2`` lost
        cycles with an aged request (``T(c) + 1`` at hop limit 1), and no
        request is aged before ``T(c) + 1`` losses.
+   * - ``router_claim_stream``
+     - one router
+     - Two-flit packets from every distance that can pass the router (1 to 3
+       at hop limit 4, 1 to 2 at hop limit 3) stream on the output VC of a
+       head from the node, each head one idle cycle after the previous tail.
+       The head loses at most ``T(c) + 1`` claims before it is aged and none
+       after, and no stream head passes while it is aged.
+   * - ``router_single_flit_pass``
+     - one router
+     - The same with single-flit packets, requested in exactly the cycles in
+       which a credit of the output VC comes back one at a time. The head
+       must age in at least one of two phases per VC and then loses no claim.
    * - ``row_random``, ``mesh_2x2_random``, ``mesh_6x6_random``
      - 1x4, 1x6 at hop limit 3, 2x2, 6x6
      - Random traffic with random ejection backpressure. All checks above.

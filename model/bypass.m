@@ -8,6 +8,7 @@ const
   LOCAL_DEPTH: 2;
   PACKETS: 3;
   MAX_LEN: 2;
+  WAIT_CHOICES: 4;
 
 type
   router_t: 0..ROUTERS-1;
@@ -23,6 +24,7 @@ type
   credit_t: 0..DEPTH-1;
   offset_t: 0..1;
   phase_t: 0..ROUTERS+1;
+  wait_choice_t: 0..WAIT_CHOICES-1;
 
   port_t: enum { WEST, LOCAL };
   route_t: enum { ROUTE_NONE, ROUTE_EAST, ROUTE_LOCAL };
@@ -127,6 +129,7 @@ var
   east_choice: array [router_t] of candidate_t;
   local_choice: array [router_t] of candidate_t;
   aged: array [router_t] of boolean;
+  aged_wait: array [router_t] of array [vc_t] of boolean;
 
 -- Planned stop: destination (turn), hop limit or row end
 function plan_from(k: router_t; dest: router_t): router_t;
@@ -415,6 +418,66 @@ begin
   return r.valid;
 end;
 
+-- An aged head at the front of a local VC may stop passing heads of that VC. The choice is
+-- only made where an upstream head of the VC plans to pass this router, and a flit in the
+-- west buffer already stops it.
+function may_wait(k: router_t; vc: vc_t): boolean;
+var r: request_t;
+begin
+  if k = 0 | k = ROUTERS - 1 then
+    return false;
+  end;
+  if buffers[k][LOCAL][vc].count = 0 | buffers[k][WEST][vc].count > 0 then
+    return false;
+  end;
+  if buffers[k][LOCAL][vc].slot[0].index != 0 then
+    return false;
+  end;
+  for j: sender_t do
+    if j < k then
+      r := qualify(j);
+      if r.valid & r.head & r.vc = vc & r.stop > k then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+function any_wait(k: router_t): boolean;
+begin
+  for vc: vc_t do
+    if may_wait(k, vc) then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+-- Bit of one VC in an aged-wait choice
+function wait_bit(choice: wait_choice_t; vc: vc_t): boolean;
+var rest: wait_choice_t;
+begin
+  rest := choice;
+  for v: vc_t do
+    if v = vc then
+      return rest % 2 = 1;
+    end;
+    rest := rest / 2;
+  end;
+  return false;
+end;
+
+function wait_fits(k: router_t; choice: wait_choice_t): boolean;
+begin
+  for vc: vc_t do
+    if wait_bit(choice, vc) & !may_wait(k, vc) then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
 -- The aged bit only matters when another request is on the row
 function may_age(k: router_t): boolean;
 begin
@@ -633,7 +696,11 @@ begin
       if top[k].source = k then
         decide[k] := GRANT_LOCAL;
       elsif can_pass(k, top[k], top[k - 1]) then
-        decide[k] := GRANT_BYPASS;
+        if top[k].head & aged_wait[k][top[k].vc] then
+          cover "passing head cut short by an aged head" true;
+        else
+          decide[k] := GRANT_BYPASS;
+        end;
       end;
     end;
   end;
@@ -853,7 +920,8 @@ begin
 end;
 
 -- Register router k's allocation for the next cycle
-procedure allocate(k: router_t; to_east: boolean; port: port_t; vc: vc_t; age: boolean);
+procedure allocate(k: router_t; to_east: boolean; port: port_t; vc: vc_t; age: boolean;
+                   wait: wait_choice_t);
 var v: view_t;
 var found: boolean;
 begin
@@ -879,6 +947,9 @@ begin
     end;
   end;
   aged[k] := age;
+  for v: vc_t do
+    aged_wait[k][v] := wait_bit(wait, v);
+  end;
 end;
 
 function east_options(k: router_t): 0..VCS*2;
@@ -911,6 +982,7 @@ begin
         undefine east_choice[j];
         undefine local_choice[j];
         undefine aged[j];
+        undefine aged_wait[j];
       end;
       phase := 0;
       done := true;
@@ -925,16 +997,16 @@ begin
       done := true;
     else
       k := phase - 1;
-      if may_age(k) | east_options(k) > 1 then
+      if may_age(k) | east_options(k) > 1 | any_wait(k) then
         done := true;
       else
         if east_options(k) = 0 then
-          allocate(k, false, WEST, 0, false);
+          allocate(k, false, WEST, 0, false, 0);
         else
           for port: port_t do
             for vc: vc_t do
               if east_ok(k, port, vc) then
-                allocate(k, true, port, vc, false);
+                allocate(k, true, port, vc, false, 0);
               end;
             end;
           end;
@@ -964,6 +1036,7 @@ begin
     undefine east_choice[k];
     undefine local_choice[k];
     undefine aged[k];
+    undefine aged_wait[k];
   end;
   for k: sender_t do
     for vc: vc_t do
@@ -1023,24 +1096,27 @@ begin
   settle();
 end;
 
--- The aged bit belongs to the candidate that sets up in this cycle
-ruleset port: port_t; vc: vc_t; age: boolean do
+-- The aged bit belongs to the candidate that sets up in this cycle. The aged-wait bits belong
+-- to the heads at the front of the local VCs in this cycle.
+ruleset port: port_t; vc: vc_t; age: boolean; wait: wait_choice_t do
   rule "east candidate"
     phase > 0 & phase <= ROUTERS & east_ok(phase - 1, port, vc) & (!age | may_age(phase - 1))
+    & wait_fits(phase - 1, wait)
   ==>
   begin
-    allocate(phase - 1, true, port, vc, age);
+    allocate(phase - 1, true, port, vc, age, wait);
     phase := phase + 1;
     settle();
   end;
 end;
 
-ruleset age: boolean do
+ruleset age: boolean; wait: wait_choice_t do
   rule "no east candidate"
     phase > 0 & phase <= ROUTERS & !any_east(phase - 1) & (!age | may_age(phase - 1))
+    & wait_fits(phase - 1, wait)
   ==>
   begin
-    allocate(phase - 1, false, WEST, 0, age);
+    allocate(phase - 1, false, WEST, 0, age, wait);
     phase := phase + 1;
     settle();
   end;

@@ -32,6 +32,7 @@ module tb_router;
     logic [PORT_W-1:0] out_port;
     node_t dst;
     urgency_t urgency;
+    logic passing;
     flit_t flit;
   } flit_rec_t;
 
@@ -153,6 +154,34 @@ module tb_router;
 
   // Router-like upstream of the directed streams
   flit_rec_t stream_q[NUM_PORTS][NUM_VCS][$];
+
+  // Landing tokens the upstream neighbours hold for the router's mesh inputs. A token used now
+  // is counted back at the coming edge, so the count can drop below zero until then.
+  int up_token[NUM_DIRS][NUM_VCS];
+
+  // Cycle in which a passing tail left. The router releases its output VC only at the end of
+  // that cycle, so the VC is still held in that setup cycle.
+  int unsigned pass_tail_cycle[NUM_PORTS][NUM_VCS];
+
+  // Claim watch: one head whose lost claims are counted. A claim is lost when a head of another
+  // packet is granted on the output VC in a setup cycle that the watched head loses while
+  // eligible, and the watched head is not eligible in the next setup cycle.
+  int claim_serial;
+  int unsigned claim_port;
+  int unsigned claim_vc;
+  int unsigned claim_out;
+  int unsigned claim_distance;
+  int unsigned claims_total;
+  int unsigned claims_aged;
+  int unsigned claim_trace_lines;
+  int unsigned wait_before[NUM_PORTS][NUM_VCS];
+  bit claim_eligible;
+  bit claim_lost;
+  bit claim_pending;
+  bit claim_pending_aged;
+  int unsigned stream_cuts;
+  ssr_t claim_request_prev;
+  int unsigned pass_idle;
 
   function automatic int unsigned advertised_in(int unsigned port);
     return (port == PORT_LOCAL) ? VC_DEPTH : mesh_credits(HOP_LIMIT);
@@ -369,6 +398,7 @@ module tb_router;
     int unsigned in_port;
     int unsigned vc = flit.vc;
     int unsigned release_at;
+    bit passed;
     if ($isunknown(flit)) begin
       fail($sformatf("flit with unknown bits: %h", flit));
       return;
@@ -387,7 +417,10 @@ module tb_router;
     record = outstanding[serial];
     outstanding.delete(serial);
     in_port = record.in_port;
-    if (cycle <= first_setup(record)) begin
+
+    // A flit sent to pass leaves in its traversal cycle, or else it was cut short and written here
+    passed = record.passing && cycle == record.inject_cycle;
+    if (!passed && cycle <= first_setup(record)) begin
       fail($sformatf("flit %0d from %s left in cycle %0d, written in cycle %0d", serial,
                      port_name(in_port), cycle, record.inject_cycle));
     end
@@ -467,9 +500,28 @@ module tb_router;
     leave_delay[serial] = cycle - record.inject_cycle;
     received[out_port][vc]++;
     delivered_count++;
+    if (passed && flit.tail && !flit.head) pass_tail_cycle[out_port][vc] = cycle;
 
-    // Check the setup request of the flit and take its credit or landing token
-    if (BYPASS && out_port < NUM_DIRS) begin
+    // Note a head of another packet on the watched output VC, granted in the setup cycle before.
+    // No head may pass the router while the watched head is aged.
+    if (claim_serial >= 0 && serial != claim_serial && out_port == claim_out &&
+        vc == claim_vc && flit.head && outstanding.exists(claim_serial)) begin
+      if (claim_lost) begin
+        claim_pending = 1'b1;
+        claim_pending_aged = wait_before[claim_port][claim_vc] >
+            regs_rtr_cfg.aging_threshold[claim_vc/2];
+      end
+      if (passed && wait_before[claim_port][claim_vc] > regs_rtr_cfg.aging_threshold[claim_vc/2])
+      begin
+        fail($sformatf("stream head %0d passed on %s vc%0d while the %s head waited aged", serial,
+                       port_name(out_port), vc, port_name(claim_port)));
+      end
+    end
+    if (record.passing && !passed) stream_cuts++;
+
+    // Check the setup request of the flit and take its credit or landing token. A passing flit
+    // was requested upstream and stops at the next router on a credit.
+    if (BYPASS && out_port < NUM_DIRS && !passed) begin
       if (ssr_prev_valid && ssr_prev[out_port].valid === 1'b1 && ssr_prev[out_port].aged === 1'b1 &&
           ssr_prev[out_port].vc == flit.vc) begin
         aged_request[serial] = 1'b1;
@@ -656,12 +708,23 @@ module tb_router;
               (BYPASS && out_port < NUM_DIRS && planned_hops(out_port, record.dst) > 1 &&
                token_at_setup[out_port][channel])) &&
               (open_packet[out_port][channel] < 0 ||
-               open_packet[out_port][channel] == int'(record.packet));
+               open_packet[out_port][channel] == int'(record.packet)) &&
+              !(record.flit.head && pass_tail_cycle[out_port][channel] == setup);
           if (lost_serial[port][channel] != serial) lost_cycles[port][channel] = 0;
           lost_serial[port][channel] = serial;
           if (wait_serial[port][channel] != serial) wait_total[port][channel] = 0;
           wait_serial[port][channel] = serial;
           if (granted) wait_at_grant[serial] = wait_total[port][channel];
+        end
+        wait_before[port][channel] = wait_total[port][channel];
+        if (claim_serial >= 0 && port == claim_port && channel == claim_vc) begin
+          if (claim_pending && !eligible) begin
+            claims_total++;
+            if (claim_pending_aged) claims_aged++;
+          end
+          claim_pending = 1'b0;
+          claim_eligible = eligible;
+          claim_lost = eligible && !granted;
         end
         if (eligible && !granted) begin
           lost_cycles[port][channel]++;
@@ -687,6 +750,49 @@ module tb_router;
     end
   endfunction
 
+  // Print the setup cycle before the one that ended for the watched head: the request from the
+  // west neighbour, the head's state and the flit it put on the output
+  function automatic void trace_claim();
+    string request = "none";
+    string sent = "nothing";
+    string state = "not eligible";
+    int unsigned serial;
+    if (claim_serial >= 0 && outstanding.exists(claim_serial) && claim_trace_lines != 0) begin
+      if (claim_request_prev.valid) begin
+        request = $sformatf("vc%0d %s hops %0d", claim_request_prev.vc,
+                            flit_kind(claim_request_prev.head, claim_request_prev.tail),
+                            claim_request_prev.hops);
+      end
+      if (rtr_link_flit[claim_out].valid === 1'b1) begin
+        serial = rtr_link_flit[claim_out].flit.payload[SERIAL_LSB+:SERIAL_W];
+        sent = $sformatf("flit %0d vc%0d %s", serial, rtr_link_flit[claim_out].flit.vc,
+                         flit_kind(rtr_link_flit[claim_out].flit.head,
+                                   rtr_link_flit[claim_out].flit.tail));
+        if (outstanding.exists(serial) && outstanding[serial].passing &&
+            outstanding[serial].inject_cycle == cycle) begin
+          sent = {sent, " in bypass"};
+        end
+      end
+      if (claim_lost) state = "eligible and lost";
+      else if (claim_eligible) state = "eligible";
+      if (wait_before[claim_port][claim_vc] > regs_rtr_cfg.aging_threshold[claim_vc/2]) begin
+        state = {state, ", aged"};
+      end
+      $display("%s: setup %0d: west request %s, watched head %s after %0d losses, %s output sent %s",
+               case_name, cycle - 1, request, state, wait_before[claim_port][claim_vc],
+               port_name(claim_out), sent);
+      claim_trace_lines--;
+    end
+    claim_request_prev = link_rtr_ssr[PORT_WEST][claim_distance-1];
+  endfunction
+
+  function automatic string flit_kind(logic head, logic tail);
+    if (head && tail) return "single";
+    if (head) return "head";
+    if (tail) return "tail";
+    return "body";
+  endfunction
+
   // One clock edge: observe the cycle that ended, then drive the next one
   function automatic void step();
     logic [NUM_PORTS-1:0][NUM_VCS-1:0] credit_next;
@@ -698,6 +804,7 @@ module tb_router;
     scripted_t script;
 
     check_head_bound();
+    trace_claim();
 
     // Observe outputs
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
@@ -711,14 +818,23 @@ module tb_router;
       end
     end
 
-    // No upstream neighbour spent a landing token, so none comes back
+    // Take back the landing tokens that upstream neighbours lent to passing flits
     for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
       if ($isunknown(rtr_link_token[dir]) || $isunknown(rtr_link_hint[dir].valid)) begin
         fail($sformatf("%s token return or hint is unknown", port_name(dir)));
-      end else if (rtr_link_token[dir] != '0) begin
-        fail($sformatf("%s input returns a landing token that was never spent", port_name(dir)));
-      end else if (!BYPASS && rtr_link_hint[dir].valid) begin
+        continue;
+      end
+      if (!BYPASS && rtr_link_hint[dir].valid) begin
         fail($sformatf("%s hint driven with a hop limit of one", port_name(dir)));
+      end
+      for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
+        if (!rtr_link_token[dir][channel]) continue;
+        if (!BYPASS || up_token[dir][channel] >= 1) begin
+          fail($sformatf("%s input vc%0d returns a landing token that was never spent",
+                         port_name(dir), channel));
+        end else begin
+          up_token[dir][channel]++;
+        end
       end
     end
 
@@ -916,6 +1032,10 @@ module tb_router;
                )
                ));
         end
+        if (port < NUM_DIRS && BYPASS && up_token[port][channel] != 1) begin
+          fail($sformatf("%s input vc%0d: landing token not returned after drain",
+                         port_name(port), channel));
+        end
         if (port < NUM_DIRS && BYPASS && (!token_held[port][channel] || landing_used[port][channel])) begin
           fail($sformatf("%s output vc%0d: landing token not back after drain", port_name(port),
                          channel));
@@ -976,7 +1096,9 @@ module tb_router;
         script_q.delete();
         release_q[port][channel].delete();
         starve_reported[port][channel] = 1'b0;
+        pass_tail_cycle[port][channel] = '1;
         if (port < NUM_DIRS) begin
+          up_token[port][channel] = 1;
           token_held[port][channel] = BYPASS;
           token_at_setup[port][channel] = BYPASS;
           landing_used[port][channel] = 1'b0;
@@ -988,6 +1110,13 @@ module tb_router;
     staged = '0;
     stream_ssr = '0;
     check_aged = 1'b0;
+    claim_serial = -1;
+    claim_distance = 1;
+    claim_trace_lines = 0;
+    claim_eligible = 1'b0;
+    claim_lost = 1'b0;
+    claim_pending = 1'b0;
+    claim_request_prev = '0;
     repeat (5) begin
       @(negedge clk_noc);
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
@@ -1654,6 +1783,222 @@ module tb_router;
     final_checks();
   endtask
 
+  // Send the next flit of a stream from the west neighbour, and return whether one was sent.
+  // With bypass the request comes from the given distance and plans its stop at the router after
+  // this one, so the flit passes here on the landing token of this router and a credit of the
+  // east output. One idle cycle follows every tail of a longer packet, because a head requested
+  // in the cycle after that tail finds the output VC still held and is cut short. With a hop
+  // limit of one the flits stop here on credits, back to back. With on_return set and bypass, a
+  // flit is sent only in a cycle in which an east credit of the VC returns to the router.
+  function automatic bit pass_stream_cycle(int unsigned vc, int unsigned distance = 1,
+                                           bit on_return = 1'b0);
+    flit_rec_t record;
+    stream_ssr = '0;
+    if (pass_idle != 0) begin
+      pass_idle--;
+      return 1'b0;
+    end
+    if (stream_q[PORT_WEST][vc].size() == 0) return 1'b0;
+    if (on_return && BYPASS && link_rtr_credit[PORT_EAST][vc] !== 1'b1) return 1'b0;
+    if (BYPASS && up_token[PORT_WEST][vc] + int'(rtr_link_token[PORT_WEST][vc] === 1'b1) <= 0) begin
+      return 1'b0;
+    end
+    if (!BYPASS && up_credit[PORT_WEST][vc] + int'(rtr_link_credit[PORT_WEST][vc] === 1'b1) == 0)
+    begin
+      return 1'b0;
+    end
+    record = stream_q[PORT_WEST][vc].pop_front();
+    record.inject_cycle = cycle + 1;
+    record.passing = BYPASS;
+    staged[PORT_WEST].valid = 1'b1;
+    staged[PORT_WEST].flit = record.flit;
+    if (BYPASS) begin
+      stream_ssr[PORT_WEST][distance-1] = upstream_request(record, distance + 1);
+      up_token[PORT_WEST][vc]--;
+    end else begin
+      up_credit[PORT_WEST][vc]--;
+    end
+    outstanding[record.serial] = record;
+    if (order_q[PORT_WEST][vc].size() == 0) front_since[PORT_WEST][vc] = cycle + 1;
+    order_q[PORT_WEST][vc].push_back(record.serial);
+    if (record.flit.tail && !record.flit.head && BYPASS) pass_idle = 1;
+    return 1'b1;
+  endfunction
+
+  // Distances of the passing streams: every one from which a request can pass this router
+  function automatic int unsigned stream_distances();
+    return BYPASS ? ((HOP_LIMIT - 1 < 3) ? HOP_LIMIT - 1 : 3) : 1;
+  endfunction
+
+  // Start watching the claims of a head
+  function automatic void watch_claims(int unsigned serial, int unsigned vc, int unsigned distance,
+                                       int unsigned trace_lines);
+    claim_serial = int'(serial);
+    claim_port = PORT_LOCAL;
+    claim_vc = vc;
+    claim_out = PORT_EAST;
+    claim_distance = distance;
+    claims_total = 0;
+    claims_aged = 0;
+    claim_pending = 1'b0;
+    stream_cuts = 0;
+    claim_trace_lines = trace_lines;
+  endfunction
+
+  // Check the watched head after its trial, and return whether it was aged
+  function automatic bit check_claims(string trial, int unsigned head);
+    int unsigned threshold = regs_rtr_cfg.aging_threshold[claim_vc/2];
+    stream_ssr = '0;
+    claim_serial = -1;
+    claim_trace_lines = 0;
+    if (!wait_at_grant.exists(head)) begin
+      fail($sformatf("%s: local vc%0d head was not granted", trial, claim_vc));
+      return 1'b0;
+    end
+    $display("%s: %s: local vc%0d head left %0d cycles after its write, lost %0d eligible cycles (threshold %0d) and %0d claims, %0d of them aged (limit %0d), %0d stream flits cut short",
+             case_name, trial, claim_vc, leave_delay[head], wait_at_grant[head], threshold,
+             claims_total, claims_aged, NUM_PORTS - 1, stream_cuts);
+    if (claims_aged > NUM_PORTS - 1) begin
+      fail($sformatf("%s: local vc%0d head lost %0d claims of its output VC after aging, limit %0d",
+                     trial, claim_vc, claims_aged, NUM_PORTS - 1));
+    end
+    return wait_at_grant[head] > threshold;
+  endfunction
+
+  // Run a head from the node toward the east output VC while two-flit packets from the west
+  // neighbour take that VC, and count the claims it loses once aged
+  task automatic claim_stream_trial(int unsigned vc, int unsigned distance);
+    localparam int unsigned STREAM_PACKETS = 40;
+    localparam int unsigned LEAD_FLITS = 6;
+    localparam int unsigned TRIAL_LIMIT = 2000;
+    int unsigned threshold = regs_rtr_cfg.aging_threshold[vc/2];
+    int unsigned base = received[PORT_EAST][vc];
+    int unsigned start = cycle;
+    int unsigned head;
+    string trial = $sformatf("two-flit stream from distance %0d", distance);
+
+    // Queue the stream and let it reach its rate before the head arrives
+    for (int unsigned packet = 0; packet < STREAM_PACKETS; packet++) begin
+      void'(stream_packet(PORT_WEST, vc, dst_next_stop(PORT_WEST, PORT_EAST), 2, 3));
+    end
+    pass_idle = 0;
+    while (received[PORT_EAST][vc] < base + LEAD_FLITS && cycle < start + 100) begin
+      void'(pass_stream_cycle(vc, distance));
+      tick();
+    end
+
+    // Watch a single-flit head of the lowest urgency on the same output VC
+    head = serial_count;
+    make_packet(PORT_LOCAL, vc, dst_next_stop(PORT_LOCAL, PORT_EAST), 1, 0);
+    watch_claims(head, vc, distance, (distance == 1) ? threshold + 8 : 0);
+    while ((stream_total() != 0 || outstanding.size() != 0 || pending_total() != 0) &&
+           cycle < start + TRIAL_LIMIT) begin
+      void'(pass_stream_cycle(vc, distance));
+      tick();
+    end
+    stream_ssr = '0;
+    repeat (10) tick();
+    if (!check_claims(trial, head)) begin
+      fail($sformatf("%s: local vc%0d head was never aged, so the claim limit was not exercised",
+                     trial, vc));
+    end
+  endtask
+
+  // Case: a head from the node ages while two-flit packets pass the router from upstream on its
+  // output VC, each head one idle cycle after the previous tail, from every distance that can pass
+  task automatic run_router_claim_stream();
+    regs_rtr_cfg.aging_threshold[CLASS_LATENCY] = AGING_W'(2);
+    regs_rtr_cfg.aging_threshold[CLASS_BULK] = AGING_W'(3);
+    for (int unsigned distance = 1; distance <= stream_distances(); distance++) begin
+      claim_stream_trial(VC_LAT_REQ, distance);
+      claim_stream_trial(VC_BULK_RSP, distance);
+    end
+    final_checks();
+  endtask
+
+  // Run a head from the node toward the east output VC while single-flit packets from the west
+  // neighbour stream past on that VC. The east credits of the VC come back one at a time every
+  // fourth cycle, and a packet is requested exactly in the cycles in which one comes back, so it
+  // takes the last credit whenever the head does not. The phase shifts those cycles against the
+  // head's own setup cycles. Returns whether the head was aged.
+  task automatic single_flit_trial(int unsigned vc, int unsigned distance, int unsigned phase,
+                                   output bit aged);
+    localparam int unsigned STREAM_PACKETS = 40;
+    localparam int unsigned RETURN_PERIOD = 4;
+    localparam int unsigned TRIAL_LIMIT = 1000;
+    int unsigned base = received[PORT_EAST][vc];
+    int unsigned start = cycle;
+    int unsigned sent = 0;
+    int unsigned head;
+    string trial = $sformatf("single-flit stream from distance %0d, phase %0d", distance, phase);
+
+    // Queue the stream and let its first flits take every east credit of the VC
+    hold_credit[PORT_EAST][vc] = 1'b1;
+    hold_allowance[PORT_EAST][vc] = 0;
+    for (int unsigned packet = 0; packet < STREAM_PACKETS; packet++) begin
+      void'(stream_packet(PORT_WEST, vc, dst_next_stop(PORT_WEST, PORT_EAST), 1, 3));
+    end
+    pass_idle = 0;
+    while (sent < advertised_out(PORT_EAST) && cycle < start + 100) begin
+      if (pass_stream_cycle(vc, distance)) sent++;
+      tick();
+    end
+    stream_ssr = '0;
+    while (received[PORT_EAST][vc] < base + advertised_out(PORT_EAST) && cycle < start + 100) begin
+      tick();
+    end
+
+    // Return one credit every fourth cycle while a single-flit head of the lowest urgency waits.
+    // The head is written in a cycle aligned to the returns, so the two phases differ.
+    while (cycle % RETURN_PERIOD != 0) tick();
+    head = serial_count;
+    make_packet(PORT_LOCAL, vc, dst_next_stop(PORT_LOCAL, PORT_EAST), 1, 0);
+    watch_claims(head, vc, distance, 0);
+    while (!wait_at_grant.exists(head) && cycle < start + TRIAL_LIMIT) begin
+      if ((cycle + phase) % RETURN_PERIOD == 0) hold_allowance[PORT_EAST][vc] = 1;
+      void'(pass_stream_cycle(vc, distance, 1'b1));
+      tick();
+    end
+
+    // Let the rest of the stream through
+    hold_credit[PORT_EAST][vc] = 1'b0;
+    while ((stream_total() != 0 || outstanding.size() != 0) && cycle < start + TRIAL_LIMIT + 500)
+    begin
+      void'(pass_stream_cycle(vc, distance));
+      tick();
+    end
+    stream_ssr = '0;
+    repeat (10) tick();
+    aged = check_claims(trial, head);
+  endtask
+
+  // Case: a head from the node waits for the last east credit of its VC while single-flit packets
+  // from upstream pass the router on that VC and take each credit that it is not granted, from
+  // every distance that can pass. With a hop limit of one the packets wait at the west input and
+  // outrank the head by urgency instead. In at least one phase per VC the head must age.
+  task automatic run_router_single_flit_pass();
+    int unsigned vcs[2] = '{VC_LAT_REQ, VC_BULK_RSP};
+    bit aged;
+    bit aged_any;
+    regs_rtr_cfg.aging_threshold[CLASS_LATENCY] = AGING_W'(2);
+    regs_rtr_cfg.aging_threshold[CLASS_BULK] = AGING_W'(3);
+    for (int unsigned distance = 1; distance <= stream_distances(); distance++) begin
+      foreach (vcs[index]) begin
+        int unsigned vc = vcs[index];
+        aged_any = 1'b0;
+        for (int unsigned phase = 0; phase < 2; phase++) begin
+          single_flit_trial(vc, distance, phase, aged);
+          aged_any |= aged;
+        end
+        if (!aged_any) begin
+          fail($sformatf("local vc%0d head was never aged at distance %0d, so the claim limit was not exercised",
+                         vc, distance));
+        end
+      end
+    end
+    final_checks();
+  endtask
+
   // Case: reset in mid-traffic, then traffic from the first cycle after reset
   task automatic run_router_reset();
     for (int unsigned round = 0; round < 3; round++) begin
@@ -1686,6 +2031,8 @@ module tb_router;
       "router_head_bound": run_router_head_bound();
       "router_stream": run_router_stream();
       "router_aged_clear": run_router_aged_clear();
+      "router_claim_stream": run_router_claim_stream();
+      "router_single_flit_pass": run_router_single_flit_pass();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
     if (error_count == 0) begin

@@ -23,6 +23,7 @@ bind wp_router wp_router_checker #(
     .bypass_token_spend_setup (bypass_token_spend_setup),
     .alloc_input_own_setup    (alloc_input_own_setup),
     .alloc_input_grant_q      (alloc_input_grant_q),
+    .setup_alloc_aged_q       (setup_alloc_aged_q),
     .alloc_xbar_select_q      (alloc_xbar_select_q),
     .bypass_input_pass_q      (bypass_input_pass_q),
     .bypass_expect_valid_q    (bypass_expect_valid_q),

@@ -25,6 +25,7 @@ module wp_router_checker
     input logic     [ NUM_DIRS-1:0][  NUM_VCS-1:0]                bypass_token_spend_setup,
     input logic     [NUM_PORTS-1:0][  NUM_VCS-1:0]                alloc_input_own_setup,
     input logic     [NUM_PORTS-1:0][  NUM_VCS-1:0]                alloc_input_grant_q,
+    input logic     [NUM_PORTS-1:0][  NUM_VCS-1:0]                setup_alloc_aged_q,
     input logic     [NUM_PORTS-1:0][NUM_PORTS-1:0]                alloc_xbar_select_q,
     input logic     [ NUM_DIRS-1:0]                               bypass_input_pass_q,
     input logic     [ NUM_DIRS-1:0]                               bypass_expect_valid_q,
@@ -66,6 +67,7 @@ module wp_router_checker
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] eligible_q;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][WAIT_W-1:0] lost_count_q;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][AGING_W-1:0] wait_threshold_q;
+  logic [NUM_DIRS-1:0][NUM_VCS-1:0] aged_wait_q;
 
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] seen;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] written;
@@ -84,6 +86,7 @@ module wp_router_checker
   logic [NUM_PORTS-1:0][PORT_W-1:0] cand_port;
   rtr_front_t [NUM_PORTS-1:0] cand_front;
   logic [NUM_PORTS-1:0] cand_eligible;
+  logic [NUM_DIRS-1:0][NUM_VCS-1:0] aged_wait;
 
   // Decode the flits on the links and the returns
   always_comb begin
@@ -179,6 +182,30 @@ module wp_router_checker
       end
       cand_front[out] = input_alloc_front_setup[cand_port[out]][alloc_setup_cand[out].vc];
       cand_eligible[out] = eligible[cand_port[out]][alloc_setup_cand[out].vc];
+    end
+  end
+
+  // Find the mesh output VCs that an aged head at the front of an input waits for
+  always_comb begin
+    aged_wait = '0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+        for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+          if (setup_alloc_aged_q[port][vc] && input_alloc_front_setup[port][vc].valid &&
+              input_alloc_front_setup[port][vc].head &&
+              input_alloc_front_setup[port][vc].plan.route[dir]) begin
+            aged_wait[dir][vc] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
+      aged_wait_q <= '0;
+    end else begin
+      aged_wait_q <= aged_wait;
     end
   end
 
@@ -395,6 +422,11 @@ module wp_router_checker
       assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
           int'(lost_count_q[port][vc]) <= int'(wait_threshold_q[port][vc]) + int'(HOL_SLACK))
       else $error("input %0d VC %0d head-of-line bound exceeded", port, vc);
+
+      // An aged VC was not granted in the cycle before, so its front flit is the head register
+      assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+          setup_alloc_aged_q[port][vc] |-> !alloc_input_grant_q[port][vc])
+      else $error("input %0d VC %0d aged while its grant is in traversal", port, vc);
     end
   end
 
@@ -424,6 +456,13 @@ module wp_router_checker
       assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
           bypass_input_pass_q[dir] |-> rtr_link_flit[OUT_DIR] == link_rtr_flit[dir])
       else $error("input %0d passing flit does not leave on output %0d", dir, OUT_DIR);
+
+      // No head passes while an aged head here waits for its output VC
+      assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+          bypass_input_pass_q[dir] && bypass_expect_head_q[dir] |->
+          !aged_wait_q[OUT_DIR][bypass_expect_vc_q[dir]])
+      else $error("input %0d passed a head while an aged head waits for output %0d VC %0d", dir,
+                  OUT_DIR, bypass_expect_vc_q[dir]);
 
       for (genvar vc = 0; vc < NUM_VCS; vc++) begin : gen_vc
         // Landing slots: a flit cut short finds the slot free, and a freed slot refills it first
@@ -474,6 +513,10 @@ module wp_router_checker
         cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
             written[dir][vc] && bypass_expect_cut_q[dir] && !link_rtr_flit[dir].flit.head &&
             head_passed_q[dir][vc]);
+
+        cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+            written[dir][vc] && bypass_expect_cut_q[dir] && link_rtr_flit[dir].flit.head &&
+            aged_wait_q[OUT_DIR][vc]);
       end
 
       // Cover a granted link left unused

@@ -27,6 +27,7 @@ module wp_router
   // Allocation and setup stages
   rtr_front_t [NUM_PORTS-1:0][NUM_VCS-1:0] input_alloc_front_setup;
   rtr_front_t [NUM_PORTS-1:0][NUM_VCS-1:0] input_alloc_ahead;
+  rtr_front_t [NUM_PORTS-1:0][NUM_VCS-1:0] input_setup_head_q;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] input_bypass_valid_setup;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] alloc_input_own_setup;
   rtr_cand_t [NUM_PORTS-1:0] alloc_setup_cand;
@@ -46,6 +47,7 @@ module wp_router
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] alloc_credit_free_setup;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] alloc_output_held_q;
   logic [NUM_DIRS-1:0][NUM_VCS-1:0] alloc_output_straight_q;
+  logic [NUM_DIRS-1:0][NUM_VCS-1:0] setup_bypass_aged_wait_setup;
   ssr_t [NUM_DIRS-1:0] alloc_bypass_ssr_setup;
   hint_t [NUM_DIRS-1:0] alloc_bypass_hint_setup;
 
@@ -129,6 +131,7 @@ module wp_router
         .alloc_input_own_setup  (alloc_input_own_setup[port]),
         .input_alloc_front_setup(input_alloc_front_setup[port]),
         .input_alloc_ahead      (input_alloc_ahead[port]),
+        .input_setup_head_q     (input_setup_head_q[port]),
         .input_xbar_flit_trav   (input_xbar_flit_trav[port])
     );
   end
@@ -164,6 +167,7 @@ module wp_router
       .rst_noc_n                   (rst_noc_n),
       .regs_rtr_cfg                (regs_rtr_cfg),
       .input_alloc_front_setup     (input_alloc_front_setup),
+      .input_setup_head_q          (input_setup_head_q),
       .alloc_setup_cand            (alloc_setup_cand),
       .credit_alloc_avail_setup    (credit_alloc_avail_setup),
       .credit_alloc_token_setup    (credit_alloc_token_setup),
@@ -174,6 +178,7 @@ module wp_router
       .setup_alloc_vc_ok           (setup_alloc_vc_ok),
       .setup_alloc_aged_q          (setup_alloc_aged_q),
       .setup_alloc_eligible_setup  (setup_alloc_eligible_setup),
+      .setup_bypass_aged_wait_setup(setup_bypass_aged_wait_setup),
       .alloc_credit_spend_setup    (alloc_credit_spend_setup),
       .alloc_token_spend_setup     (alloc_token_spend_setup),
       .alloc_credit_free_setup     (alloc_credit_free_setup),
@@ -204,6 +209,7 @@ module wp_router
         .credit_bypass_token_setup   (credit_alloc_token_setup),
         .alloc_bypass_held_q         (alloc_output_held_q[NUM_DIRS-1:0]),
         .alloc_bypass_straight_q     (alloc_output_straight_q),
+        .setup_bypass_aged_wait_setup(setup_bypass_aged_wait_setup),
         .bypass_alloc_local_win_setup(bypass_alloc_local_win_setup),
         .bypass_alloc_hint_q         (bypass_alloc_hint_q),
         .bypass_alloc_claim_setup    (bypass_alloc_claim_setup),
@@ -260,6 +266,7 @@ module wp_router
         alloc_bypass_ssr_setup,
         alloc_bypass_hint_setup,
         alloc_output_straight_q,
+        setup_bypass_aged_wait_setup,
         input_bypass_valid_setup,
         link_bypass_flit
     };

@@ -18,6 +18,7 @@ module wp_router_bypass
     input  logic     [ NUM_DIRS-1:0][  NUM_VCS-1:0] credit_bypass_token_setup,
     input  logic     [ NUM_DIRS-1:0][  NUM_VCS-1:0] alloc_bypass_held_q,
     input  logic     [ NUM_DIRS-1:0][  NUM_VCS-1:0] alloc_bypass_straight_q,
+    input  logic     [ NUM_DIRS-1:0][  NUM_VCS-1:0] setup_bypass_aged_wait_setup,
     output logic     [ NUM_DIRS-1:0]                bypass_alloc_local_win_setup,
     output logic     [ NUM_DIRS-1:0]                bypass_alloc_hint_q,
     output logic     [ NUM_DIRS-1:0][  NUM_VCS-1:0] bypass_alloc_claim_setup,
@@ -76,6 +77,7 @@ module wp_router_bypass
     logic [HOP_LIMIT-1:1] can_pass;
     logic [HOP_LIMIT-1:1] needs_token;
     logic write_pending;
+    logic [NUM_VCS-1:0] head_stop;
 
     always_comb begin
       out_valid[0] = alloc_bypass_ssr_setup[OUT_DIR].valid;
@@ -116,6 +118,9 @@ module wp_router_bypass
     // A flit of this VC is still buffered here, or one lands this cycle
     assign write_pending = expect_valid_q[in_dir] && !expect_pass_q[in_dir];
 
+    // Stop a passing head where its output VC is held or an aged head here waits for it
+    assign head_stop = alloc_bypass_held_q[OUT_DIR] | setup_bypass_aged_wait_setup[OUT_DIR];
+
     // Check the local reasons to stop each passing request
     always_comb begin
       for (int unsigned distance = 1; distance < HOP_LIMIT; distance++) begin
@@ -127,7 +132,7 @@ module wp_router_bypass
         resource_ok = needs_token[distance] ? credit_bypass_token_setup[OUT_DIR][vc] :
             credit_bypass_avail_setup[OUT_DIR][vc];
         if (link_rtr_ssr[in_dir][distance-1].head) begin
-          vc_ok = !alloc_bypass_held_q[OUT_DIR][vc];
+          vc_ok = !head_stop[vc];
         end else begin
           vc_ok = alloc_bypass_held_q[OUT_DIR][vc] && alloc_bypass_straight_q[OUT_DIR][vc];
         end

@@ -23,6 +23,7 @@ module wp_router_input
     input  logic       [NUM_VCS-1:0] alloc_input_own_setup,
     output rtr_front_t [NUM_VCS-1:0] input_alloc_front_setup,
     output rtr_front_t [NUM_VCS-1:0] input_alloc_ahead,
+    output rtr_front_t [NUM_VCS-1:0] input_setup_head_q,
     output flit_t                    input_xbar_flit_trav
 );
 
@@ -292,6 +293,15 @@ module wp_router_input
     end
 
     assign input_alloc_front_setup[vc] = front;
+
+    // Give the head register on its own, free of the grant multiplexer
+    always_comb begin
+      input_setup_head_q[vc] = '0;
+      input_setup_head_q[vc].valid = head_valid_q;
+      input_setup_head_q[vc].head = head_q.flit.head;
+      input_setup_head_q[vc].tail = head_q.flit.tail;
+      input_setup_head_q[vc].plan = head_q.plan;
+    end
 
     // Describe the flit that the registered decision writes at the end of this
     // cycle. Its time is on the link only late in the cycle, so allocation

@@ -9,6 +9,7 @@ module wp_router_setup
     input  logic                                                  rst_noc_n,
     input  rtr_cfg_t                                              regs_rtr_cfg,
     input  rtr_front_t [NUM_PORTS-1:0][  NUM_VCS-1:0]              input_alloc_front_setup,
+    input  rtr_front_t [NUM_PORTS-1:0][  NUM_VCS-1:0]              input_setup_head_q,
     input  rtr_cand_t  [NUM_PORTS-1:0]                             alloc_setup_cand,
     input  logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]              credit_alloc_avail_setup,
     input  logic       [ NUM_DIRS-1:0][  NUM_VCS-1:0]              credit_alloc_token_setup,
@@ -19,6 +20,7 @@ module wp_router_setup
     output logic       [NUM_PORTS-1:0]                             setup_alloc_vc_ok,
     output logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]              setup_alloc_aged_q,
     output logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]              setup_alloc_eligible_setup,
+    output logic       [ NUM_DIRS-1:0][  NUM_VCS-1:0]              setup_bypass_aged_wait_setup,
     output logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]              alloc_credit_spend_setup,
     output logic       [ NUM_DIRS-1:0][  NUM_VCS-1:0]              alloc_token_spend_setup,
     output logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]              alloc_credit_free_setup,
@@ -147,6 +149,24 @@ module wp_router_setup
         alloc_bypass_hint_setup[dir].hops = cand[dir].valid ? cand[dir].plan.hops : '0;
       end
     end
+
+    // Mark the mesh output VCs that an aged head waits for. An aged VC was not granted in the
+    // cycle before, so its front flit is in the head register, which is read here directly to
+    // keep the mask off the grant multiplexer of the input unit.
+    always_comb begin
+      setup_bypass_aged_wait_setup = '0;
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+          for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+            if (aged_q[port][vc] && input_setup_head_q[port][vc].valid &&
+                input_setup_head_q[port][vc].head &&
+                input_setup_head_q[port][vc].plan.route[dir]) begin
+              setup_bypass_aged_wait_setup[dir][vc] = 1'b1;
+            end
+          end
+        end
+      end
+    end
   end else begin : gen_winners
     logic winners_unused;
 
@@ -160,7 +180,8 @@ module wp_router_setup
     assign use_token = '0;
     assign alloc_bypass_ssr_setup = '0;
     assign alloc_bypass_hint_setup = '0;
-    assign winners_unused = ^vc_ok;
+    assign setup_bypass_aged_wait_setup = '0;
+    assign winners_unused = ^{vc_ok, input_setup_head_q};
   end
 
   // Take the distance arbitration result on mesh outputs, the ejection port has no bypass
