@@ -1044,8 +1044,24 @@ module wp_formal_router_checker
   logic state_ok;
   logic packet_state_ok;
 
-  assign state_ok = &{buffer_matches_count, buffer_vc_consistent, buffer_routes_valid,
-                      grant_has_flit, credit_balance, grant_single, select_single,
+  // Check every crossbar select joins existing ports on an XY path
+  logic [NUM_PORTS-1:0] select_on_path;
+
+  always_comb begin
+    for (int unsigned out = 0; out < NUM_PORTS; out++) begin
+      select_on_path[out] = 1'b1;
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (tap_select_q[out][port]) begin
+          select_on_path[out] = select_on_path[out] && xy_path(out, port) &&
+              port_exists(MESH_X, MESH_Y, router_x, router_y, port) &&
+              port_exists(MESH_X, MESH_Y, router_x, router_y, out);
+        end
+      end
+    end
+  end
+
+  assign state_ok = &{select_on_path, buffer_matches_count, buffer_vc_consistent,
+                      buffer_routes_valid, grant_has_flit, credit_balance, grant_single, select_single,
                       select_matches_grant, decision_matches, local_grant_matches,
                       requests_ranked, returns_match, cand_matches, cand_valid};
   assign packet_state_ok = &{packets_well_formed, output_owned};
