@@ -206,7 +206,8 @@ lent.
        the slot pointers agree with the count, every buffered flit carries its
        VC and routes to at most one existing port, edge inputs are empty, a
        registered grant has a flit, grants and crossbar selects are one-hot and
-       agree, and every credit counter plus the credits lent plus the credit
+       agree, every crossbar select joins an existing input to an existing
+       output on a path that XY routing can take, and every credit counter plus the credits lent plus the credit
        spend registered for the traversal cycle equals the advertised count
    * - ``router_state``
      - all, hop limit 3
@@ -278,9 +279,8 @@ lent.
 Results
 -------
 
-The buffer, bypass, delivery and hop-limit-1 hol tasks run k-induction at
-depth 1, so a pass is an unbounded proof. The delivery tasks use ``smtbmc``
-with bitwuzla, the hol tasks with a hop limit of 3 the abc ``pdr`` engine, and
+The buffer, bypass, delivery and hol tasks run k-induction at depth 1, so a
+pass is an unbounded proof. The delivery tasks use ``smtbmc`` with bitwuzla and
 every other task ``smtbmc`` with yices. On this router yices ran the induction
 step of ``delivery_row1x4_hop1`` for 11 minutes without a verdict, where
 bitwuzla passed it in 271 s on the same model. The order and claim tasks run
@@ -312,8 +312,11 @@ allocation orders request pairs before arbitration and applies the rotation
 keep decision from its own register (Router design, Timing). The rotation
 invariants now read the pointer and pick that the allocator forms from those
 registers. After the first change ``buffer_row1x4_hop3`` was proved again
-(1,088 s). The two hol rows with a hop limit of 1 come from ``make formal-ci``
-on the router as it stands, and the other rows were not rerun on it.
+(1,088 s). The hol rows with a hop limit of 1 come from ``make formal-ci`` on
+the router as it stands. Those with a hop limit of 3 come from one run of their
+task each, on the router before allocation gated the effects of a candidate by
+the front condition (Router design, Allocation), and the other rows were not
+rerun on it.
 
 .. list-table::
    :header-rows: 1
@@ -440,17 +443,21 @@ on the router as it stands, and the other rows were not rerun on it.
    * - ``hol_row1x4_hop3``
      - 1x4
      - 3
-     - pdr
-     - none
-     - no verdict, the AIGER conversion for pdr was killed when the machine ran out of memory (4.1 GB)
-     - 1,573 s, fails
+     - k-induction
+     - 1
+     - fails on the router before the front condition, where the bound does
+       not hold (Router design, Head-of-line bound). The base case passes and
+       the induction step fails on ``vc_loss_bound``. Not rerun since.
+     - 895 s (model 690 s, induction 205 s)
    * - ``hol_mesh2x2_hop3``
      - 2x2
      - 3
-     - pdr
-     - none
-     - not run
-     - none
+     - k-induction
+     - 1
+     - no verdict, the base case passes and the induction step fails on
+       ``router_state`` and ``progress_state``. The run predates the front
+       condition.
+     - 954 s (model 765 s, induction 189 s)
    * - ``claim_row1x4_hop1``
      - 1x4
      - 1
@@ -494,6 +501,15 @@ watched packet. The four sizes and hop limits are run as the cases
 ``formal_sva_row1x4_hop1``, ``formal_sva_row1x4_hop3``,
 ``formal_sva_mesh2x2_hop1`` and ``formal_sva_mesh2x2_hop3``.
 
+The build of the 1x4 row with a hop limit of 3 also runs the directed case
+``hol_pending_candidate`` of the Router design page (Head-of-line bound),
+selected with ``+case=hol_pending_candidate``. It drives fixed traffic with one
+watched packet ``H``, checks that ``H`` is still waiting and that the bulk
+streams have delivered flits when its credit is returned, and requires ``H`` to
+be delivered within ``N(0) + 3 = 49`` cycles of that return. The concurrent
+forms stay on for 120 cycles after the return. ``make formal-sva`` prints its
+own ``PASS`` or ``FAIL`` line after those of the four random cases.
+
 Each run also counts the flits that pass a router in bypass and fails when
 none does with a hop limit above 1 on the row. A 2x2 mesh has no straight path
 past a router, so there every setup request stops at the next router and the
@@ -511,8 +527,8 @@ bypass checks see only that. The last run, at seed 1, gave these results:
      - 0
      - pass
    * - ``formal_sva_row1x4_hop3``
-     - 193 of 200
-     - 20,074
+     - 192 of 200
+     - 20,794
      - pass
    * - ``formal_sva_mesh2x2_hop1``
      - 195 of 200
@@ -520,6 +536,10 @@ bypass checks see only that. The last run, at seed 1, gave these results:
      - pass
    * - ``formal_sva_mesh2x2_hop3``
      - 199 of 200
+     - 0
+     - pass
+   * - ``hol_pending_candidate``
+     - 1 of 1, 7 cycles after its credit
      - 0
      - pass
 
@@ -540,12 +560,15 @@ packets contiguous on every output), while the order, route and ejection of
 the flits of one packet are only bounded.
 
 The head-of-line bound is proved per VC with a hop limit of 1 only. With a hop
-limit of 3 the rotation invariant does not hold as stated, because allocation
-runs a cycle ahead, a pick can be kept while the candidate beside it blocks it,
-and a candidate that is not granted leaves its VC out of the next allocation.
-Its proof needs invariants over the candidate register, the kept pick and the
-qualification of every candidate, and the ``pdr`` tasks stand in for them until
-those are written. The watched-flit form of the bound is checked only in
+limit of 3 it is argued on the Router design page (Head-of-line bound) and
+checked in simulation, by the random runs of the concurrent forms and by the
+directed case ``hol_pending_candidate``. Its proof needs invariants over the
+candidate register, the kept rotation pick, the front condition and the
+qualification of every candidate, which are not written, so the induction step
+of both hop-3 hol tasks fails. On the 2x2 mesh it also fails on a credit
+balance of ``router_state``, which the hol group asserts without the buffer
+properties, and on a lost-cycle counter that wraps, because nothing bounds it
+with a hop limit of 3. The watched-flit form of the bound is checked only in
 simulation.
 
 The following are not covered at all:

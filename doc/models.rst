@@ -113,8 +113,9 @@ and of the bypass additions to ``wp_router_credit``.
    of the VC for a body flit.
 #. Allocation sees the output VC owner as registered, changed by the current
    candidate (a head claims it, a tail releases it) only if that candidate
-   finds the registered owner as qualification requires. A head is offered
-   when the output VC is then free, a body flit when its own input holds it.
+   names the front flit of its VC and finds the registered owner as
+   qualification requires. A head is offered when the output VC is then free,
+   a body flit when its own input holds it.
 #. In the setup cycle a candidate qualifies when the position it names is the
    front of its VC and holds a flit, it holds a credit (it stops at the next
    router) or the landing token (it passes the next router), and its output VC
@@ -445,7 +446,13 @@ case as ``pipe_forecast_lock``. The reorder-buffer case is covered by
 Rule 5 is the model's condition on the output VC forecast of the
 architecture (Router pipeline), which applies the current candidate's claim or
 release in every case. The mesh testbench runs the forecast case as
-``pipe_forecast_lock``.
+``pipe_forecast_lock``. The model checks rule 5 without its front condition,
+so a candidate behind another flit of its VC still claims or releases in the
+forecast, and the model has not been run with the condition. The model also
+does not check credits at allocation and leaves out the head-of-line bound, so
+neither rule 5 nor B12 covers the front condition. The directed case
+``hol_pending_candidate`` of the formal testbench covers it (Router design,
+Head-of-line bound).
 
 The architecture states that a router letting a flit pass returns the landing
 token from its own registered decision. Taken literally, the token is returned

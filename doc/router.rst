@@ -121,14 +121,17 @@ will be at the start of ``t + 1`` if each candidate of cycle ``t`` is granted.
   qualification.
 * An output VC is held as it will be after the candidate: a head claims it and
   a tail releases it. A head is offered only where its output VC is free.
-* A candidate changes this view only where it passes the matching check of
-  qualification on the registered state. The VC's front advances only when
-  the candidate is its front flit, and the output VC is claimed or released
-  only when its registered owner is the one the candidate needs (free for a
-  head, the candidate's input for a body). Otherwise a candidate that can never
-  qualify would keep the view of its output VC alternating between claimed and
-  free, and the body flit of the packet that really holds the VC would never
-  be offered.
+* A VC offers the flit behind its candidate only when the candidate is its
+  front flit.
+* The spend, claim and release of a candidate apply only when it is the front
+  flit of its VC and finds its output VC as qualification needs it (free for a
+  head, held by the candidate's input for a body). Any other candidate cannot
+  qualify, and the registered counters, token and owner stand. Counting the
+  spend of such a candidate would rank a flit that holds the same credit as
+  pending for as long as such candidates follow each other, and counting its
+  claim or release would keep the view of its output VC alternating between
+  claimed and free, so the body flit of the packet that really holds the VC
+  would never be offered.
 * Where a latency hint was registered in the cycle before for an output, its
   non-aged bulk flits are not offered.
 
@@ -269,13 +272,22 @@ The bound follows from these steps:
 #. From then on every pick is made while the flit is an aged offered flit, so
    each new pick lies between the pointer and the flit, and at most
    ``P · V - 1`` other picks come before its own. A pick stays in use for at
-   most two allocation cycles: a pick blocked by the claim of the candidate
+   most two allocation cycles. A pick blocked by the claim of the candidate
    beside it is offered in the next one, because that candidate's output VC
-   is then either held by a granted head or free again.
+   is then either held by a granted head or free again. A pick that holds its
+   credit or token is offered as holding it, because only a candidate that is
+   the front flit of its VC and finds its output VC as it needs takes a credit
+   or token in the allocation view. Such a candidate qualifies. If it takes the
+   last credit or the token of the pick's output VC and is granted, the pick
+   has lost a claim. If it loses its link instead, it is a candidate that is
+   not granted, and the flit behind it, which takes nothing, is offered in its
+   place.
 #. A pick that is offered ranks first at its input and at its output and
-   becomes a candidate. It qualifies, because it is eligible, and it is
-   granted, because an aged local request at distance 0 wins the distance
-   ranking against every setup request, aged or not.
+   becomes a candidate. It is the front flit of its VC, because a flit offered
+   behind its own candidate starts without the aged bit. It qualifies, because
+   it is eligible, and it is granted, because an aged local request at
+   distance 0 wins the distance ranking against every setup request, aged or
+   not.
 
 Each of the ``P · V + 1`` picks from the first aged cycle on therefore costs at
 most two cycles, which is the two-cycle cost of a candidate that is not
@@ -292,8 +304,69 @@ cycles that age it, the flit therefore loses at most ``P · V = 20`` more.
 cycles is proved by induction for every input VC of every router of the 1x4
 row and the 2x2 mesh. The invariants and run times are given in the formal proofs
 document (Formal proofs of the router rules, Results). With a hop limit above 1
-the bound of ``T(c) + 43`` is argued above and checked in simulation, and its
-proof has not reached a verdict.
+the bound of ``T(c) + 43`` is argued above and checked in simulation, by the
+random runs of the concurrent forms and by the directed case
+``hol_pending_candidate`` (Formal proofs of the router rules, Simulation of the
+concurrent forms). It is not proved. The hol tasks with a hop limit of 3 have
+no invariants for the allocation pipeline (the candidate register, the kept
+rotation pick and the qualification of every candidate), and their induction
+step fails.
+
+The directed case runs on the 1x4 row with a hop limit of 3 and checks the
+front condition of allocation at router 1. Cycles are counted from the end of
+reset, and every packet is a single flit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles
+     - Traffic
+   * - 1 to 23
+     - Nodes 0, 1 and 2 each send four packets to themselves on VC 0 and do
+       not pop them. Node 1 then sends three packets on VC 0 to node 0 and
+       three to node 2, which stay in the next router, so router 1 has no VC 0
+       credit toward either neighbour.
+   * - 24
+     - Head ``H`` (VC 0, node 1 to node 1) waits at the local input of
+       router 1 without a credit.
+   * - 36 to 39
+     - Node 0 sends ``A1`` (to node 2) and ``A2`` (to node 1), and node 2
+       sends ``B1`` (to node 0) and ``B2`` (to node 1), all on VC 0. ``A1``
+       and ``B1`` are cut short at router 1, so its west input holds ``A1``
+       ahead of ``A2`` and its east input ``B1`` ahead of ``B2``.
+   * - 53 on
+     - Node 1 sends bulk packets on VC 2 to node 0 and on VC 3 to node 2 in
+       turn, and nodes 0 and 2 pop them at once.
+   * - 81
+     - Node 1 pops one VC 0 flit. From cycle 82 ``H`` holds one credit and a
+       free output VC, so it is eligible in every cycle.
+
+From cycle 55 the candidates of router 1 repeat every two cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Odd cycle
+     - Even cycle
+   * - East
+     - ``A1``, no credit, not qualified
+     - VC 3 flit, granted
+   * - West
+     - VC 2 flit, granted
+     - ``B1``, no credit, not qualified
+   * - Local
+     - ``B2``, behind ``B1``, not qualified
+     - ``A2``, behind ``A1``, not qualified
+
+The local candidates stand behind another flit and take nothing, so ``H``
+ranks as holding its credit. ``H`` must be delivered within ``N(0) + 3 = 49``
+cycles of the pop, which adds the credit return, the traversal cycle and the
+ejection count to the bound. If allocation counted the spend of these candidates,
+``H`` would rank as pending below the bulk flit that holds its credit at the
+same input, never enter the rotation request and lose for as long as the bulk
+traffic goes on. Its 46th lost cycle, in cycle 127, would exceed
+``T(0) + 43 = 45``.
 
 **Body flits.** A body flit keeps its eligibility from its first cycle with a
 credit until it is granted, because only its own packet spends the credits of
@@ -361,6 +434,11 @@ The bound assumes the following:
 * A pick whose resource is pending with no return due is not offered in a
   cycle in which a return then arrives. Such a pick keeps its turn, but step 3
   does not count the extra cycles, and the bound is not proved for it.
+* A candidate that takes the pick's last credit or token in the allocation
+  view and then loses its link to an aged passing request costs the pick an
+  allocation cycle. Step 3 counts it as a candidate that is not granted, and
+  it is not shown that such candidates of different inputs cannot follow each
+  other.
 
 Bypass control
 --------------
@@ -621,6 +699,13 @@ Allocation is arranged so that little logic follows the input picks:
   input VC, updated from the input links and the grant register. The check
   that a VC's front flit is its candidate therefore reads flops instead of the
   front flit of the input unit, which lies behind the grant fanout there.
+* Whether a candidate will be the front flit of its VC is registered with its
+  input pick as two bits: the pick stands behind its VC's own candidate, and
+  the pick is stored or lands at the end of the cycle. In the setup cycle the
+  candidate is the front flit when the second bit is set and either the first
+  is clear or its input was granted. The gate on the candidate's spend, claim
+  and release therefore reads the grant register through a four-input OR and
+  a 5:1 select, with no position compare.
 * The decision to keep the rotation pick is the last result of allocation. It
   is registered alone and applied to the pick and its pointer at the start of
   the next cycle, instead of enabling their registers at the end of this one.
@@ -630,6 +715,8 @@ allocation only at the fill copy, which is a register.
 
 The block figures below come from ``make synth-router`` at the ASAP7 slow
 corner and 2,222 ps, as synthesized and after gate sizing without placement.
+They were measured before allocation gated the candidate's effects by the
+front condition.
 
 .. list-table::
    :header-rows: 1

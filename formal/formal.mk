@@ -20,6 +20,9 @@ FORMAL_PARAMS_row1x4_hop3 := -GMESH_X=4 -GMESH_Y=1 -GHOP_LIMIT=3
 FORMAL_PARAMS_mesh2x2_hop1 := -GMESH_X=2 -GMESH_Y=2 -GHOP_LIMIT=1
 FORMAL_PARAMS_mesh2x2_hop3 := -GMESH_X=2 -GMESH_Y=2 -GHOP_LIMIT=3
 
+# Directed cases run on the build of one size and hop limit, as config:case
+FORMAL_DIRECTED := row1x4_hop3:hol_pending_candidate
+
 FORMAL_SOURCES := rtl/wp_pkg.sv rtl/common/wp_fifo.sv rtl/common/wp_rr_arbiter.sv \
   -f rtl/router/router.f formal/wp_formal_pkg.sv formal/wp_formal_router_checker.sv \
   formal/wp_formal_bind.sv formal/wp_formal_progress_inv.sv formal/wp_formal_mesh.sv
@@ -39,19 +42,26 @@ formal:
 	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-proofs || status=1; \
 	exit $$status
 
-# Concurrent forms in Verilator with random stimulus
+# Concurrent forms in Verilator with random stimulus, then the directed cases of each build
 formal-sva:
 	@mkdir -p $(addprefix $(FORMAL_BUILD)/sva_,$(FORMAL_CONFIGS))
 	@$(foreach config,$(FORMAL_CONFIGS), \
 	  echo "formal-sva: building and running $(config)"; \
-	  rm -f $(FORMAL_BUILD)/sva_$(config)/tb_formal_mesh $(FORMAL_BUILD)/sva_$(config)/run.log; \
+	  rm -f $(FORMAL_BUILD)/sva_$(config)/tb_formal_mesh $(FORMAL_BUILD)/sva_$(config)/*.log \
+	    $(FORMAL_BUILD)/sva_$(config)/*.status; \
 	  ( $(VERILATOR) $(VERILATOR_TB_FLAGS) --binary --Mdir $(FORMAL_BUILD)/sva_$(config) \
 	      -o tb_formal_mesh --top-module tb_formal_mesh $(FORMAL_PARAMS_$(config)) \
 	      $(FORMAL_SOURCES) formal/tb_formal_mesh.sv \
 	      >$(FORMAL_BUILD)/sva_$(config)/build.log 2>&1 && \
 	    timeout 300 $(FORMAL_BUILD)/sva_$(config)/tb_formal_mesh +case=formal_sva_$(config) \
 	      $(SIM_ARGS) >$(FORMAL_BUILD)/sva_$(config)/run.log 2>&1; \
-	    echo $$? >$(FORMAL_BUILD)/sva_$(config)/run.status ) & ) \
+	    echo $$? >$(FORMAL_BUILD)/sva_$(config)/run.status; \
+	    for name in $(patsubst $(config):%,%,$(filter $(config):%,$(FORMAL_DIRECTED))); do \
+	      [ -x $(FORMAL_BUILD)/sva_$(config)/tb_formal_mesh ] || break; \
+	      timeout 300 $(FORMAL_BUILD)/sva_$(config)/tb_formal_mesh +case=$$name $(SIM_ARGS) \
+	        >$(FORMAL_BUILD)/sva_$(config)/$$name.log 2>&1; \
+	      echo $$? >$(FORMAL_BUILD)/sva_$(config)/$$name.status; \
+	    done ) & ) \
 	wait; \
 	failed=0; \
 	for config in $(FORMAL_CONFIGS); do \
@@ -62,6 +72,19 @@ formal-sva:
 	  fi; \
 	  grep -vE '^(PASS|FAIL) ' $$folder/run.log | grep -v '^- ' | tail -n 20; \
 	  if [ "$$(cat $$folder/run.status 2>/dev/null)" = 0 ] && grep -qx "PASS $$name" $$folder/run.log; then \
+	    echo "PASS $$name"; \
+	  else \
+	    echo "FAIL $$name"; failed=1; \
+	  fi; \
+	done; \
+	for entry in $(filter $(addsuffix :%,$(FORMAL_CONFIGS)),$(FORMAL_DIRECTED)); do \
+	  config=$${entry%%:*}; name=$${entry#*:}; folder=$(FORMAL_BUILD)/sva_$$config; \
+	  if [ -f $$folder/$$name.log ]; then \
+	    grep -vE '^(PASS|FAIL) ' $$folder/$$name.log | grep -v '^- ' | tail -n 20; \
+	  else \
+	    echo "formal-sva: $$name did not run on $$config"; \
+	  fi; \
+	  if [ "$$(cat $$folder/$$name.status 2>/dev/null)" = 0 ] && grep -qx "PASS $$name" $$folder/$$name.log; then \
 	    echo "PASS $$name"; \
 	  else \
 	    echo "FAIL $$name"; failed=1; \

@@ -17,8 +17,8 @@ bypass_row1x4_hop3 bypass row1x4 hop3 prove yices
 bypass_mesh2x2_hop3 bypass mesh2x2 hop3 prove yices
 hol_row1x4_hop1 hol row1x4 hop1 prove yices
 hol_mesh2x2_hop1 hol mesh2x2 hop1 prove yices
-hol_row1x4_hop3 hol row1x4 hop3 pdr
-hol_mesh2x2_hop3 hol mesh2x2 hop3 pdr
+hol_row1x4_hop3 hol row1x4 hop3 prove yices
+hol_mesh2x2_hop3 hol mesh2x2 hop3 prove yices
 claim_row1x4_hop1 claim row1x4 hop1 long yices
 claim_mesh2x2_hop1 claim mesh2x2 hop1 long yices
 claim_row1x4_hop3 claim row1x4 hop3 long yices
@@ -38,7 +38,6 @@ hol: timeout 3600
 claim: timeout 1800
 prove: mode prove
 prove: depth 1
-pdr: mode prove
 long: mode bmc
 order: depth 40
 order_row1x4_hop3: depth 62
@@ -48,7 +47,6 @@ claim: depth 48
 [engines]
 yices: smtbmc yices
 delivery: smtbmc bitwuzla
-pdr: abc pdr
 
 [script]
 read_slang -D FORMAL --top wp_formal_mesh -f options.f -f sources.f

@@ -80,19 +80,50 @@ module wp_router_alloc
     logic [NUM_PORTS-1:0][NUM_VCS-1:0][FILL_W-1:0] fill_q;
     rtr_pos_t [NUM_PORTS-1:0][NUM_VCS-1:0] read_pos_q;
     logic [NUM_PORTS-1:0][NUM_VCS-1:0] arrive;
+    logic [NUM_PORTS-1:0] pick_behind_q;
+    logic [NUM_PORTS-1:0] pick_stored_q;
+    logic [NUM_PORTS-1:0] input_front;
+    logic [NUM_PORTS-1:0] cand_applies;
     logic front_unused;
 
-    // Assume every registered candidate is granted and spends, claims or
-    // releases. A candidate that finds its output VC with another owner cannot
-    // qualify, so the registered owner stands, or a body of the real owner
-    // would never be offered.
+    // Register where every input pick stands. The landing flit is the only
+    // one offered without an injection time.
+    always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+      if (!rst_noc_n) begin
+        pick_behind_q <= '0;
+        pick_stored_q <= '0;
+      end else begin
+        for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+          pick_behind_q[port] <= ((input_pick[port] & alloc_input_own_setup[port]) != '0);
+          pick_stored_q[port] <= input_flit[port].time_known ||
+              ((input_pick[port] & arrive[port]) != '0);
+        end
+      end
+    end
+
+    // Find the inputs whose candidate is its VC's front flit
+    always_comb begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        input_front[port] = pick_stored_q[port] &&
+            (!pick_behind_q[port] || (setup_alloc_grant_q[port] != '0));
+      end
+      for (int unsigned out = 0; out < NUM_PORTS; out++) begin
+        cand_applies[out] = cand_q[out].valid && ((cand_q[out].port & input_front) != '0) &&
+            setup_alloc_vc_ok[out];
+      end
+    end
+
+    // Let a candidate spend, claim or release only where it is its VC's front
+    // flit and finds its output VC as qualification needs. Any other candidate
+    // cannot qualify, and its spend would show an eligible flit's credit as
+    // taken, or its claim would hide the real owner from its body flits.
     always_comb begin
       token_left = credit_alloc_token_q;
       for (int unsigned out = 0; out < NUM_PORTS; out++) begin
         for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
           logic here;
           logic token;
-          here  = cand_q[out].valid && (cand_q[out].vc == vc_t'(vc));
+          here  = cand_applies[out] && (cand_q[out].vc == vc_t'(vc));
           token = 1'b0;
           if (out < NUM_DIRS) begin
             token = here && (cand_q[out].plan.hops > hops_t'(1)) &&
@@ -104,7 +135,7 @@ module wp_router_alloc
           end else begin
             credit_left[out][vc] = (credit_alloc_count_q[out][vc] != '0);
           end
-          if (here && setup_alloc_vc_ok[out]) begin
+          if (here) begin
             output_held[out][vc] = !cand_q[out].tail;
           end else begin
             output_held[out][vc] = setup_alloc_held_q[out][vc];
