@@ -378,3 +378,62 @@ Murphi models document.
        checker asserts that no VC is aged while its grant is in traversal.
      - Router checker assertions (every router and mesh case);
        ``make synth-router``
+
+Sixth review
+------------
+
+With a hop limit above 1 the head-of-line bound did not hold. Allocation
+counted the credit of every registered candidate as spent, also of a candidate
+that stood behind another flit of its VC and could never qualify. On the 1x4
+row at hop limit 3 the local output of router 1 got such a candidate from the
+west and the east input in turn, each taking the single credit of an eligible
+head from the node in the allocation view. The head ranked as waiting for its
+credit in every cycle, never reached the rotation and lost 120 cycles in a row
+against the bound of ``T(c) + 43``. The fix, which applies a candidate's
+effects only where it is the front flit of its VC, was reviewed before its RTL
+against the requirements, the Allocation, Aging and Head-of-line bound sections
+of the router design and the pipeline rules of the Murphi models document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - Gating the effects with the front check of the allocator puts the grant
+       register, the check and a select in front of the credit and output VC
+       view, which feed the worst allocation path.
+     - medium
+     - Two bits are registered with each input pick (the pick stands behind its
+       VC's own candidate, the pick is stored or lands), and the front of the
+       candidate in the next cycle follows from them and the grant register in
+       about three gates.
+     - ``make synth-router``; a simulation observer compared the registered
+       front with the allocator's front check over 603,705 candidates of the
+       formal simulations without a mismatch (not part of the testbench)
+   * - H2
+     - A front head that finds its output VC owned by another input still
+       spent the credit in the view, which cost the owner's tail one more
+       eligible cycle.
+     - low
+     - The credit, token and output VC effects all need the candidate to find
+       its output VC as qualification needs.
+     - ``formal_sva_row1x4_hop3``, ``formal_sva_mesh2x2_hop3`` (formal-sva)
+   * - H3
+     - The microarchitecture specification and the Murphi model rule still
+       stated the spend without the front condition.
+     - medium
+     - Both state it. The bypass model checks its forecast rule without the
+       front condition, and the models document says so.
+     - Documents only
+   * - H4
+     - The directed case only printed a trace and relied on the router's
+       assertion.
+     - low
+     - The case watches the head and requires its delivery within
+       ``N(0) + 3`` cycles of its credit, with a verdict line.
+     - ``hol_pending_candidate`` (formal-sva)

@@ -191,7 +191,13 @@ Allocation in cycle ``t`` sees every input VC as it will be at the start of
   registered state: the front advances only if the candidate names the VC's
   read position, and the output VC is claimed or released only if the
   registered owner is the one the candidate needs (free for a head, its own
-  input for a body). Otherwise allocation uses the registered value. Without
+  input for a body). The credit or landing token is spent and the output VC
+  claimed or released only where the candidate is also the front flit of its
+  VC in cycle ``t`` and finds its output VC as it needs it. Otherwise
+  allocation uses the registered value. A candidate behind another flit of its
+  VC cannot qualify, and counting its spend would show the credit of an
+  eligible flit as taken, so that flit would rank as waiting for its resource
+  in every cycle and never reach the rotation. Without
   this condition a candidate that can never qualify keeps the forecast of its
   output VC alternating between claimed and free, so the body flit of the
   packet that really holds the VC is never offered (Murphi models document,
