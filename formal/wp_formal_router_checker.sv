@@ -1114,6 +1114,10 @@ module wp_formal_router_checker
 `ifdef WP_CHECK_DELIVERY
       assert (&{output_contiguous, no_flit_to_edge, flit_conservation});
       assert (&times_zero);
+
+      // Carry the bypass rules as invariants, so the induction step cannot start
+      // from a link whose flit differs from the registered decision
+      assert (&{link_expected, link_sent_as_ranked, bypass_carries_input, request_in_range});
 `endif
 `ifdef WP_CHECK_ORDER
       assert (&{watch_single_arrival, watch_single_path, watch_leaves_in_turn,
