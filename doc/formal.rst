@@ -177,16 +177,22 @@ Induction invariants
 --------------------
 
 Every task also asserts the invariants of its group below. They hold in every
-reachable state and make the buffer, bypass, delivery and, with a hop limit of
-1, hol groups inductive. They
-compare the port view of the checker with the state of ``wp_router_input``,
-``wp_router_setup``, ``wp_router_credit`` and ``wp_router_bypass``. The checker
-reads that state only through the ``tap_`` signals at the head of its invariant
-section and the per-VC buffer taps below them, so a renamed or retimed register
-needs a change there and nowhere else. The progress invariants are kept in
-``wp_formal_progress_inv``, which is bound into every ``wp_router`` beside the
-checker and reads the aging, rotation and buffer state through its own ``tap_``
-signals.
+reachable state and make the buffer, bypass, delivery and order groups and, with
+a hop limit of 1, the hol group inductive. The order tasks assert the delivery
+group as well, properties and invariants, because the watched packet can only be
+followed through buffers whose chains are known to be well formed. The
+invariants compare the port view of the checker with the state of
+``wp_router_input``, ``wp_router_setup``, ``wp_router_credit`` and
+``wp_router_bypass``. The checker reads that state only through the ``tap_``
+signals at the head of its invariant section and the per-VC buffer taps below
+them, so a renamed or retimed register needs a change there and nowhere else.
+The progress invariants are kept in ``wp_formal_progress_inv``, which is bound
+into every ``wp_router`` beside the checker and reads the aging, rotation and
+buffer state through its own ``tap_`` signals. The watched-packet invariants and
+``order_route_state`` are kept in ``wp_formal_order_inv``, bound the same way.
+It reads the tracker of the checker and the buffers through its own ``tap_``
+signals and exports the tail bit, head destination and occupancy that the
+wrapper needs for its path invariant.
 
 The invariants of a link tie its two ends together. With a hop limit of 3 a
 mesh input VC holds three credit slots and one landing slot. Its landing slot is
@@ -237,7 +243,7 @@ lent.
        once, and both ends ranked the same top request for the link in the
        previous cycle, at distances one apart.
    * - ``router_packet_state``
-     - delivery
+     - delivery, order
      - every input VC forms a chain from the last flit that left (from its
        buffer or in bypass), through the buffer, to the open packet of the
        arrival side, in which heads follow tails and a packet keeps its route.
@@ -249,17 +255,54 @@ lent.
        the input with the open packet, and that packet is the one open on the
        output VC.
    * - ``link_packets_open``
-     - delivery
+     - delivery, order
      - an output VC is open at the sender exactly while the receiver holds a
        route for that VC, and with a hop limit of 3 both ends record the same
        destination for it
    * - ``stored_times_zero``
-     - delivery
+     - delivery, order
      - every injection time held at an input is zero: in the head register,
        in the used slots, in the held time of an open packet and in the time
        field of every stored payload. The nodes inject every head with a zero
        time, and the invariant keeps the time tier of allocation from ranking
        free values in the induction step.
+   * - ``watch_buffer_state``
+     - order
+     - a router has seen the watched packet exactly when its tracker counts a
+       flit that left or one still buffered, and until then the tracker holds
+       its reset values. The watched flits of a router are buffered only in
+       the tracked input VC, as one run that starts after the counted flits
+       ahead and holds the counted number. They carry the indices from the
+       next index to leave onward, the head bit only on index 0, no tail
+       before the last, and the tracked route. Nothing follows a run that
+       has not reached its tail, no flit of another packet is ahead once a
+       watched flit has left, and a grant of a watched front selects the
+       tracked route.
+   * - ``order_route_state``
+     - order
+     - every registered grant sends its flit to the output that the route of
+       that flit names, and before the grants of a cycle at most one input VC
+       has a packet open toward each output VC. The delivery group checks
+       ownership only after the grants, which would let the induction step
+       start from two open packets of which one is about to send its tail.
+       Every buffered flit and open packet also routes on a path that XY
+       routing can take from its input, and every buffered head routes toward
+       its own destination, because the crossbar has no path for a turn back
+       and a grant on one would send an empty flit.
+   * - ``watch_path_state``
+     - order
+     - only routers on the XY path from the source node to the destination
+       have seen the watched packet, each with the input of that path, the
+       watched VC and the XY route to the destination. Every router on the
+       path holds and has sent exactly the flits that its upstream router (or,
+       at the source, the node) has sent, and the ejection side has received
+       exactly what the destination router has sent. The last buffered
+       watched flit is a tail exactly when it has the last index, a buffered
+       watched head names the watched destination, and a router that has sent
+       part of the packet keeps its output VC open toward that destination,
+       its input VC chain open on the tracked route and that input VC empty
+       until the next watched flit arrives. At the node only the source VC
+       marks the watched packet, and its flit count agrees with the length.
    * - ``progress_state``
      - hol
      - the consecutive lost cycles of every VC never exceed its wait counter,
@@ -279,31 +322,28 @@ lent.
 Results
 -------
 
-The buffer, bypass, delivery and hol tasks run k-induction at depth 1, so a
-pass is an unbounded proof. The delivery tasks use ``smtbmc`` with bitwuzla and
-every other task ``smtbmc`` with yices. On this router yices ran the induction
-step of ``delivery_row1x4_hop1`` for 11 minutes without a verdict, where
-bitwuzla passed it in 271 s on the same model. The order and claim tasks run
-BMC, and a bounded depth of N means that every assertion holds in cycles 0 to
-N-1 after reset. The required depth of a bounded task is the longest path of
-the check plus its bound. For order it is about 15 cycles for the watched
-packet to cross the row plus ``N(1)`` of the Router design page (Head-of-line
-bound), which is 40 with a hop limit of 1 and 62 with a hop limit of 3. For
-claim it is 48 (aging, four lost claims of at least two cycles each and a final
-window). A task that stops before its depth fails and its result gives the
-cycles it checked.
+The buffer, bypass, delivery, order and hol tasks run k-induction at depth 1,
+so a pass is an unbounded proof. The delivery and order tasks use ``smtbmc``
+with bitwuzla and every other task ``smtbmc`` with yices. On this router yices
+ran the induction step of ``delivery_row1x4_hop1`` for 11 minutes without a
+verdict, where bitwuzla passed it in 271 s on the same model. The claim tasks
+run BMC, and a bounded depth of N means that every assertion holds in cycles 0
+to N-1 after reset. The required depth of a bounded task is the longest path of
+the check plus its bound. For claim it is 48 (aging, four lost claims of at
+least two cycles each and a final window). A task that stops before its depth
+fails and its result gives the cycles it checked.
 
-The delivery tasks with a hop limit of 3 stop after 5,400 s, the hol and bypass
-tasks after 3,600 s, and the other induction tasks with a hop limit of 3 and the
-delivery tasks with a hop limit of 1 after 1,800 s, because Yosys alone takes 7
-to 25 minutes to prepare their model on a loaded machine. Run times are
-wall-clock times on a shared eight-core machine at a load of 8 to 25, where a
-task got a quarter to half of a core. Several proved rows reached the task limit
-of their run while the induction step was still working. The step was then
-finished by ``yosys-smtbmc`` on the model that the task had prepared, with the
-command line that the task uses, after the base case had passed in the task,
-and the row gives the model and induction times. Such a row is a proof, but not
-one clean run of ``make formal``.
+The delivery and order tasks with a hop limit of 3 stop after 5,400 s, the hol,
+bypass and hop-limit-1 order tasks after 3,600 s, and the other induction tasks
+with a hop limit of 3 and the delivery tasks with a hop limit of 1 after 1,800
+s, because Yosys alone takes 7 to 25 minutes to prepare their model on a loaded
+machine. Run times are wall-clock times on a shared eight-core machine at a load
+of 8 to 25, where a task got a quarter to half of a core. Several proved rows
+reached the task limit of their run while the induction step was still working.
+The step was then finished by ``yosys-smtbmc`` on the model that the task had
+prepared, with the command line that the task uses, after the base case had
+passed in the task, and the row gives the model and induction times. Such a row
+is a proof, but not one clean run of ``make formal``.
 
 The rows were run on the router with allocation one cycle ahead and the
 injection-time tier, before two later changes that keep every grant the same:
@@ -312,11 +352,11 @@ allocation orders request pairs before arbitration and applies the rotation
 keep decision from its own register (Router design, Timing). The rotation
 invariants now read the pointer and pick that the allocator forms from those
 registers. After the first change ``buffer_row1x4_hop3`` was proved again
-(1,088 s). The hol rows with a hop limit of 1 come from ``make formal-ci`` on
-the router as it stands. Those with a hop limit of 3 come from one run of their
-task each, on the router before allocation gated the effects of a candidate by
-the front condition (Router design, Allocation), and the other rows were not
-rerun on it.
+(1,088 s). The two hol rows with a hop limit of 1 come from ``make formal-ci``
+on the router as it stands, and the order rows from single runs of their tasks
+on the router before the bypass stop for aged heads and the front condition of
+allocation (Router design). The hol rows with a hop limit of 3 were run before
+the front condition. The other rows were not rerun on it.
 
 .. list-table::
    :header-rows: 1
@@ -401,31 +441,32 @@ rerun on it.
    * - ``order_row1x4_hop1``
      - 1x4
      - 1
-     - BMC
-     - 40
-     - not run
-     - none
+     - k-induction, bitwuzla
+     - 1
+     - proved
+     - 805 s (533 s to prepare the model, 272 s for the induction step)
    * - ``order_mesh2x2_hop1``
      - 2x2
      - 1
-     - BMC
-     - 40
-     - not run
-     - none
+     - k-induction, bitwuzla
+     - 1
+     - proved
+     - 803 s (477 s to prepare the model, 327 s for the induction step)
    * - ``order_row1x4_hop3``
      - 1x4
      - 3
-     - BMC
-     - 62
-     - bounded at depth 7 of 62 (steps 0 to 6), fails
-     - 900 s
+     - k-induction, bitwuzla
+     - 1
+     - proved, with the route invariants of ``order_route_state`` asserted
+       only with a hop limit of 1
+     - 1,476 s (695 s to prepare the model, 781 s for the induction step)
    * - ``order_mesh2x2_hop3``
      - 2x2
      - 3
-     - BMC
-     - 62
-     - not run
-     - none
+     - k-induction, bitwuzla
+     - 1
+     - proved
+     - 1,536 s (699 s to prepare the model, 837 s for the induction step)
    * - ``hol_row1x4_hop1``
      - 1x4
      - 1
@@ -546,18 +587,10 @@ bypass checks see only that. The last run, at seed 1, gave these results:
 Not proved
 ----------
 
-The order and claim groups are bounded, and a BMC run of this size with yices
-reaches only 5 to 10 steps in 900 s, far below their required depths, so they
-are not proved at any size. The abc ``bmc3`` engine did not help, because Yosys
-ran out of memory (11 GB) converting the order model of the 1x4 row to an AIG.
-Making these groups inductive needs invariants that tie the watched-packet
-tracker of every router to the flits in its buffers and to its neighbours
-(count, position and index of the watched flits, the route of each), and for
-claim the round-robin pointers of the input and output arbiters. Exactly-once
-delivery is therefore proved, at both sizes and both hop limits, as counting
-per VC (no flit dropped, created or moved to another VC at any router, and
-packets contiguous on every output), while the order, route and ejection of
-the flits of one packet are only bounded.
+The claim group is bounded, and a BMC run of this size with yices reaches only
+5 to 10 steps in 900 s, far below its required depth, so it is not proved at
+any size. Making it inductive needs invariants over the round-robin pointers of
+the input and output arbiters.
 
 The head-of-line bound is proved per VC with a hop limit of 1 only. With a hop
 limit of 3 it is argued on the Router design page (Head-of-line bound) and

@@ -25,7 +25,8 @@ FORMAL_DIRECTED := row1x4_hop3:hol_pending_candidate
 
 FORMAL_SOURCES := rtl/wp_pkg.sv rtl/common/wp_fifo.sv rtl/common/wp_rr_arbiter.sv \
   -f rtl/router/router.f formal/wp_formal_pkg.sv formal/wp_formal_router_checker.sv \
-  formal/wp_formal_bind.sv formal/wp_formal_progress_inv.sv formal/wp_formal_mesh.sv
+  formal/wp_formal_order_inv.sv formal/wp_formal_bind.sv formal/wp_formal_progress_inv.sv \
+  formal/wp_formal_mesh.sv
 
 # Proof tasks of the sby file, one per property group, size and hop limit
 FORMAL_TASKS := $(shell sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/s/ .*//p}' $(FORMAL_SBY))

@@ -24,3 +24,13 @@ bind wp_router wp_formal_router_checker #(
     .router_expect_head_q (bypass_expect_head_q),
     .router_expect_tail_q (bypass_expect_tail_q)
 );
+
+bind wp_router wp_formal_order_inv #(
+    .MESH_X(MESH_X),
+    .MESH_Y(MESH_Y)
+) u_formal_order (
+    .clk_noc  (clk_noc),
+    .rst_noc_n(rst_noc_n),
+    .router_x (router_x),
+    .router_y (router_y)
+);

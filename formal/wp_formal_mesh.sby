@@ -9,10 +9,10 @@ delivery_row1x4_hop1 delivery row1x4 hop1 prove
 delivery_mesh2x2_hop1 delivery mesh2x2 hop1 prove
 delivery_row1x4_hop3 delivery row1x4 hop3 prove
 delivery_mesh2x2_hop3 delivery mesh2x2 hop3 prove
-order_row1x4_hop1 order row1x4 hop1 long yices
-order_mesh2x2_hop1 order mesh2x2 hop1 long yices
-order_row1x4_hop3 order row1x4 hop3 long yices
-order_mesh2x2_hop3 order mesh2x2 hop3 long yices
+order_row1x4_hop1 order row1x4 hop1 prove
+order_mesh2x2_hop1 order mesh2x2 hop1 prove
+order_row1x4_hop3 order row1x4 hop3 prove
+order_mesh2x2_hop3 order mesh2x2 hop3 prove
 bypass_row1x4_hop3 bypass row1x4 hop3 prove yices
 bypass_mesh2x2_hop3 bypass mesh2x2 hop3 prove yices
 hol_row1x4_hop1 hol row1x4 hop1 prove yices
@@ -34,19 +34,21 @@ delivery_row1x4_hop1: timeout 1800
 delivery_mesh2x2_hop1: timeout 1800
 delivery_row1x4_hop3: timeout 5400
 delivery_mesh2x2_hop3: timeout 5400
+order_row1x4_hop1: timeout 3600
+order_mesh2x2_hop1: timeout 3600
+order_row1x4_hop3: timeout 5400
+order_mesh2x2_hop3: timeout 5400
 hol: timeout 3600
 claim: timeout 1800
 prove: mode prove
 prove: depth 1
 long: mode bmc
-order: depth 40
-order_row1x4_hop3: depth 62
-order_mesh2x2_hop3: depth 62
 claim: depth 48
 
 [engines]
 yices: smtbmc yices
 delivery: smtbmc bitwuzla
+order: smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL --top wp_formal_mesh -f options.f -f sources.f
@@ -71,6 +73,7 @@ hop3: -G HOP_LIMIT=3
 buffer: -D WP_CHECK_BUFFER
 delivery: -D WP_CHECK_DELIVERY
 order: -D WP_CHECK_ORDER
+order: -D WP_CHECK_DELIVERY
 bypass: -D WP_CHECK_BYPASS
 hol: -D WP_CHECK_HOL
 claim: -D WP_CHECK_CLAIM
@@ -82,6 +85,7 @@ rtl/common/wp_rr_arbiter.sv
 -f rtl/router/router.f
 formal/wp_formal_pkg.sv
 formal/wp_formal_router_checker.sv
+formal/wp_formal_order_inv.sv
 formal/wp_formal_bind.sv
 formal/wp_formal_progress_inv.sv
 formal/wp_formal_mesh.sv

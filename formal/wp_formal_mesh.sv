@@ -76,6 +76,7 @@ module wp_formal_mesh
 
   // Watched packet
   logic watch_used_q;
+  node_t watch_src_q;
   node_t watch_dst_q;
   vc_t watch_vc_q;
   index_t watch_length_q;
@@ -209,6 +210,7 @@ module wp_formal_mesh
   always_ff @(posedge clk_noc or negedge rst_noc_n) begin
     if (!rst_noc_n) begin
       watch_used_q   <= 1'b0;
+      watch_src_q    <= '0;
       watch_dst_q    <= '0;
       watch_vc_q     <= '0;
       watch_length_q <= '0;
@@ -217,6 +219,7 @@ module wp_formal_mesh
       for (int unsigned n = 0; n < NUM_NODES; n++) begin
         if (inject_start_watch[n]) begin
           watch_used_q   <= 1'b1;
+          watch_src_q    <= node_t'(n);
           watch_dst_q    <= node_t'(inject_dst[n]);
           watch_vc_q     <= inject_vc[n];
           watch_length_q <= inject_length[n];
@@ -228,6 +231,140 @@ module wp_formal_mesh
 
   assign watch_injected  = watch_used_q;
   assign watch_delivered = watch_used_q && (eject_next_q == watch_length_q);
+
+  // Watched flits sent by the source node so far
+  index_t watch_sent;
+  logic   watch_source_ok;
+
+  always_comb begin
+    watch_sent = watch_used_q ? watch_length_q : '0;
+    watch_source_ok = watch_used_q ?
+        ((watch_length_q != '0) && (int'(watch_length_q) <= MAX_DATA_FLITS + 1) &&
+         (int'(watch_src_q) < NUM_NODES) && (int'(watch_dst_q) < NUM_NODES)) :
+        ((watch_src_q == '0) && (watch_dst_q == '0) && (watch_vc_q == '0) &&
+         (watch_length_q == '0) && (eject_next_q == '0));
+    for (int unsigned n = 0; n < NUM_NODES; n++) begin
+      for (int unsigned v = 0; v < NUM_VCS; v++) begin
+        logic source;
+        source = watch_used_q && (node_t'(n) == watch_src_q) && (vc_t'(v) == watch_vc_q);
+        watch_source_ok = watch_source_ok && (!packet_watch_q[n][v] || source);
+        if (source && packet_watch_q[n][v] && (packet_left_q[n][v] != '0)) begin
+          watch_sent = packet_index_q[n][v];
+          watch_source_ok = watch_source_ok && (packet_index_q[n][v] != '0) &&
+              (int'(packet_index_q[n][v]) + int'(packet_left_q[n][v]) == int'(watch_length_q));
+        end
+      end
+    end
+  end
+
+  // Every router on the XY path from source to destination has received the flits that
+  // its upstream router has sent, and no other router has seen a watched flit
+  logic [NUM_NODES-1:0] watch_node_ok;
+  index_t [NUM_NODES-1:0] watch_next;
+
+  for (genvar n = 0; n < NUM_NODES; n++) begin : g_watch_node
+    localparam coord_t X = coord_t'(n % MESH_X);
+    localparam coord_t Y = coord_t'(n / MESH_X);
+
+    logic seen;
+    port_e input_port;
+    vc_t vc;
+    port_e route;
+    count_t count;
+    logic last_tail;
+    node_t head_dst;
+    count_t [NUM_PORTS-1:0][NUM_VCS-1:0] occupancy;
+    logic [NUM_PORTS-1:0][NUM_VCS-1:0] output_open;
+    logic [NUM_PORTS-1:0][NUM_VCS-1:0] leave_open;
+    logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] leave_route;
+    node_t [NUM_PORTS-1:0][NUM_VCS-1:0] leave_dst;
+    node_t [NUM_PORTS-1:0][NUM_VCS-1:0] out_dst;
+    index_t [NUM_DIRS-1:0] upstream_next;
+
+    assign seen = u_mesh.gen_node[n].u_router.u_formal_checker.watch_seen_q;
+    assign input_port = u_mesh.gen_node[n].u_router.u_formal_checker.watch_input_q;
+    assign vc = u_mesh.gen_node[n].u_router.u_formal_checker.watch_vc_q;
+    assign route = u_mesh.gen_node[n].u_router.u_formal_checker.watch_route_q;
+    assign count = u_mesh.gen_node[n].u_router.u_formal_checker.watch_count_q;
+    assign watch_next[n] = u_mesh.gen_node[n].u_router.u_formal_checker.watch_next_q;
+    assign output_open = u_mesh.gen_node[n].u_router.u_formal_checker.output_open_q;
+    assign leave_open = u_mesh.gen_node[n].u_router.u_formal_checker.leave_open_q;
+    assign leave_route = u_mesh.gen_node[n].u_router.u_formal_checker.leave_route_q;
+    assign leave_dst = u_mesh.gen_node[n].u_router.u_formal_checker.leave_dst_q;
+    assign out_dst = u_mesh.gen_node[n].u_router.u_formal_checker.out_dst_q;
+    assign last_tail = u_mesh.gen_node[n].u_router.u_formal_order.watch_last_tail;
+    assign head_dst = u_mesh.gen_node[n].u_router.u_formal_order.watch_head_dst;
+    assign occupancy = u_mesh.gen_node[n].u_router.u_formal_order.tap_occupancy;
+
+    for (genvar dir = 0; dir < NUM_DIRS; dir++) begin : g_upstream
+      localparam int UPSTREAM = neighbour_node(n, dir);
+      if (UPSTREAM >= 0) begin : g_link
+        assign upstream_next[dir] = watch_next[UPSTREAM];
+      end else begin : g_edge
+        assign upstream_next[dir] = '0;
+      end
+    end
+
+    always_comb begin
+      coord_t src_x;
+      coord_t src_y;
+      coord_t dst_x;
+      coord_t dst_y;
+      logic on_row;
+      logic on_column;
+      logic on_path;
+      port_e path_input;
+      index_t arrived;
+      logic ok;
+      src_x = coord_t'(32'(watch_src_q) % MESH_X);
+      src_y = coord_t'(32'(watch_src_q) / MESH_X);
+      dst_x = coord_t'(32'(watch_dst_q) % MESH_X);
+      dst_y = coord_t'(32'(watch_dst_q) / MESH_X);
+
+      // Place the router on the path and find the input the packet takes
+      on_row = (Y == src_y) && (((X >= src_x) && (X <= dst_x)) || ((X <= src_x) && (X >= dst_x)));
+      on_column = (X == dst_x) &&
+          (((Y >= src_y) && (Y <= dst_y)) || ((Y <= src_y) && (Y >= dst_y)));
+      on_path = watch_used_q && (on_row || on_column);
+      if (node_t'(n) == watch_src_q) begin
+        path_input = PORT_LOCAL;
+        arrived = watch_sent;
+      end else begin
+        if ((Y == src_y) && (X != src_x)) path_input = (src_x < X) ? PORT_WEST : PORT_EAST;
+        else path_input = (src_y < Y) ? PORT_SOUTH : PORT_NORTH;
+        arrived = upstream_next[path_input[1:0]];
+      end
+
+      ok = on_path || !seen;
+      if (on_path) ok = ok && (int'(watch_next[n]) + int'(count) == int'(arrived));
+      if (seen) begin
+        ok = ok && (input_port == path_input) && (vc == watch_vc_q) &&
+            (route == xy_route(X, Y, dst_x, dst_y));
+      end
+      if (watch_used_q && (node_t'(n) == watch_dst_q)) ok = ok && (eject_next_q == watch_next[n]);
+
+      // The run in the buffer ends at the tail exactly when it holds the last index
+      if (count != '0) begin
+        ok = ok && (last_tail == (int'(watch_next[n]) + int'(count) == int'(watch_length_q)));
+        if (watch_next[n] == '0) ok = ok && (head_dst == watch_dst_q);
+      end
+
+      // A packet part way through holds its output VC and the chain of its input VC, and
+      // its input VC is empty until its next flit arrives
+      if ((watch_next[n] != '0) && (watch_next[n] != watch_length_q)) begin
+        ok = ok && ((count != '0) || (occupancy[input_port][vc] == '0)) &&
+            output_open[route][vc] && (out_dst[route][vc] == watch_dst_q) &&
+            leave_open[input_port][vc] &&
+            (leave_route[input_port][vc] == (NUM_PORTS'(1) << route)) &&
+            (leave_dst[input_port][vc] == watch_dst_q);
+      end
+      watch_node_ok[n] = ok;
+    end
+  end
+
+  logic watch_path_ok;
+
+  assign watch_path_ok = watch_source_ok && (&watch_node_ok);
 
   // Credits of every link add up across its two ends
   logic [NUM_NODES-1:0][NUM_VCS-1:0] node_link_ok;
@@ -341,6 +478,7 @@ module wp_formal_mesh
 `endif
 `ifdef WP_CHECK_ORDER
       assert (eject_ok);
+      assert (watch_path_ok);
 `endif
     end
   end
@@ -367,6 +505,8 @@ module wp_formal_mesh
   assert property (@(posedge clk_noc) disable iff (!rst_noc_n) links_ok);
   link_packets_open :
   assert property (@(posedge clk_noc) disable iff (!rst_noc_n) link_packets_ok);
+  watch_path_state :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n) watch_path_ok);
 `endif
 
 endmodule
