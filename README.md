@@ -81,8 +81,9 @@ These work and are tested in `make test`:
   order (aged, then nearer, local first), only the top request of a link
   granted, landing tokens and one reserved landing slot per mesh input and VC,
   held routes and planned stops for body flits cut short where their head
-  passed, and latency hints that keep non-aged bulk flits out of allocation on a
-  latency flit's path. All routers of
+  passed, latency hints that keep non-aged bulk flits out of allocation on a
+  latency flit's path, and a stop for passing heads at a router where an aged
+  head waits for the same output VC. All routers of
   a mesh are one module with their coordinates as inputs.
 - Initiator network interface: address decode, traffic class from AxQOS,
   chunking at 128-byte boundaries for every burst type and size, a 64-entry read
@@ -116,7 +117,7 @@ These work and are tested in `make test`:
 | Figure | Target | Default build | Minimum build | Measured by |
 |---|---|---|---|---|
 | Zero load, (0,0) to (5,5), router to router | 8 cycles (default), 20 (min) | 8 cycles | 20 cycles | `make test` (test-mesh) |
-| Uniform random saturation throughput | at least 0.35 flits per node per cycle | 0.351 | 0.379 (the target applies to the default build) | `make test` (test-top) |
+| Uniform random saturation throughput | at least 0.35 flits per node per cycle | 0.347 (missed, known issues) | 0.379 (the target applies to the default build) | `make test` (test-top) |
 | Isolation, victim 99th percentile above unloaded | at most 16 cycles | 11 cycles, 10 with regulators | 5 cycles | `make test` (test-top) |
 | Hotspot, worst deviation from the configured share | at most 10% | 6.3% (5.7% without escalation) | no regulators | `make test` (test-top) |
 | Slow target, other tenant's worst latency beside it, stall limit 300 | at most its unloaded worst plus 4 x 300 + 256 cycles | 696 cycles (94 alone, bound 1,550) | 657 cycles (77 alone, bound 1,533) | `make test` (test-top) |
@@ -134,11 +135,14 @@ These work and are tested in `make test`:
 Each line is a failing test, a missed target or a feature not built yet.
 
 - The router misses the 450 MHz network clock by 463 ps as synthesized and 282 ps after gate sizing without placement (`make synth-router`). This was the third attempt. Allocation now orders every pair of requests before arbitration and checks its candidates from its own flops, with every grant unchanged, which took the allocation stage from -1,578 ps (-1,033 ps sized) to this figure. The worst path runs from the grant register through the candidate check, the offered flit, both arbitration stages and the rotation keep logic. The setup-request outputs (885 ps against a 556 ps budget) and the link paths (four-link traversal -657 ps, setup across three links -372 ps, both measured before the injection-time tier with `make synth-bypass`) also miss. The router document (Timing) lists what is left.
+- Uniform random saturation is 0.347 flits per node per cycle against the target of 0.35 (`make test`, test-top, listed in `dv/known_failures.txt`). It was 0.351 before allocation applied the credit, token and output VC effects of a candidate only where the candidate is the front flit of its VC, the change that restores the head-of-line argument (design review, sixth review). Where the lost throughput goes has not been found.
 - The router is 100,192 cells against an estimate of about 60,000. Clock-gating every input buffer entry in synthesis took it from 153,532. Most of the rest is the read multiplexers of the input units and the arbiters.
 - `make pnr` is not built, so nothing has been placed or routed, and no hold, gate-level or tile-clock check after layout has been run. Block timing is taken on synthesized netlists, sized without placement.
 - In synthesis the reorder buffer's RAM is replaced by a macro wrapper under `syn/` whose read data is not held while the read enable is low, unlike the behavioural model. The reorder buffer does not depend on it, but the two are not the same.
 - Formal (`make formal`): no flit at a full buffer and exactly-once delivery (counted per VC) are proved on the 1x4 row and the 2x2 mesh at hop limits 1 and 3, bypass agreement on both at hop limit 3, and the head-of-line bound at hop limit 1. Several of these proofs were finished by running the induction step by hand on the model of a task that had reached its time limit, and all but the head-of-line tasks of `make formal-ci` were run on the router before its buffers moved into the register array and its allocation path was restructured, two changes that keep every grant the same. The head-of-line bound at hop limit 3 has no verdict, and the order and lost-claim checks are bounded far short of the depth they need (formal document).
-- The head-of-line bound with allocation one cycle ahead (T(c) + 44 cycles, router document) is argued and checked in simulation, not proved. How many output VC claims an aged head can lose to other packets is not established. The checks test the bound and a limit of four lost claims without a failure, in simulation only.
+- With a hop limit above 1 the head-of-line bound (T(c) + 43 lost cycles, router document) is argued and checked in simulation (`hol_pending_candidate` of `make formal-ci` and the random runs), not proved. The hol tasks at hop limit 3 have no invariants for allocation one cycle ahead and fail their induction step. Before allocation applied only the effects of candidates at the front of their VC, that directed case broke the bound.
+- An aged head loses no output VC claim to passing packets (router document, Lost claims). The limit of four claims that it can lose to the heads of other inputs of its own router is tested in the router and mesh cases at every hop limit, not proved. The claim tasks of `make formal` run BMC and stop far short of their depth of 48 cycles.
+- The Murphi bypass model checks its allocation forecast rule without the front condition that the RTL applies, and the registered front bit of the allocator is compared with the allocator's own front check only by a simulation run outside the testbench (design review, sixth review).
 - A held regulator class can still stall the other class through the port's shared W order and tables, as the interface specification states.
 - Mutants: rows 45 and 47 are waived as equivalent without an eqy proof.
 - `make coverage` does not build the 6x6 harness, so the 6x6 top-level and mesh cases are not counted, and it measures line and branch coverage only. Three implied else arms of saturating counters (the two fence stall counters of the target interface and the router's aging counter) are not reached.
