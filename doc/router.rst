@@ -715,8 +715,8 @@ allocation only at the fill copy, which is a register.
 
 The block figures below come from ``make synth-router`` at the ASAP7 slow
 corner and 2,222 ps, as synthesized and after gate sizing without placement.
-They were measured before allocation gated the candidate's effects by the
-front condition.
+The front condition of the candidate's effects and the stop for passing heads
+cost 57 ps as synthesized and 76 ps after sizing, on the same worst path.
 
 .. list-table::
    :header-rows: 1
@@ -725,6 +725,11 @@ front condition.
      - Cells
      - Worst path
      - Slack, synthesized and sized
+   * - Allocation as arranged above, front condition of the candidate's
+       effects, stop for passing heads where an aged head waits
+     - 100,647
+     - the same as the row below
+     - -520 ps, -358 ps
    * - Allocation as arranged above, clock-gated input buffers
      - 100,192
      - Grant register, candidate check, offered flit, pair order, input

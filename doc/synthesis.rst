@@ -201,10 +201,10 @@ includes their 2,202 um2.
      - Measured by
    * - Router
      - 36
-     - 100,192
-     - 16,856
-     - -463, -282
-     - -463, -282
+     - 100,647
+     - 16,871
+     - -520, -358
+     - -520, -358
      -
      - ``synth-router``, ``size-router``
    * - Compute node
@@ -323,7 +323,7 @@ they are.
    * - Router
      - Grant register, candidate check, offered flit, pair order, input and
        output arbitration of allocation, rotation keep register
-     - -463, -282
+     - -520, -358
    * - Compute node, before the injection change
      - ``rtr_node_credit`` input, injection arbiter grant, class injector
        choice, firewall, regulator spend, ``urgency_q``

@@ -122,7 +122,7 @@ These work and are tested in `make test`:
 | Hotspot, worst deviation from the configured share | at most 10% | 6.3% (5.7% without escalation) | no regulators | `make test` (test-top) |
 | Slow target, other tenant's worst latency beside it, stall limit 300 | at most its unloaded worst plus 4 x 300 + 256 cycles | 696 cycles (94 alone, bound 1,550) | 657 cycles (77 alone, bound 1,533) | `make test` (test-top) |
 | One VC streaming through a row of routers | 1 flit per cycle | 1.000 | 1.000 | `make test` (test-mesh) |
-| Router, ASAP7 slow corner, 2,222 ps, synthesized and sized without placement | no negative slack | -463 ps synthesized, -282 ps sized, 100,192 cells with clock-gated input buffers | | `make synth-router`, `make size-router` |
+| Router, ASAP7 slow corner, 2,222 ps, synthesized and sized without placement | no negative slack | -520 ps synthesized, -358 ps sized, 100,647 cells with clock-gated input buffers | | `make synth-router`, `make size-router` |
 | Four-link traversal with 384 um links, before the injection-time tier | no negative slack | -657 ps | | `make synth-bypass` |
 | Setup path across three links, before the injection-time tier | no negative slack | -372 ps (-539 ps across four) | | `make synth-bypass` |
 | Nodes, synthesized and sized | no negative slack | compute +133 ps; HBM +244 ps, host +244 ps, peripheral +213 ps with the earlier credit budget (111 ps less at the current one) | | `make synth` |
@@ -134,9 +134,9 @@ These work and are tested in `make test`:
 
 Each line is a failing test, a missed target or a feature not built yet.
 
-- The router misses the 450 MHz network clock by 463 ps as synthesized and 282 ps after gate sizing without placement (`make synth-router`). This was the third attempt. Allocation now orders every pair of requests before arbitration and checks its candidates from its own flops, with every grant unchanged, which took the allocation stage from -1,578 ps (-1,033 ps sized) to this figure. The worst path runs from the grant register through the candidate check, the offered flit, both arbitration stages and the rotation keep logic. The setup-request outputs (885 ps against a 556 ps budget) and the link paths (four-link traversal -657 ps, setup across three links -372 ps, both measured before the injection-time tier with `make synth-bypass`) also miss. The router document (Timing) lists what is left.
+- The router misses the 450 MHz network clock by 520 ps as synthesized and 358 ps after gate sizing without placement (`make synth-router`). This was the third attempt. Allocation now orders every pair of requests before arbitration and checks its candidates from its own flops, with every grant unchanged, which took the allocation stage from -1,578 ps (-1,033 ps sized) to -463 ps (-282 ps sized). The front condition of a candidate's effects and the stop for passing heads then cost 57 ps (76 ps sized) on the same path. The worst path runs from the grant register through the candidate check, the offered flit, both arbitration stages and the rotation keep logic. The setup-request outputs (885 ps against a 556 ps budget) and the link paths (four-link traversal -657 ps, setup across three links -372 ps, both measured before the injection-time tier with `make synth-bypass`) also miss. The router document (Timing) lists what is left.
 - Uniform random saturation is 0.347 flits per node per cycle against the target of 0.35 (`make test`, test-top, listed in `dv/known_failures.txt`). It was 0.351 before allocation applied the credit, token and output VC effects of a candidate only where the candidate is the front flit of its VC, the change that restores the head-of-line argument (design review, sixth review). Where the lost throughput goes has not been found.
-- The router is 100,192 cells against an estimate of about 60,000. Clock-gating every input buffer entry in synthesis took it from 153,532. Most of the rest is the read multiplexers of the input units and the arbiters.
+- The router is 100,647 cells against an estimate of about 60,000. Clock-gating every input buffer entry in synthesis took it from 153,532. Most of the rest is the read multiplexers of the input units and the arbiters.
 - `make pnr` is not built, so nothing has been placed or routed, and no hold, gate-level or tile-clock check after layout has been run. Block timing is taken on synthesized netlists, sized without placement.
 - In synthesis the reorder buffer's RAM is replaced by a macro wrapper under `syn/` whose read data is not held while the read enable is low, unlike the behavioural model. The reorder buffer does not depend on it, but the two are not the same.
 - Formal (`make formal`): no flit at a full buffer and exactly-once delivery (counted per VC) are proved on the 1x4 row and the 2x2 mesh at hop limits 1 and 3, bypass agreement on both at hop limit 3, and the head-of-line bound at hop limit 1. Several of these proofs were finished by running the induction step by hand on the model of a task that had reached its time limit, and all but the head-of-line tasks of `make formal-ci` were run on the router before its buffers moved into the register array and its allocation path was restructured, two changes that keep every grant the same. The head-of-line bound at hop limit 3 has no verdict, and the order and lost-claim checks are bounded far short of the depth they need (formal document).
