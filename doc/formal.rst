@@ -338,25 +338,26 @@ bypass and hop-limit-1 order tasks after 3,600 s, and the other induction tasks
 with a hop limit of 3 and the delivery tasks with a hop limit of 1 after 1,800
 s, because Yosys alone takes 7 to 25 minutes to prepare their model on a loaded
 machine. Run times are wall-clock times on a shared eight-core machine at a load
-of 8 to 25, where a task got a quarter to half of a core. Several proved rows
-reached the task limit of their run while the induction step was still working.
-The step was then finished by ``yosys-smtbmc`` on the model that the task had
-prepared, with the command line that the task uses, after the base case had
-passed in the task, and the row gives the model and induction times. Such a row
-is a proof, but not one clean run of ``make formal``.
+of 8 to 25, where a task got a quarter to half of a core. Every row
+is one clean run of its task.
 
-The rows were run on the router with allocation one cycle ahead and the
-injection-time tier, before two later changes that keep every grant the same:
-the input buffers moved into the register array (``wp_reg_array``), and
-allocation orders request pairs before arbitration and applies the rotation
-keep decision from its own register (Router design, Timing). The rotation
-invariants now read the pointer and pick that the allocator forms from those
-registers. After the first change ``buffer_row1x4_hop3`` was proved again
-(1,088 s). The two hol rows with a hop limit of 1 come from ``make formal-ci``
-on the router as it stands, and the order rows from single runs of their tasks
-on the router before the bypass stop for aged heads and the front condition of
-allocation (Router design). The hol rows with a hop limit of 3 were run before
-the front condition. The other rows were not rerun on it.
+The rows name one of two routers. The router as it stands applies a
+candidate's allocation effects only where the candidate is the front flit of
+its VC and stops passing heads where an aged head waits for their output VC
+(Router design). The register-array router is the one before these two
+changes, with the input buffers in the register array and allocation ordering
+request pairs before arbitration. The two changes elaborate nothing with a hop
+limit of 1, and the one other change since, one shared round-robin function,
+was proved equivalent with eqy for the allocator on both builds, so every
+hop-limit-1 row holds for the router as it stands. On the register-array router
+``buffer_mesh2x2_hop1``, ``buffer_mesh2x2_hop3`` and ``delivery_mesh2x2_hop3``
+failed their induction step on states that cannot occur: a crossbar select that
+sends an input back out its own port, and a link flit that differs from the
+registered decision of the receiver. The first is now part of ``router_state``,
+and the delivery group now asserts the bypass rules as invariants. With them
+``buffer_mesh2x2_hop3`` and ``delivery_mesh2x2_hop3`` are proved on the router
+as it stands and ``buffer_mesh2x2_hop1`` on its hop-limit-1 logic. The other
+buffer and delivery rows were run before these two additions.
 
 .. list-table::
    :header-rows: 1
@@ -373,113 +374,113 @@ the front condition. The other rows were not rerun on it.
      - 1
      - k-induction
      - 1
-     - proved
-     - 583 s
+     - proved, register-array router
+     - 460 s
    * - ``buffer_mesh2x2_hop1``
      - 2x2
      - 1
      - k-induction
      - 1
-     - proved
-     - 776 s
+     - proved, with the crossbar select invariant
+     - 523 s
    * - ``buffer_row1x4_hop3``
      - 1x4
      - 3
      - k-induction
      - 1
-     - proved
-     - 693 s
+     - proved, register-array router
+     - 1,021 s
    * - ``buffer_mesh2x2_hop3``
      - 2x2
      - 3
      - k-induction
      - 1
-     - proved
-     - 792 s
+     - proved, router as it stands
+     - 1,521 s (model 1,232 s)
    * - ``delivery_row1x4_hop1``
      - 1x4
      - 1
      - k-induction, bitwuzla
      - 1
-     - proved
-     - 544 s
+     - proved, register-array router
+     - 454 s
    * - ``delivery_mesh2x2_hop1``
      - 2x2
      - 1
      - k-induction, bitwuzla
      - 1
-     - proved
-     - 1,075 s
+     - proved, register-array router
+     - 481 s
    * - ``delivery_row1x4_hop3``
      - 1x4
      - 3
      - k-induction, bitwuzla
      - 1
-     - proved, with the base case run by yices on the same model
-     - 3,563 s (1,375 s to prepare the model, 2,188 s for the induction step)
+     - proved, register-array router
+     - 1,667 s (966 s to prepare the model, 718 s for the induction step)
    * - ``delivery_mesh2x2_hop3``
      - 2x2
      - 3
      - k-induction, bitwuzla
      - 1
-     - proved, with the induction step rerun on the model of a run that stopped at 3,000 s
-     - 2,408 s (1,933 s to prepare the model, 475 s for the induction step)
+     - proved, router as it stands
+     - 1,929 s (768 s to prepare the model, 1,161 s for the induction step)
    * - ``bypass_row1x4_hop3``
      - 1x4
      - 3
      - k-induction
      - 1
-     - proved
-     - 945 s
+     - proved, register-array router
+     - 1,506 s
    * - ``bypass_mesh2x2_hop3``
      - 2x2
      - 3
      - k-induction
      - 1
-     - proved
-     - 3,254 s (model 1,528 s, induction 1,726 s)
+     - proved, register-array router
+     - 1,523 s
    * - ``order_row1x4_hop1``
      - 1x4
      - 1
      - k-induction, bitwuzla
      - 1
-     - proved
+     - proved, register-array router
      - 805 s (533 s to prepare the model, 272 s for the induction step)
    * - ``order_mesh2x2_hop1``
      - 2x2
      - 1
      - k-induction, bitwuzla
      - 1
-     - proved
+     - proved, register-array router
      - 803 s (477 s to prepare the model, 327 s for the induction step)
    * - ``order_row1x4_hop3``
      - 1x4
      - 3
      - k-induction, bitwuzla
      - 1
-     - proved, with the route invariants of ``order_route_state`` asserted
-       only with a hop limit of 1
+     - proved, register-array router, with the route invariants of
+       ``order_route_state`` asserted only with a hop limit of 1
      - 1,476 s (695 s to prepare the model, 781 s for the induction step)
    * - ``order_mesh2x2_hop3``
      - 2x2
      - 3
      - k-induction, bitwuzla
      - 1
-     - proved
+     - proved, register-array router
      - 1,536 s (699 s to prepare the model, 837 s for the induction step)
    * - ``hol_row1x4_hop1``
      - 1x4
      - 1
      - k-induction
      - 1
-     - proved, one run of ``make formal-ci`` on the router as it stands
+     - proved, one run of ``make formal-ci`` on the register-array router
      - 844 s
    * - ``hol_mesh2x2_hop1``
      - 2x2
      - 1
      - k-induction
      - 1
-     - proved, one run of ``make formal-ci`` on the router as it stands
+     - proved, one run of ``make formal-ci`` on the register-array router
      - 936 s
    * - ``hol_row1x4_hop3``
      - 1x4

@@ -139,7 +139,7 @@ Each line is a failing test, a missed target or a feature not built yet.
 - The router is 100,647 cells against an estimate of about 60,000. Clock-gating every input buffer entry in synthesis took it from 153,532. Most of the rest is the read multiplexers of the input units and the arbiters.
 - `make pnr` is not built, so nothing has been placed or routed, and no hold, gate-level or tile-clock check after layout has been run. Block timing is taken on synthesized netlists, sized without placement.
 - In synthesis the reorder buffer's RAM is replaced by a macro wrapper under `syn/` whose read data is not held while the read enable is low, unlike the behavioural model. The reorder buffer does not depend on it, but the two are not the same.
-- Formal (`make formal`): no flit at a full buffer and exactly-once delivery (counted per VC) are proved on the 1x4 row and the 2x2 mesh at hop limits 1 and 3, bypass agreement on both at hop limit 3, and the head-of-line bound at hop limit 1. Several of these proofs were finished by running the induction step by hand on the model of a task that had reached its time limit, and all but the head-of-line tasks of `make formal-ci` were run on the router before its buffers moved into the register array and its allocation path was restructured, two changes that keep every grant the same. The head-of-line bound at hop limit 3 has no verdict, and the order and lost-claim checks are bounded far short of the depth they need (formal document).
+- Formal (`make formal`): no flit at a full buffer, exactly-once delivery (counted per VC) and the order of a watched packet are proved by k-induction on the 1x4 row and the 2x2 mesh at hop limits 1 and 3, bypass agreement on both at hop limit 3, and the head-of-line bound at hop limit 1. Most rows at hop limit 3 ran on the router before the stop for passing heads at an aged head and the front condition of allocation, and only `buffer_mesh2x2_hop3` and `delivery_mesh2x2_hop3` were rerun after both (formal document, Results). The head-of-line bound at hop limit 3 is not proved, and the claim checks are bounded far short of their depth.
 - With a hop limit above 1 the head-of-line bound (T(c) + 43 lost cycles, router document) is argued and checked in simulation (`hol_pending_candidate` of `make formal-ci` and the random runs), not proved. The hol tasks at hop limit 3 have no invariants for allocation one cycle ahead and fail their induction step. Before allocation applied only the effects of candidates at the front of their VC, that directed case broke the bound.
 - An aged head loses no output VC claim to passing packets (router document, Lost claims). The limit of four claims that it can lose to the heads of other inputs of its own router is tested in the router and mesh cases at every hop limit, not proved. The claim tasks of `make formal` run BMC and stop far short of their depth of 48 cycles.
 - The Murphi bypass model checks its allocation forecast rule without the front condition that the RTL applies, and the registered front bit of the allocator is compared with the allocator's own front check only by a simulation run outside the testbench (design review, sixth review).
