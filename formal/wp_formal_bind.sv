@@ -25,6 +25,8 @@ bind wp_router wp_formal_router_checker #(
     .router_expect_tail_q (bypass_expect_tail_q)
 );
 
+// Order invariants are proof aids only, see the watched-path invariants of the wrapper
+`ifdef FORMAL
 bind wp_router wp_formal_order_inv #(
     .MESH_X(MESH_X),
     .MESH_Y(MESH_Y)
@@ -34,3 +36,4 @@ bind wp_router wp_formal_order_inv #(
     .router_x (router_x),
     .router_y (router_y)
 );
+`endif
