@@ -958,10 +958,17 @@ and the wait counter of router aging. The fence counters saturate only after
 about a million cycles of stall with a stall limit of 0, which takes the
 target interface testbench several minutes, and the aging counter only after
 1,023 eligible cycles lost in a row, which no router or mesh case produces.
-The other two are the early return of the ``round_robin`` function in the
-allocator and in the tiered arbiter, which the report gives as never taken
-although the stream cases and the head-of-line proof depend on the pointer
-moving. The cause was not investigated. All five stay in the count.
+The other two unhit arms of the table were the early return of the
+round-robin function of the allocator and of the tiered arbiter, which the
+report gave as never taken although the rotation depends on it. The round-robin
+pick is now one package function without an early return.
+Verilator placed the branch counter of that return after the jump it emits for
+it and then dropped the counter, so the arm read as never taken. The table
+above was measured before that change. In the run of the final RTL
+(``make coverage``, 99.6% of lines and 99.4% of branch arms with exclusions)
+the package function itself shows as unhit, because Verilator inlines every
+call and keeps no line point of its body, like the package functions that the
+exclusions list. It has no exclusion row and stays in the count.
 
 The cases ``ni_init_tile_reset_orphan`` and ``ni_targ_fence_clear_wstall``
 reach the orphaned response slots of the reorder buffer and the strobe discard

@@ -127,8 +127,8 @@ These work and are tested in `make test`:
 | Setup path across three links, before the injection-time tier | no negative slack | -372 ps (-539 ps across four) | | `make synth-bypass` |
 | Nodes, synthesized and sized | no negative slack | compute +133 ps; HBM +244 ps, host +244 ps, peripheral +213 ps with the earlier credit budget (111 ps less at the current one) | | `make synth` |
 | Whole 6x6 mesh, sum of the blocks | | about 17.8 million cells with the current router (`make synth-router`) and the node and register blocks of `make synth` | | `make synth` |
-| RTL line and branch coverage, unit, mesh and 2x2 top-level tests, with the exclusions of `cov/exclusions.tsv` | 90% | 99.9% lines (94.8% without exclusions), 99.4% branch arms (94.5% without), 18 of 18 cover points | | `make coverage` |
-| Per-landing `.ci/run` on 8 cores, clean clone | about 30 minutes | about 45 minutes: lint, test and elab 1,586 s, then `make coverage formal-ci` 1,095 s (measured apart on the same commit's RTL) | | `.ci/run` |
+| RTL line and branch coverage, unit, mesh and 2x2 top-level tests, with the exclusions of `cov/exclusions.tsv` | 90% | 99.6% lines (94.6% without exclusions), 99.4% branch arms (94.5% without), 18 of 18 cover points | | `make coverage` |
+| Per-landing `.ci/run` on 8 cores, clean clone | about 30 minutes | about 47 minutes: lint, test and elab 1,738 s, then coverage (824 s) beside formal-ci | | `.ci/run` |
 
 ## Known issues
 
@@ -147,5 +147,5 @@ Each line is a failing test, a missed target or a feature not built yet.
 - Mutants: rows 45 and 47 are waived as equivalent without an eqy proof.
 - `make coverage` does not build the 6x6 harness, so the 6x6 top-level and mesh cases are not counted, and it measures line and branch coverage only. Three implied else arms of saturating counters (the two fence stall counters of the target interface and the router's aging counter) are not reached.
 - The flat latch, loop and net check of `make elab` runs on the 2x2 mesh, which holds every module and node kind. On the 6x6 mesh Yosys reads and elaborates the whole design, but the flat check did not finish within 20 minutes.
-- A per-landing CI run takes about 45 minutes on 8 cores, above the half-hour aim for a CI with coverage and formal. The tests with lint and elaboration beside them take 26 minutes (1,586 s), mostly the two 6x6 harness builds and figure runs, and `make coverage formal-ci` after them 18 minutes (1,095 s), mostly the two head-of-line proofs of 15 to 18 minutes each. The two parts were measured in separate clean-clone runs.
+- A per-landing CI run takes about 47 minutes on 8 cores, above the half-hour aim for a CI with coverage and formal. The tests with lint and elaboration beside them take 29 minutes (1,738 s), mostly the two 6x6 harness builds and figure runs, and `make coverage formal-ci` after them about 18 minutes, mostly the two head-of-line proofs of 15 minutes each (914 s for the 1x4 row).
 - At peripheral nodes the width converter keeps at most four reads and four writes outstanding per direction, and a FIXED read wider than 8 bytes waits until no other read is outstanding.
