@@ -533,7 +533,10 @@ Simulation of the concurrent forms
 ----------------------------------
 
 Every property and invariant is also written as a concurrent assertion,
-selected when ``FORMAL`` is not defined. ``tb_formal_mesh`` drives the free
+selected when ``FORMAL`` is not defined, except the order invariants
+(``watch_buffer_state``, ``order_route_state``, ``watch_path_state``). They are
+elaborated for the proofs only, because their taps and per-node loops slowed
+the simulations past their time limit of 300 s. ``tb_formal_mesh`` drives the free
 inputs of the same wrapper with random values for 200 runs of 300 cycles at
 random load, backpressure and watch rate, with a reset between runs. After each
 run it lets every node finish the packets it has started but start no new one,
