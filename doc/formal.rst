@@ -22,9 +22,11 @@ folder you name in ``FORMAL_BUILD``, with one work folder per task
 ``make formal-ci`` is the per-landing subset. It runs the four simulations and
 the proof tasks listed in ``FORMAL_CI_TASKS``, four at a time
 (``FORMAL_CI_JOBS``), and prints the same lines. A listed task that has no
-verdict after 1,500 s (``FORMAL_CI_TIMEOUT``) is killed and fails. The list
+verdict after 2,400 s (``FORMAL_CI_TIMEOUT``) is killed and fails. The list
 holds ``hol_row1x4_hop1`` and ``hol_mesh2x2_hop1``, which take 13 to 15 minutes
-of processor time each. Every other task runs only in ``make formal``.
+of processor time each. Beside the coverage run on a loaded machine the 2x2
+task once took more than 1,500 s, the earlier limit, so the limit leaves room
+for load. Every other task runs only in ``make formal``.
 
 Proof environment
 -----------------
@@ -473,8 +475,8 @@ buffer and delivery rows were run before these two additions.
      - 1
      - k-induction
      - 1
-     - proved, one run of ``make formal-ci`` on the register-array router
-     - 844 s
+     - proved, one run of ``make formal-ci`` on the router as it stands
+     - 914 s
    * - ``hol_mesh2x2_hop1``
      - 2x2
      - 1

@@ -34,7 +34,7 @@ FORMAL_TASKS := $(shell sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/s/ .*//p}' $(FORMAL_S
 # Tasks of the per-landing run, which must finish within the CI timeout 4 at a time
 FORMAL_CI_TASKS ?= hol_row1x4_hop1 hol_mesh2x2_hop1
 FORMAL_CI_JOBS ?= 4
-FORMAL_CI_TIMEOUT ?= 1500
+FORMAL_CI_TIMEOUT ?= 2400
 
 .PHONY: formal formal-sva formal-proofs formal-ci formal-ci-proofs
 formal:
