@@ -482,7 +482,9 @@ buffer and delivery rows were run before these two additions.
      - 1
      - k-induction
      - 1
-     - proved, one run of ``make formal-ci`` on the register-array router
+     - proved, one run of ``make formal-ci`` on the register-array router. On
+       the router as it stands one run beside the coverage run stopped at the
+       earlier limit of 1,500 s in its induction step, without a verdict.
      - 936 s
    * - ``hol_row1x4_hop3``
      - 1x4
