@@ -23,10 +23,14 @@ module wp_ram_1r1w #(
     end
   end
 
-  // Register read data one cycle after the address
+  // Register read data one cycle after the address. The macros define read data only in the
+  // cycle after a read enable and not for an address written in the same cycle, so the model
+  // returns unknown data otherwise to expose any design that relies on either.
   always_ff @(posedge clk) begin
-    if (read_enable) begin
+    if (read_enable && !(write_enable && write_addr == read_addr)) begin
       read_data <= memory_q[read_addr];
+    end else begin
+      read_data <= 'x;
     end
   end
 
