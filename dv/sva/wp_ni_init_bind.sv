@@ -33,6 +33,21 @@ bind wp_ni_init wp_ni_init_checker #(
     .wr_alloc_valid   (wr_table_i.accept),
     .wr_alloc_entry   (wr_table_i.new_entry),
     .w_last_expected  (wbuf_i.last_chunk_q && (wbuf_i.beats_left_q == 8'd1)),
+    .ram_write_enable ({wbuf_i.flit_done, rd_chunk_i.req_valid && rd_chunk_i.req_ready,
+                        ram_write}),
+    .ram_write_addr   ({
+      RAM_ADDR_W'({wbuf_i.fill_sel_q, wbuf_i.beat_flit_index}),
+      RAM_ADDR_W'(rd_chunk_i.req_entry),
+      ram_write_addr
+    }),
+    .ram_read_enable  ({wr_data_read, rd_chunk_i.req_read, ram_read}),
+    .ram_read_addr    ({
+      RAM_ADDR_W'({wbuf_i.drain_sel_q, wr_data_flit}),
+      RAM_ADDR_W'(rd_chunk_i.req_read_entry),
+      ram_read_addr
+    }),
+    .req_read_entry_live(rd_table_i.valid_q[rd_chunk_i.req_read_entry]),
+    .wbuf_read_full   (wbuf_i.buf_full_q[wbuf_i.drain_sel_q]),
     .regs_ni_cfg      (regs_ni_cfg),
     .reg_pass         (reg_pass),
     .reg_urgency      (reg_urgency),

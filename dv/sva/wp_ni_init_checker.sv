@@ -5,7 +5,8 @@ module wp_ni_init_checker
   import wp_axi_pkg::*;
   import wp_ni_init_pkg::*;
 #(
-    parameter bit HAS_REGULATORS = 1'b0
+    parameter bit HAS_REGULATORS = 1'b0,
+    parameter int unsigned NUM_RAMS = 3
 ) (
     input logic clk_noc,
     input logic rst_noc_n,
@@ -37,6 +38,12 @@ module wp_ni_init_checker
     input logic wr_alloc_valid,
     input wr_idx_t wr_alloc_entry,
     input logic w_last_expected,
+    input logic [NUM_RAMS-1:0] ram_write_enable,
+    input logic [NUM_RAMS-1:0][RAM_ADDR_W-1:0] ram_write_addr,
+    input logic [NUM_RAMS-1:0] ram_read_enable,
+    input logic [NUM_RAMS-1:0][RAM_ADDR_W-1:0] ram_read_addr,
+    input logic req_read_entry_live,
+    input logic wbuf_read_full,
     input ini_cfg_t regs_ni_cfg,
     input logic [NUM_CLASSES-1:0] reg_pass,
     input logic [NUM_CLASSES-1:0][URGENCY_W-1:0] reg_urgency,
@@ -181,6 +188,19 @@ module wp_ni_init_checker
   ) <= RD_ENTRIES && $countones(
       ~slot_free
   ) <= NUM_SLOTS);
+
+  // RAM reads never meet a write of the same address, and read only live storage
+  for (genvar i = 0; i < NUM_RAMS; i++) begin : g_ram
+    ram_no_read_of_write :
+    assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+      ram_read_enable[i] && ram_write_enable[i] |-> ram_read_addr[i] != ram_write_addr[i]);
+  end
+  req_read_live :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    ram_read_enable[1] |-> req_read_entry_live);
+  wbuf_read_only_full :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    ram_read_enable[2] |-> wbuf_read_full);
 
   // RLAST on exactly the (len+1)-th beat, and no interleaving on R
   logic [7:0] ar_len_q[256][$];

@@ -332,9 +332,11 @@ module wp_ni_init
   logic w_ready;
   logic wr_chunk_valid;
   wr_chunk_t wr_chunk;
-  logic [MAX_DATA_FLITS-1:0][FLIT_DATA_W-1:0] wr_chunk_data;
   logic [SIDE_W-1:0] wr_chunk_strb;
   logic wr_chunk_ready;
+  logic wr_data_read;
+  flit_idx_t wr_data_flit;
+  logic [FLIT_DATA_W-1:0] wr_data;
 
   wp_ni_init_wbuf wbuf_i (
       .clk_noc    (clk_noc),
@@ -350,13 +352,17 @@ module wp_ni_init
       .w_ready    (w_ready),
       .chunk_valid(wr_chunk_valid),
       .chunk      (wr_chunk),
-      .chunk_data (wr_chunk_data),
       .chunk_strb (wr_chunk_strb),
-      .chunk_ready(wr_chunk_ready)
+      .chunk_ready(wr_chunk_ready),
+      .data_read  (wr_data_read),
+      .data_flit  (wr_data_flit),
+      .data       (wr_data)
   );
 
   // Injection, one stream per class
   logic [NUM_CLASSES-1:0] inj_wr_ready;
+  logic [NUM_CLASSES-1:0] inj_wr_data_read;
+  flit_idx_t [NUM_CLASSES-1:0] inj_wr_data_flit;
   logic [NUM_CLASSES-1:0] inj_wr_offer_valid;
   wr_idx_t [NUM_CLASSES-1:0] inj_wr_offer_entry;
   logic [NUM_CLASSES-1:0] inj_wr_drop_valid;
@@ -393,10 +399,12 @@ module wp_ni_init
         .rd_fw_logged   (rd_fw_logged),
         .wr_valid       (wr_chunk_valid && (wr_chunk.tclass == traffic_class_e'(c))),
         .wr_chunk       (wr_chunk),
-        .wr_data        (wr_chunk_data),
         .wr_strb        (wr_chunk_strb),
         .wr_ready       (inj_wr_ready[c]),
         .wr_fw_failed   (wr_fw_failed),
+        .wr_data_read   (inj_wr_data_read[c]),
+        .wr_data_flit   (inj_wr_data_flit[c]),
+        .wr_data        (wr_data),
         .out_valid      (ni_node_req_valid[c]),
         .out_flit       (ni_node_req_flit[c]),
         .out_ready      (node_ni_req_ready[c]),
@@ -450,6 +458,8 @@ module wp_ni_init
   assign wr_drop_entry  = inj_wr_drop_valid[1] ? inj_wr_drop_entry[1] : inj_wr_drop_entry[0];
   assign wr_drop_resp   = inj_wr_drop_valid[1] ? inj_wr_drop_resp[1] : inj_wr_drop_resp[0];
   assign wr_fail_valid  = |inj_wr_fail_valid;
+  assign wr_data_read   = |inj_wr_data_read;
+  assign wr_data_flit   = inj_wr_data_read[1] ? inj_wr_data_flit[1] : inj_wr_data_flit[0];
 
   // Response intake
   logic ram_write;

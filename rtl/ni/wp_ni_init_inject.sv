@@ -28,13 +28,15 @@ module wp_ni_init_inject
     output logic                       rd_ready,
     input  logic      [RD_ENTRIES-1:0] rd_fw_logged,
 
-    // Write chunk at the head of the write buffer
-    input  logic                                            wr_valid,
-    input  wr_chunk_t                                       wr_chunk,
-    input  logic      [MAX_DATA_FLITS-1:0][FLIT_DATA_W-1:0] wr_data,
-    input  logic      [        SIDE_W-1:0]                  wr_strb,
-    output logic                                            wr_ready,
-    input  logic      [    WR_ENTRIES-1:0]                  wr_fw_failed,
+    // Write chunk at the head of the write buffer, data flits one cycle after the read
+    input  logic                        wr_valid,
+    input  wr_chunk_t                   wr_chunk,
+    input  logic      [   SIDE_W-1:0] wr_strb,
+    output logic                        wr_ready,
+    input  logic      [WR_ENTRIES-1:0] wr_fw_failed,
+    output logic                        wr_data_read,
+    output flit_idx_t                   wr_data_flit,
+    input  logic      [FLIT_DATA_W-1:0] wr_data,
 
     // Flit stream toward the node
     output logic  out_valid,
@@ -239,6 +241,11 @@ module wp_ni_init_inject
     wr_head.side = wr_strb;
   end
 
+  // Read the data flit that the next load takes. Flit 0 is read while a write chunk waits,
+  // so only the flit count of a body in progress follows the late node grant.
+  assign wr_data_read = in_body || wr_valid;
+  assign wr_data_flit = !in_body ? '0 : (load ? body_flit_q + 1'b1 : body_flit_q);
+
   // Output register
   always_ff @(posedge clk_noc or negedge rst_noc_n) begin
     if (!rst_noc_n) begin
@@ -270,7 +277,7 @@ module wp_ni_init_inject
             vc: RequestVc,
             head: 1'b0,
             tail: (body_left_q == DATA_FLITS_W'(1)),
-            payload: wr_data[body_flit_q]
+            payload: wr_data
         };
       end else if (wr_offer_valid) begin
         out_flit_q <= '{

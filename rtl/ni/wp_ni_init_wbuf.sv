@@ -21,11 +21,15 @@ module wp_ni_init_wbuf
     output logic              w_ready,
 
     // Complete chunk at the head of the buffer
-    output logic                                            chunk_valid,
-    output wr_chunk_t                                       chunk,
-    output logic      [MAX_DATA_FLITS-1:0][FLIT_DATA_W-1:0] chunk_data,
-    output logic      [        SIDE_W-1:0]                  chunk_strb,
-    input  logic                                            chunk_ready
+    output logic                         chunk_valid,
+    output wr_chunk_t                    chunk,
+    output logic      [     SIDE_W-1:0] chunk_strb,
+    input  logic                         chunk_ready,
+
+    // Data flits of the head chunk, one cycle after the read
+    input  logic                         data_read,
+    input  flit_idx_t                    data_flit,
+    output logic      [FLIT_DATA_W-1:0] data
 );
 
   localparam int unsigned NUM_BUFFERS = 2;
@@ -66,15 +70,15 @@ module wp_ni_init_wbuf
   wr_chunk_t cur_chunk_q;
   beat_plan_t plan_q;
   offset_t offset_q;
+  offset_t next_offset;
   logic [CHUNK_BEATS_W-1:0] beats_left_q;
   flit_idx_t beat_q;
   logic last_chunk_q;
   burst_walk_t walk_q;
 
-  // Write buffers
+  // Write buffers; their data flits are kept in the RAM
   logic [NUM_BUFFERS-1:0] buf_full_q;
   wr_chunk_t buf_chunk_q[NUM_BUFFERS];
-  logic [MAX_DATA_FLITS-1:0][FLIT_DATA_W-1:0] buf_data_q[NUM_BUFFERS];
   logic [SIDE_W-1:0] buf_strb_q[NUM_BUFFERS];
   logic fill_sel_q;
   logic drain_sel_q;
@@ -147,7 +151,7 @@ module wp_ni_init_wbuf
       last_chunk_q <= next_chunk.last;
       walk_q <= next_chunk.next;
     end else if (w_fire) begin
-      offset_q <= beat_next(plan_q.size, plan_q.mode, plan_q.wrap_mask, offset_q);
+      offset_q <= next_offset;
       beat_q   <= beat_q + 1'b1;
     end
   end
@@ -159,9 +163,62 @@ module wp_ni_init_wbuf
   assign beat_flit_index = beat_flit(plan_q.mode, plan_q.first_window, offset_q[6:5], beat_q);
   assign beat_strb = w.strb & beat_lanes(plan_q.size, offset_q[LANE_W-1:0]);
 
-  // WLAST is implied by the beat count, and the plan's start and length live in other registers
+  // WLAST is implied by the beat count, and the plan's length lives in another register
   logic unused_w_last;
-  assign unused_w_last = ^{w.last, plan_q.start, plan_q.beats};
+  assign unused_w_last = ^{w.last, plan_q.beats};
+
+  // Find where the flit under assembly ends. Only a WRAP chunk comes back to a flit it has
+  // left, its start flit, on its last beats.
+  flit_idx_t next_flit_index;
+  flit_idx_t start_flit_index;
+  logic flit_done;
+  logic wrap_return;
+  logic wrap_leave;
+
+  assign next_offset = beat_next(plan_q.size, plan_q.mode, plan_q.wrap_mask, offset_q);
+  assign next_flit_index = beat_flit(plan_q.mode, plan_q.first_window, next_offset[6:5],
+                                     beat_q + 1'b1);
+  assign start_flit_index = beat_flit(plan_q.mode, plan_q.first_window, plan_q.start[6:5], '0);
+  assign flit_done = w_fire && (chunk_end || (next_flit_index != beat_flit_index));
+  assign wrap_return = flit_done && !chunk_end && (plan_q.mode == MODE_WRAP) &&
+      (next_flit_index == start_flit_index);
+  assign wrap_leave = flit_done && !chunk_end && (plan_q.mode == MODE_WRAP) &&
+      (beat_flit_index == start_flit_index);
+
+  // Merge each beat into the flit under assembly, and write the flit once its last beat is in.
+  // The macros have no byte mask, so a WRAP chunk keeps its start flit in a second register
+  // until the walk returns to it.
+  logic [FLIT_DATA_W-1:0] stage_q;
+  logic [FLIT_DATA_W-1:0] wrap_hold_q;
+  logic [FLIT_DATA_W-1:0] flit_data;
+
+  always_comb begin
+    for (int lane = 0; lane < FLIT_BYTES; lane++) begin
+      flit_data[lane*8+:8] = beat_strb[lane] ? w.data[lane*8+:8] : stage_q[lane*8+:8];
+    end
+  end
+
+  always_ff @(posedge clk_noc) begin
+    if (w_fire) begin
+      stage_q <= wrap_return ? wrap_hold_q : flit_data;
+    end
+    if (wrap_leave) begin
+      wrap_hold_q <= flit_data;
+    end
+  end
+
+  wp_ram_1r1w #(
+      .DEPTH(NUM_BUFFERS * MAX_DATA_FLITS),
+      .WIDTH(FLIT_DATA_W)
+  ) data_ram_i (
+      .clk         (clk_noc),
+      .write_enable(flit_done),
+      .write_addr  ({fill_sel_q, beat_flit_index}),
+      .write_data  (flit_data),
+      .read_enable (data_read),
+      .read_addr   ({drain_sel_q, data_flit}),
+      .read_data   (data)
+  );
 
   always_ff @(posedge clk_noc or negedge rst_noc_n) begin
     if (!rst_noc_n) begin
@@ -196,13 +253,6 @@ module wp_ni_init_wbuf
   end
 
   always_ff @(posedge clk_noc) begin
-    if (w_fire) begin
-      for (int lane = 0; lane < FLIT_BYTES; lane++) begin
-        if (beat_strb[lane]) begin
-          buf_data_q[fill_sel_q][beat_flit_index][lane*8+:8] <= w.data[lane*8+:8];
-        end
-      end
-    end
     if (chunk_end) begin
       buf_chunk_q[fill_sel_q] <= cur_chunk_q;
     end
@@ -210,7 +260,6 @@ module wp_ni_init_wbuf
 
   assign chunk_valid = buf_full_q[drain_sel_q];
   assign chunk = buf_chunk_q[drain_sel_q];
-  assign chunk_data = buf_data_q[drain_sel_q];
   assign chunk_strb = buf_strb_q[drain_sel_q];
 
 endmodule

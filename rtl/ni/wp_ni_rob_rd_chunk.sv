@@ -38,19 +38,44 @@ module wp_ni_rob_rd_chunk
   localparam int unsigned QUEUE_DEPTH = 2;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
-  // Requests by table entry; an entry is reused only after its read has left the walk
-  req_t req_q[RD_ENTRIES];
+  localparam int unsigned READY_DEPTH = 3;
+  localparam int unsigned READY_COUNT_W = $clog2(READY_DEPTH + 1);
 
-  always_ff @(posedge clk_noc) begin
-    if (req_valid && req_ready) begin
-      req_q[req_entry] <= req;
-    end
-  end
+  typedef struct packed {
+    req_t req;
+    rd_idx_t entry;
+  } ready_t;
+
+  // Requests by table entry. An entry is reused only after its read has left the walk, and
+  // the RAM is read only for entries written in an earlier cycle.
+  logic req_read;
+  rd_idx_t req_read_entry;
+  req_t req_read_data;
+
+  wp_ram_1r1w #(
+      .DEPTH(RD_ENTRIES),
+      .WIDTH($bits(req_t))
+  ) req_ram_i (
+      .clk         (clk_noc),
+      .write_enable(req_valid && req_ready),
+      .write_addr  (req_entry),
+      .write_data  (req),
+      .read_enable (req_read),
+      .read_addr   (req_read_entry),
+      .read_data   (req_read_data)
+  );
 
   // Walk each class on its own, so a class held at injection never stops the other
   logic [NUM_CLASSES-1:0] want;
   logic [NUM_CLASSES-1:0] step;
   logic [NUM_CLASSES-1:0] pending_push_ready;
+  logic [NUM_CLASSES-1:0] pending_valid;
+  rd_idx_t [NUM_CLASSES-1:0] pending_head;
+  logic [NUM_CLASSES-1:0] read_want;
+  logic [NUM_CLASSES-1:0] read_grant;
+  logic read_valid_q;
+  traffic_class_e read_class_q;
+  rd_idx_t read_entry_q;
   logic [NUM_CLASSES-1:0] walk_active_q;
   rd_chunk_t [NUM_CLASSES-1:0] queue_push;
   chunk_t [NUM_CLASSES-1:0] next_chunk;
@@ -60,11 +85,24 @@ module wp_ni_rob_rd_chunk
   assign req_ready = pending_push_ready[req.tclass];
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
-    // Accepted entries of this class in acceptance order; the queue holds every table entry
-    logic pending_valid;
-    logic [RD_IDX_W:0] unused_pending_count;
-    rd_idx_t pending_head;
+    logic class_push;
+    logic read_in_flight;
+    logic direct;
+    logic ready_valid;
+    logic [READY_COUNT_W-1:0] ready_count;
+    ready_t ready_push_data;
+    ready_t ready_head;
+    logic unused_ready_push_ready;
     req_t walk_req;
+
+    // Pass a request straight to the walk when nothing of its class waits for the RAM
+    assign class_push = req_valid && req_ready && (req.tclass == traffic_class_e'(c));
+    assign read_in_flight = read_valid_q && (read_class_q == traffic_class_e'(c));
+    assign direct = class_push && !pending_valid[c] && !read_in_flight &&
+        (ready_count != READY_COUNT_W'(READY_DEPTH));
+
+    // Accepted entries of this class in acceptance order; the queue holds every table entry
+    logic [RD_IDX_W:0] unused_pending_count;
 
     wp_fifo #(
         .data_t(rd_idx_t),
@@ -73,17 +111,41 @@ module wp_ni_rob_rd_chunk
         .clk       (clk_noc),
         .rst_n     (rst_noc_n),
         .flush     (flush),
-        .push_valid(req_valid && (req.tclass == traffic_class_e'(c))),
+        .push_valid(class_push && !direct),
         .push_ready(pending_push_ready[c]),
         .push_data (req_entry),
-        .pop_valid (pending_valid),
-        .pop_ready (step[c] && next_chunk[c].last),
-        .pop_data  (pending_head),
+        .pop_valid (pending_valid[c]),
+        .pop_ready (read_grant[c]),
+        .pop_data  (pending_head[c]),
         .count     (unused_pending_count)
     );
 
-    assign walk_entry[c] = pending_head;
-    assign walk_req = req_q[pending_head];
+    // Count the read in flight, so the ready queue always has room for its data
+    assign read_want[c] = pending_valid[c] && !flush &&
+        ((32'(ready_count) + 32'(read_in_flight)) < READY_DEPTH);
+
+    // Requests ready for the walk
+    assign ready_push_data = direct ? '{req: req, entry: req_entry} :
+        '{req: req_read_data, entry: read_entry_q};
+
+    wp_fifo #(
+        .data_t(ready_t),
+        .DEPTH (READY_DEPTH)
+    ) ready_fifo_i (
+        .clk       (clk_noc),
+        .rst_n     (rst_noc_n),
+        .flush     (flush),
+        .push_valid(direct || read_in_flight),
+        .push_ready(unused_ready_push_ready),
+        .push_data (ready_push_data),
+        .pop_valid (ready_valid),
+        .pop_ready (step[c] && next_chunk[c].last),
+        .pop_data  (ready_head),
+        .count     (ready_count)
+    );
+
+    assign walk_entry[c] = ready_head.entry;
+    assign walk_req = ready_head.req;
 
     // The class of the walk is this queue's own
     logic unused_walk_class;
@@ -101,7 +163,7 @@ module wp_ni_rob_rd_chunk
     always_comb begin
       queue_push[c] = '0;
       queue_push[c].slot = alloc_slot;
-      queue_push[c].entry = pending_head;
+      queue_push[c].entry = ready_head.entry;
       queue_push[c].last = next_chunk[c].last;
       queue_push[c].decode_err = walk_req.decode_err;
       queue_push[c].dst = walk_req.dst;
@@ -134,7 +196,7 @@ module wp_ni_rob_rd_chunk
 
     // Start a read only once the queue has emptied. A held class then keeps slots for one read
     // at most, and the other class can always gather the 32 slots of its largest read.
-    assign want[c] = pending_valid && !halt && queue_push_ready &&
+    assign want[c] = ready_valid && !halt && queue_push_ready &&
         (walk_active_q[c] || (queue_count == '0));
 
     // Advance the walk
@@ -153,6 +215,35 @@ module wp_ni_rob_rd_chunk
         walk_q <= next_chunk[c].next;
         prev_slot_q[c] <= alloc_slot;
       end
+    end
+  end
+
+  // One RAM read per cycle, alternating between the classes when both wait
+  logic prefer_bulk_read_q;
+
+  assign read_grant[CLASS_BULK] = read_want[CLASS_BULK] &&
+      (!read_want[CLASS_LATENCY] || prefer_bulk_read_q);
+  assign read_grant[CLASS_LATENCY] = read_want[CLASS_LATENCY] && !read_grant[CLASS_BULK];
+  assign req_read = |read_grant;
+  assign req_read_entry = pending_head[read_grant[CLASS_BULK]];
+
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
+      read_valid_q <= 1'b0;
+      read_class_q <= CLASS_LATENCY;
+      prefer_bulk_read_q <= 1'b0;
+    end else begin
+      read_valid_q <= req_read;
+      if (req_read) begin
+        read_class_q <= read_grant[CLASS_BULK] ? CLASS_BULK : CLASS_LATENCY;
+        prefer_bulk_read_q <= read_grant[CLASS_LATENCY];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_noc) begin
+    if (req_read) begin
+      read_entry_q <= req_read_entry;
     end
   end
 
