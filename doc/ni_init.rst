@@ -19,9 +19,10 @@ Units
      - AR queue (2 entries), address decode, traffic class, 64-entry read
        table with ID links, selection of the next transaction for R
    * - ``wp_ni_rob_rd_chunk``
-     - one queue of accepted reads per class in acceptance order (64 entries
-       each), one chunk walk per class, slot allocation, one 2-entry chunk
-       queue per class
+     - request RAM (64 words of 81 bits), one queue of accepted reads per
+       class in acceptance order (64 entries each), one 3-entry ready queue
+       and one chunk walk per class, slot allocation, one 2-entry chunk queue
+       per class
    * - ``wp_ni_rob_slots``
      - state of the 64 data slots: free, filled, in flight, orphaned, drain
        mark, chunk beat plan, link to the next slot, per-word response codes
@@ -35,8 +36,9 @@ Units
      - AW queue (2 entries), decode, class, 32-entry write table with ID
        links, chunk counters, response merge, B register
    * - ``wp_ni_init_wbuf``
-     - queue of accepted writes in AW order, W beat placement, two chunk
-       buffers of four flits with strobes
+     - queue of accepted writes in AW order, W beat placement, flit
+       assembly and WRAP hold registers, two chunk buffers of four flits
+       (data in a RAM of 8 words of 256 bits, strobes in flops)
    * - ``wp_ni_init_inject``
      - one per class: choice between read and write chunks, firewall check,
        head build, output register
@@ -48,8 +50,8 @@ Units
    * - ``wp_qos_reg``
      - token bucket and urgency of each class (only with ``HAS_REGULATORS``)
    * - ``wp_ram_1r1w``
-     - data array, 256 words of 256 bits, read data registered one cycle
-       after the address
+     - reorder buffer data array, request RAM and write buffer RAM (see
+       Memories)
 
 Package ``wp_ni_init_pkg`` holds the internal types and the chunk and beat
 functions shared by the read and write paths. It must be compiled after
@@ -85,6 +87,44 @@ Tables and storage
      - when the tail flit enters the output register, or when the chunk is
        dropped
 
+Memories
+--------
+
+Every array of more than 4,096 bits, and the data of the write buffer, sit
+behind ``wp_ram_1r1w``. Read data appears one cycle after the read enable. It
+is defined only in that cycle and only if the address was not written in the
+same cycle. Every read is therefore made in the cycle before its data is
+used, and never of an address that is being written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Words x bits
+     - Accesses per cycle
+     - Written
+     - Read
+   * - Reorder buffer data
+     - 256 x 256
+     - 1 write, 1 read
+     - by each response data flit
+     - by each R beat that is not answered locally
+   * - Read requests
+     - 64 x 81
+     - 1 write, 1 read
+     - at AR acceptance, at the new entry
+     - for the oldest queued entry of a class while its ready queue has room,
+       one class per cycle
+   * - Write buffer data
+     - 8 x 256
+     - 1 write, 1 read
+     - when the last beat of a flit is in
+     - in the cycle before the injection stage loads a data flit
+
+The remaining arrays are kept in flops, because none is larger than 4,096
+bits. The largest are the slot response codes (64 x 64 bits), the queue of
+accepted writes (32 x 86 bits) and the slot beat plans (64 x 36 bits).
+
 A response packet carries the slot (reads) or the write-table entry (writes)
 in its ``tag``. Every slot is allocated before its request is offered, so
 response flits are always accepted. ``ni_node_rsp_ready`` is low only in a
@@ -101,22 +141,66 @@ Reads pass through these stages:
 2. At the queue head the start address is decoded, AxQOS is compared with the
    class threshold, and a free entry and the youngest live entry of the same
    ID are found. The entry is written and the request is queued for chunking.
-3. Each class has its own chunk walk over its oldest request. One walk per
-   cycle takes a chunk, alternating when both are ready. It allocates the
-   lowest free slot, records the chunk's beat plan in the slot, links the slot
-   to the previous chunk of the read and queues the chunk for its class.
-4. The injection stage of the class waits for the regulator's pass, checks
+3. The request is written into the request RAM. A class with no request
+   waiting for the RAM passes it straight into its 3-entry ready queue.
+   Otherwise its entry is queued, and the oldest queued entry of a class is
+   read from the RAM as soon as its ready queue has room, one read per cycle,
+   alternating between the classes. Its data enters the ready queue in the
+   next cycle.
+4. Each class has its own chunk walk over the oldest request of its ready
+   queue. One walk per cycle takes a chunk, alternating when both are ready.
+   It allocates the lowest free slot, records the chunk's beat plan in the
+   slot, links the slot to the previous chunk of the read and queues the
+   chunk for its class.
+5. The injection stage of the class waits for the regulator's pass, checks
    the firewall and either loads the head flit into its output register or
    answers the chunk locally.
-5. Response data flits are written into the slot's RAM words. The slot is
+6. Response data flits are written into the slot's RAM words. The slot is
    filled when the tail flit is written.
-6. The R sequencer walks the slots of a selected read, one beat per cycle,
+7. The R sequencer walks the slots of a selected read, one beat per cycle,
    reads the RAM and places the beat on its lanes in the next cycle.
 
 Writes use the same first two stages. The W beats of the oldest write are
-placed into the free chunk buffer by address, and a complete chunk is offered
-to the injection stage of its class. Head, then data flits, leave one per
-cycle.
+placed by address into a 256-bit assembly register, and each flit is written
+into the free chunk buffer of the write buffer RAM with its last beat. The
+macros have no byte mask, so a WRAP chunk, whose beats come back to its start
+flit at the end, keeps that flit in a hold register until then. A complete
+chunk is offered to the injection stage of its class. Head, then data flits,
+leave one per cycle. The injection stage reads data flit 0 in every cycle in
+which a write chunk waits, and during a body it reads the flit that its next
+load takes (the next flit when the node takes the current one, the same flit
+again otherwise).
+
+Throughput
+----------
+
+The interface moves one request flit and one response flit per cycle. R
+beats leave one per cycle within a read, and the R sequencer spends one cycle
+loading the first slot of each read, which matches the five response flits
+that a read of 128 bytes brings for its four beats. One class on its own
+starts a read of one chunk only every second cycle (see the chunk queue rule
+below), so single-chunk reads reach one request per cycle only with both
+classes active. The ``throughput`` case of ``make test-ni_init`` measures
+these rates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Measured
+   * - Read requests, both classes, 64 reads
+     - 64 flits in 63 cycles (both stream registers hold a flit at the
+       start)
+   * - Read requests, one class, 32 reads of one chunk
+     - 32 flits in 62 cycles
+   * - Response flits, 64 reads of 128 bytes
+     - 320 flits in 320 cycles
+   * - R beats, 64 reads of 128 bytes
+     - 256 beats in 317 cycles
+   * - R beats, 16 reads of 512 bytes
+     - 256 beats in 270 cycles
+   * - Write flits, 16 writes of 128 bytes
+     - 80 flits in 80 cycles
 
 Ordering and allocation rules
 -----------------------------
@@ -289,6 +373,11 @@ Checkers
      - no packet enters the mesh in limit mode without the pass, pass and
        urgency known after reset, the head carries the urgency of its
        loading cycle, and urgency 0 without regulators
+   * - ``ram_no_read_of_write``, ``req_read_live``,
+       ``wbuf_read_only_full``
+     - no RAM reads an address written in the same cycle, the request RAM
+       is read only for a live read entry, and the write buffer RAM only
+       from a complete chunk
    * - ``in_flight_not_free``, ``no_rsp_to_free_slot``,
        ``no_codes_to_free_slot``, ``alloc_only_free``, ``read_only_filled``,
        ``rd_alloc_only_free``, ``wr_alloc_only_free``,
@@ -342,6 +431,14 @@ a negative balance and that each head carries the urgency of its balance. Run it
      - 64 reads of 256 bytes and 32 split writes with responses held. AR and
        AW must stay ready until both tables are full, and no further read is
        taken
+   * - ``throughput``
+     - 64 reads of 128 bytes over both classes, then their 320 response
+       flits and 256 R beats, then 16 reads of 512 bytes and 16 writes of
+       128 bytes, each stream held until the stages and RAMs ahead of it are
+       full and then released. Request and response flits must leave one per
+       cycle, and R beats one per cycle apart from one load cycle per read.
+       Then 32 reads of one chunk in one class, at least one request every
+       second cycle
    * - ``write_table_full``
      - 32 writes of 256 bytes with responses held, then a 33rd write with the
        ID of live writes and, in a second round, with a new ID. The 33rd write

@@ -414,7 +414,9 @@ module tb_ni_init;
       for (int c = 0; c < 2; c++) begin
         req_ready[c] = !hold_req[c] && ($urandom_range(99) < req_pct);
         if (sending[c] == null && !hold_rsp) begin
-          int pick = -1;
+          // Set the pick on every pass, because an initializer in this static block runs once
+          int pick;
+          pick = -1;
           for (int i = 0; i < pending.size(); i++) begin
             if (pending[i].cls == c && pending[i].ready_cycle <= cycle) begin
               if (pick < 0 || newest_first || $urandom_range(3) == 0) pick = i;
@@ -468,10 +470,13 @@ module tb_ni_init;
     // R
     if (axi_rsp.r_valid && axi_req.r_ready) begin
       exp_read_c e;
+      meter_tick(MeterR);
       if (read_exp[axi_rsp.r.id].size() == 0) begin
         fail($sformatf("R beat for ID %0d with nothing outstanding", axi_rsp.r.id));
       end else begin
         e = read_exp[axi_rsp.r.id][0];
+        if (e.beat != 0 && r_last_cycle != cycle - 1) r_gaps++;
+        r_last_cycle = cycle;
         if (axi_rsp.r.data !== e.data[e.beat])
           fail(
               $sformatf(
@@ -511,6 +516,7 @@ module tb_ni_init;
     // Node streams
     for (int c = 0; c < 2; c++) begin
       if (req_valid[c] && req_ready[c]) begin
+        meter_tick(MeterRequest);
         collect[c].push_back(req_flit[c]);
         if (req_flit[c].head) model_head(c, payload_to_head(req_flit[c].payload));
         if (req_flit[c].head != (collect[c].size() == 1)) fail("head flit out of place");
@@ -524,6 +530,7 @@ module tb_ni_init;
         end
       end
       if (rsp_valid[c] && rsp_ready[c]) begin
+        meter_tick(MeterResponse);
         sending_index[c]++;
         rsp_valid_q[c] = 1'b0;
         if (sending_index[c] == sending[c].flits.size()) sending[c] = null;
@@ -638,6 +645,43 @@ module tb_ni_init;
   longint inject_time_log[2][$];
   longint inject_bytes_log[2][$];
   int urgency_seen[2][4] = '{default: 0};
+
+  // Transfers counted on one stream, with the cycles of the first and the last
+  typedef struct {
+    int count;
+    longint first;
+    longint last;
+  } meter_t;
+
+  localparam int MeterRequest = 0;
+  localparam int MeterResponse = 1;
+  localparam int MeterR = 2;
+
+  meter_t meters[3];
+  int r_gaps = 0;
+  longint r_last_cycle = -1;
+
+  function automatic void meter_tick(int index);
+    if (meters[index].count == 0) meters[index].first = cycle;
+    meters[index].last = cycle;
+    meters[index].count++;
+  endfunction
+
+  function automatic void meter_clear(int index);
+    meters[index] = '{count: 0, first: 0, last: 0};
+  endfunction
+
+  // Check that a stream moved the expected transfers at one per cycle, apart from the idle
+  // cycles allowed
+  function automatic void check_rate(string name, meter_t m, int expected, int idle);
+    longint span = m.last - m.first + 1;
+    $display("FIGURE ni_init_throughput %s: %0d in %0d cycles", name, m.count, span);
+    if (m.count != expected) begin
+      fail($sformatf("%s: %0d transfers, expected %0d", name, m.count, expected));
+    end else if (span > m.count + idle) begin
+      fail($sformatf("%s: %0d transfers took %0d cycles", name, m.count, span));
+    end
+  endfunction
   int stall_by_class[2] = '{0, 0};
   int heads_by_class[2] = '{0, 0};
   longint bytes_by_class[2] = '{0, 0};
@@ -871,6 +915,85 @@ module tb_ni_init;
       fail($sformatf("%0d reads accepted, table and queue hold 66", reads_accepted));
     if ($countones(dut.rd_table_i.valid_q) != 64) fail("read table not full");
     hold_rsp = 0;
+    wait_idle(50000);
+    check_memory();
+    check_stats();
+  endtask
+
+  // Request flits, response flits and R beats at one per cycle through the RAM paths. Each
+  // stream is held until the stages and RAMs ahead of it are full, then released.
+  task automatic case_throughput();
+    ar_pct = 100;
+    aw_pct = 100;
+    w_pct = 100;
+    r_pct = 0;
+    b_pct = 100;
+    req_pct = 100;
+    rsp_pct = 100;
+    rsp_delay = 0;
+    hold_rsp = 1;
+
+    $display("ni_init: 64 reads of 128 bytes, both classes, held at the node");
+    hold_req = 2'b11;
+    for (int n = 0; n < 64; n++) begin
+      ar_queue.push_back(simple_ax(n % 8, 64'h00_0000_0000 + n * 128, 4, (n % 2) ? 0 : 15));
+    end
+    while (reads_accepted < 64 && cycle < 5000) @(negedge clk);
+    repeat (20) @(negedge clk);
+    meter_clear(MeterRequest);
+    hold_req = 2'b00;
+    while (rd_packets < 64 && cycle < 10000) @(negedge clk);
+    check_rate("read requests", meters[MeterRequest], 64, 0);
+
+    $display("ni_init: 320 response flits, then 256 R beats with one load cycle per read");
+    meter_clear(MeterResponse);
+    hold_rsp = 0;
+    while (meters[MeterResponse].count < 320 && cycle < 15000) @(negedge clk);
+    repeat (20) @(negedge clk);
+    check_rate("response flits", meters[MeterResponse], 320, 0);
+    meter_clear(MeterR);
+    r_pct = 100;
+    while (reads_done < 64 && cycle < 20000) @(negedge clk);
+    check_rate("R beats", meters[MeterR], 256, 63);
+
+    $display("ni_init: 16 reads of 512 bytes, R released once their data is in");
+    r_pct = 0;
+    meter_clear(MeterResponse);
+    for (int n = 0; n < 16; n++) begin
+      ar_queue.push_back(simple_ax(n % 4, 64'h00_0004_0000 + n * 512, 16, 15));
+    end
+    while (meters[MeterResponse].count < 320 && cycle < 30000) @(negedge clk);
+    repeat (20) @(negedge clk);
+    meter_clear(MeterR);
+    r_gaps = 0;
+    r_pct = 100;
+    while (reads_done < 80 && cycle < 40000) @(negedge clk);
+    check_rate("R beats of long reads", meters[MeterR], 256, 15);
+    if (r_gaps != 0) fail($sformatf("%0d gaps between beats of one read", r_gaps));
+
+    $display("ni_init: 32 reads of one chunk in one class, one every second cycle");
+    hold_req[0] = 1'b1;
+    for (int n = 0; n < 32; n++) begin
+      ar_queue.push_back(simple_ax(n % 8, 64'h00_0002_0000 + n * 32, 1, 15));
+    end
+    while (reads_accepted < 112 && cycle < 45000) @(negedge clk);
+    repeat (20) @(negedge clk);
+    meter_clear(MeterRequest);
+    hold_req[0] = 1'b0;
+    while (rd_packets < 160 && cycle < 46000) @(negedge clk);
+    check_rate("read requests of one class", meters[MeterRequest], 32, 32);
+
+    $display("ni_init: 16 writes of 128 bytes held at the node");
+    hold_req[0] = 1'b1;
+    for (int n = 0; n < 16; n++) begin
+      issue_write(simple_ax(n % 8, 64'h00_0001_0000 + n * 128, 4, 15));
+    end
+    repeat (100) @(negedge clk);
+    meter_clear(MeterRequest);
+    hold_req[0] = 1'b0;
+    while (wr_packets < 16 && cycle < 50000) @(negedge clk);
+    check_rate("write flits", meters[MeterRequest], 80, 0);
+
     wait_idle(50000);
     check_memory();
     check_stats();
@@ -1467,6 +1590,7 @@ module tb_ni_init;
       "random": case_random();
       "same_id_reverse": case_same_id_reverse();
       "tables_full": case_tables_full();
+      "throughput": case_throughput();
       "write_table_full": case_write_table_full();
       "bursts": case_bursts();
       "decode_err": case_decode_err();

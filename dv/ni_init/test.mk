@@ -4,7 +4,7 @@ TEST_TARGETS += test-ni_init
 BUILD_INDEPENDENT_TARGETS += test-ni_init
 
 NI_INIT_DIR := $(BUILD_DIR)/ni_init
-NI_INIT_CASES := random same_id_reverse tables_full write_table_full bursts decode_err fw_write \
+NI_INIT_CASES := random same_id_reverse tables_full throughput write_table_full bursts decode_err fw_write \
   fw_read_held tile_reset tile_reset_orphan reg_limit reg_soft reg_rate_zero reg_large reg_settings reg_tile_reset \
   reg_escalate
 NI_INIT_SRCS := rtl/wp_pkg.sv rtl/wp_axi_pkg.sv rtl/ni/wp_ni_init_pkg.sv rtl/common/wp_fifo.sv \

@@ -144,6 +144,7 @@ Each line is a failing test, a missed target or a feature not built yet.
 - An aged head loses no output VC claim to passing packets (router document, Lost claims). The limit of four claims that it can lose to the heads of other inputs of its own router is tested in the router and mesh cases at every hop limit, not proved. The claim tasks of `make formal` run BMC and stop far short of their depth of 48 cycles.
 - The Murphi bypass model checks its allocation forecast rule without the front condition that the RTL applies, and the registered front bit of the allocator is compared with the allocator's own front check only by a simulation run outside the testbench (design review, sixth review).
 - A held regulator class can still stall the other class through the port's shared W order and tables, as the interface specification states.
+- One traffic class on its own sends reads of one chunk at one request every second cycle (32 in 62 cycles in the throughput case of `make test-ni_init`), because a chunk walk starts a new read only once its class's chunk queue is empty. The rule keeps the unsent chunks of a class to one read, so the other class can always gather the slots of its largest read. Both classes together send one request per cycle.
 - Mutants: rows 45 and 47 are waived as equivalent without an eqy proof.
 - `make coverage` does not build the 6x6 harness, so the 6x6 top-level and mesh cases are not counted, and it measures line and branch coverage only. Three implied else arms of saturating counters (the two fence stall counters of the target interface and the router's aging counter) are not reached.
 - The flat latch, loop and net check of `make elab` runs on the 2x2 mesh, which holds every module and node kind. On the 6x6 mesh Yosys reads and elaborates the whole design, but the flat check did not finish within 20 minutes.
