@@ -966,7 +966,7 @@ module tb_ni_init;
     repeat (20) @(negedge clk);
     meter_clear(MeterR);
     r_gaps = 0;
-    r_pct = 100;
+    r_pct  = 100;
     while (reads_done < 80 && cycle < 40000) @(negedge clk);
     check_rate("R beats of long reads", meters[MeterR], 256, 15);
     if (r_gaps != 0) fail($sformatf("%0d gaps between beats of one read", r_gaps));
@@ -1320,7 +1320,7 @@ module tb_ni_init;
 
     // Fill the read table again with responses held
     hold_rsp = 1;
-    packets = rd_packets;
+    packets  = rd_packets;
     accepted = reads_accepted;
     for (int n = 0; n < 64; n++)
       ar_queue.push_back(simple_ax(n % 8, 'h4_0000 + n * 128, 4, (n % 2 == 0) ? 12 : 0));
@@ -1334,8 +1334,8 @@ module tb_ni_init;
     if (reads_accepted - accepted != 64)
       fail($sformatf("accepted %0d reads after the reset, expected 64", reads_accepted - accepted));
     if (rd_packets - packets != 64)
-      fail($sformatf("%0d of 64 reads outstanding at the node after the reset",
-                     rd_packets - packets));
+      fail($sformatf("%0d of 64 reads outstanding at the node after the reset", rd_packets - packets
+           ));
     if (ar_stall > 0) fail($sformatf("ARREADY low %0d cycles before the table filled", ar_stall));
     hold_rsp = 0;
     wait_idle(50000);

@@ -31,9 +31,9 @@ module wp_ni_init_inject
     // Write chunk at the head of the write buffer, data flits one cycle after the read
     input  logic                        wr_valid,
     input  wr_chunk_t                   wr_chunk,
-    input  logic      [   SIDE_W-1:0] wr_strb,
+    input  logic      [     SIDE_W-1:0] wr_strb,
     output logic                        wr_ready,
-    input  logic      [WR_ENTRIES-1:0] wr_fw_failed,
+    input  logic      [ WR_ENTRIES-1:0] wr_fw_failed,
     output logic                        wr_data_read,
     output flit_idx_t                   wr_data_flit,
     input  logic      [FLIT_DATA_W-1:0] wr_data,

@@ -21,14 +21,14 @@ module wp_ni_init_wbuf
     output logic              w_ready,
 
     // Complete chunk at the head of the buffer
-    output logic                         chunk_valid,
-    output wr_chunk_t                    chunk,
-    output logic      [     SIDE_W-1:0] chunk_strb,
-    input  logic                         chunk_ready,
+    output logic                   chunk_valid,
+    output wr_chunk_t              chunk,
+    output logic      [SIDE_W-1:0] chunk_strb,
+    input  logic                   chunk_ready,
 
     // Data flits of the head chunk, one cycle after the read
-    input  logic                         data_read,
-    input  flit_idx_t                    data_flit,
+    input  logic                        data_read,
+    input  flit_idx_t                   data_flit,
     output logic      [FLIT_DATA_W-1:0] data
 );
 
@@ -176,8 +176,9 @@ module wp_ni_init_wbuf
   logic wrap_leave;
 
   assign next_offset = beat_next(plan_q.size, plan_q.mode, plan_q.wrap_mask, offset_q);
-  assign next_flit_index = beat_flit(plan_q.mode, plan_q.first_window, next_offset[6:5],
-                                     beat_q + 1'b1);
+  assign next_flit_index = beat_flit(
+      plan_q.mode, plan_q.first_window, next_offset[6:5], beat_q + 1'b1
+  );
   assign start_flit_index = beat_flit(plan_q.mode, plan_q.first_window, plan_q.start[6:5], '0);
   assign flit_done = w_fire && (chunk_end || (next_flit_index != beat_flit_index));
   assign wrap_return = flit_done && !chunk_end && (plan_q.mode == MODE_WRAP) &&

@@ -125,7 +125,8 @@ module wp_ni_rob_rd_chunk
         ((32'(ready_count) + 32'(read_in_flight)) < READY_DEPTH);
 
     // Requests ready for the walk
-    assign ready_push_data = direct ? '{req: req, entry: req_entry} :
+    assign ready_push_data = direct ?
+        '{req: req, entry: req_entry} :
         '{req: req_read_data, entry: read_entry_q};
 
     wp_fifo #(
