@@ -31,9 +31,11 @@ Structure
    * - ``wp_ni_targ_table``
      - Tracking table, used once for reads and once for writes
    * - ``wp_ni_targ_rdata``
-     - R pipeline and the response assembly buffers
+     - R pipeline, flit assembly, the response assembly buffer RAM and its
+       shared read port
    * - ``wp_ni_targ_inject``
-     - One per class: response packet sequencer and the queue of direct answers
+     - One per class: response packet sequencer, fetch register, output queue
+       and the queue of direct answers
 
 Your file list must place ``rtl/ni/ni_targ.f`` after ``wp_pkg``,
 ``wp_axi_pkg`` and ``rtl/common``. The list starts with ``wp_ni_targ_pkg``.
@@ -106,12 +108,19 @@ Responses
 ---------
 
 A read beat is registered at the port, matched against the table in the next
-cycle, placed in its data flit in the cycle after, and written into the buffer
-at the end of that cycle. Data is written on the beat's byte lanes. A buffer is
-cleared when it is allocated, so lanes that no beat touched are zero. The
-response code of each 4-byte word is the most severe code (DECERR, SLVERR,
-OKAY, EXOKAY) of the beats that touched it. Words that no beat touched read
-EXOKAY. RREADY is held high outside reset
+cycle and placed in its data flit in the cycle after. The beats of one data
+flit are merged on their byte lanes into an assembly register that starts from
+zero, and the flit is written into the buffer RAM with its last beat, so lanes
+that no beat touched are zero. A WRAP burst that starts inside a flit of a
+container wider than one flit comes back to that flit with its last beats. Its
+first visit is held in a second register and merged into the final write. The
+merge needs the beats of a burst to arrive together, which the subordinate
+requirement above ensures.
+
+The response code of each 4-byte word is the most severe code (DECERR, SLVERR,
+OKAY, EXOKAY) of the beats that touched it. The codes of a read are gathered
+in a register over its burst and stored in a register array with its last
+beat. Words that no beat touched read EXOKAY. RREADY is held high outside reset
 because every issued read owns its buffer, so a blocked bulk response never
 stalls the R channel for a latency read. BREADY is held high as well because a
 B response is kept in its table entry until its packet is sent.
@@ -124,21 +133,56 @@ response is one flit with the B code in ``side`` bits 1:0. ``tag``,
 ``src`` and ``inject_time`` is the target's network cycle counter. AxLOCK and
 EXOKAY pass through unchanged.
 
+Response assembly buffers
+-------------------------
+
+The buffers are one RAM of ``BUFFERS`` x 4 rows of 256 bits behind
+``wp_ram_1r1w``, with one write and one read port. A row is addressed by the
+buffer index joined to the data flit number. The RAM returns data only in the
+cycle after a read enable, and never for a row written in the same cycle. A
+buffer is read only after its last beat has been written, so the two ports
+never meet on one row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - HBM port
+     - Other nodes
+   * - Data RAM
+     - 128 x 256 bits
+     - 32 x 256 bits
+   * - Codes register array
+     - 32 x 64 bits
+     - 8 x 64 bits
+
+The two sequencers share the read port, which is granted round robin between
+them. A head flit, a write response and a data flit of an answered read take
+no read. A sequencer passes every flit through a fetch register, where the
+read data is filled in one cycle after the grant, into an output queue of two
+flits. It sends a flit only when the queue has room for it after the flit in
+the fetch register, counting a flit that leaves the queue in the same cycle,
+so each class can send one flit per cycle and a fetched flit is never dropped.
+The node injects at most one flit per cycle across its four streams, so the
+shared read port does not limit the response rate. The table entry and the
+buffer are released when the last flit enters the fetch register, after its
+read has been issued.
+
 Read throughput
 ---------------
 
 An HBM port's reads in flight are limited by its 32 assembly buffers of 128
 bytes, 28 of them available to the bulk class. A buffer is held from AR issue
-until the response's last flit leaves, which is the memory latency plus about
-twelve cycles. At a memory latency of 100 cycles the 28 bulk buffers carry
+until the last flit of the response is fetched, which is the memory latency
+plus about twelve cycles. At a memory latency of 100 cycles the 28 bulk buffers carry
 about one beat per cycle, and the response injection limits a stream of full
 128-byte chunks to 0.8 beats per network cycle (five flits per four beats).
 The tile port at 300 MHz delivers at most 0.67 beats per network cycle, so the
 buffers do not limit the port. The figure is measured by the ``stream`` case
 of the unit testbench.
 
-The buffers cost 32 x 1,152 flops at an HBM port (data and codes) and 8 x
-1,152 elsewhere.
+The synthesis document (Arrays of a node) gives the macros that hold the
+buffers.
 
 Fence and reset
 ---------------
@@ -192,8 +236,9 @@ Checkers
 R and B hold valid and payload until accepted, that no AXI valid is driven
 during a tile reset, that each burst has exactly AWLEN+1 W beats with WLAST on
 the last, that table and buffer counts stay within their sizes and the bulk
-class stays out of its reserve, that response packets never outnumber request
-packets, and that response flits are contiguous on the correct VC of each
+class stays out of its reserve, that the buffer read port is granted to at most one
+requesting class, that a fetched flit always finds room in its output queue,
+that response packets never outnumber request packets, and that response flits are contiguous on the correct VC of each
 stream. It keeps its own list of the requests taken from each stream and
 checks that every issued request is on it and that none is issued ahead of an
 older one with the same AXI ID. The fence must need a non-zero stall limit,

@@ -8,6 +8,7 @@ NI_TARG_CASES := random exclusive fence tile_reset first_cycle stream isolation 
   fence_age fence_age_limit fence_clear fence_wstall fence_clear_wstall \
   urgency
 NI_TARG_SRCS := rtl/wp_pkg.sv rtl/wp_axi_pkg.sv rtl/common/wp_fifo.sv rtl/common/wp_rr_arbiter.sv \
+  rtl/common/wp_reg_array.sv rtl/common/wp_ram_1r1w.sv \
   -f rtl/ni/ni_targ.f dv/sva/wp_ni_targ_checker.sv dv/sva/wp_ni_targ_bind.sv \
   dv/ni_targ/tb_ni_targ.sv
 

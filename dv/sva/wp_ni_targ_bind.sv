@@ -36,5 +36,10 @@ bind wp_ni_targ wp_ni_targ_checker #(
     .wr_alloc_bulk      (wr_alloc_bulk),
     .wr_alloc_info      (wr_alloc_info),
     .ans_push           (ans_push),
-    .ans_info           (ans_info)
+    .ans_info           (ans_info),
+    .buf_read_request         (buf_read_request),
+    .buf_read_grant           (buf_read_grant),
+    .rsp_fetch_valid    ({g_inject[1].u_inject.fetch_valid_q, g_inject[0].u_inject.fetch_valid_q}),
+    .rsp_queue_ready    ({g_inject[1].u_inject.unused_out_ready,
+                          g_inject[0].u_inject.unused_out_ready})
 );

@@ -43,13 +43,25 @@ module wp_ni_targ_checker
     input logic wr_alloc_bulk,
     input ent_info_t wr_alloc_info,
     input logic [NUM_CLASSES-1:0] ans_push,
-    input rsp_info_t [NUM_CLASSES-1:0] ans_info
+    input rsp_info_t [NUM_CLASSES-1:0] ans_info,
+    input logic [NUM_CLASSES-1:0] buf_read_request,
+    input logic [NUM_CLASSES-1:0] buf_read_grant,
+    input logic [NUM_CLASSES-1:0] rsp_fetch_valid,
+    input logic [NUM_CLASSES-1:0] rsp_queue_ready
 );
 
   localparam int unsigned JOBS = 8;
 
   logic live;
   assign live = rst_noc_n && tile_rst_sync_n;
+
+  // Buffer read port and response queues
+  assert_read_grant :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+      $onehot0(buf_read_grant) && (buf_read_grant & ~buf_read_request) == '0);
+  assert_rsp_queue_room :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+      (rsp_fetch_valid & ~rsp_queue_ready) == '0);
 
   // Manager channels hold until accepted
   property hold_ax(logic valid, logic ready, tgt_ax_t payload);

@@ -125,7 +125,9 @@ module wp_ni_targ
   logic [NUM_CLASSES-1:0][BIDX_W-1:0] buf_release_index;
   logic [NUM_CLASSES-1:0][BIDX_W-1:0] rd_buf;
   window_t [NUM_CLASSES-1:0] rd_flit;
-  logic [NUM_CLASSES-1:0][FLIT_DATA_W-1:0] rd_data;
+  logic [NUM_CLASSES-1:0] buf_read_request;
+  logic [NUM_CLASSES-1:0] buf_read_grant;
+  logic [FLIT_DATA_W-1:0] rd_data;
   logic [NUM_CLASSES-1:0][SIDE_W-1:0] rd_codes;
   logic [BCOUNT_W-1:0] buf_busy_count;
 
@@ -335,6 +337,8 @@ module wp_ni_targ
       .buf_alloc_valid  (buf_alloc_valid),
       .buf_release_valid(buf_release_valid),
       .buf_release_index(buf_release_index),
+      .buf_read_request (buf_read_request),
+      .buf_read_grant   (buf_read_grant),
       .rd_buf           (rd_buf),
       .rd_flit          (rd_flit),
       .rd_data          (rd_data),
@@ -419,9 +423,11 @@ module wp_ni_targ
         .wr_info          (wr_info),
         .wr_release_valid (wr_release_valid[tclass]),
         .wr_release_index (wr_release_index[tclass]),
+        .buf_read_request (buf_read_request[tclass]),
+        .buf_read_grant   (buf_read_grant[tclass]),
         .rd_buf           (rd_buf[tclass]),
         .rd_flit          (rd_flit[tclass]),
-        .rd_data          (rd_data[tclass]),
+        .rd_data          (rd_data),
         .rd_codes         (rd_codes[tclass]),
         .buf_release_valid(buf_release_valid[tclass]),
         .buf_release_index(buf_release_index[tclass]),

@@ -37,7 +37,9 @@ module wp_ni_targ_inject
     output logic                            wr_release_valid,
     output logic      [  WR_IDX_W-1:0]      wr_release_index,
 
-    // Assembly buffer read port
+    // Assembly buffer read port, data one cycle after the grant
+    output logic                      buf_read_request,
+    input  logic                      buf_read_grant,
     output logic    [     BIDX_W-1:0] rd_buf,
     output window_t                   rd_flit,
     input  logic    [FLIT_DATA_W-1:0] rd_data,
@@ -58,6 +60,8 @@ module wp_ni_targ_inject
   } source_e;
 
   localparam logic [SIDE_W-1:0] CODES_SLVERR = {(SIDE_W / 2) {wp_axi_pkg::RESP_SLVERR}};
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   // Packet being sent
   logic sel_valid_q;
@@ -70,8 +74,15 @@ module wp_ni_targ_inject
   logic [1:0] sel_code_q;
   logic [DATA_FLITS_W-1:0] flit_count_q;
 
-  logic out_valid_q;
-  flit_t out_flit_q;
+  // Flit waiting for its buffer read, and the output queue
+  logic fetch_valid_q;
+  logic fetch_ram_q;
+  flit_t fetch_flit_q;
+  flit_t fetch_out_flit;
+  logic out_valid;
+  logic out_pop;
+  logic [OUT_COUNT_W-1:0] out_count;
+  logic unused_out_ready;
 
   logic ans_valid;
   rsp_info_t ans_head;
@@ -83,7 +94,8 @@ module wp_ni_targ_inject
   logic [WR_ENTRIES-1:0] wr_grant;
   logic [2:0] source_request;
   logic [2:0] source_grant;
-  logic out_load;
+  logic out_space;
+  logic read_needed;
   logic send;
   logic send_last;
   logic pick;
@@ -113,9 +125,14 @@ module wp_ni_targ_inject
       .count     (unused_ans_count)
   );
 
-  // Send one flit per free output slot
-  assign out_load = !out_valid_q || node_ni_rsp_ready;
-  assign send = sel_valid_q && out_load;
+  // Send one flit per cycle while the queue has room for it after the fetch ahead of it. A
+  // data flit of a read also needs the buffer read port.
+  assign out_pop = out_valid && node_ni_rsp_ready;
+  assign out_space = ((OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(fetch_valid_q) <
+                      (OUT_COUNT_W + 1)'(OUT_DEPTH)) || out_pop;
+  assign read_needed = (sel_source_q == SOURCE_READ) && !sel_error_q && (flit_count_q != '0);
+  assign buf_read_request = sel_valid_q && out_space && read_needed;
+  assign send = sel_valid_q && out_space && (!read_needed || buf_read_grant);
   assign send_last = send && (flit_count_q == sel_info_q.data_flits);
   assign pick = !sel_valid_q || send_last;
 
@@ -260,30 +277,49 @@ module wp_ni_targ_inject
     end else begin
       head.side = sel_error_q ? CODES_SLVERR : rd_codes;
     end
-    flit.vc   = vc_of(TCLASS, MSG_RESPONSE);
+    flit.vc = vc_of(TCLASS, MSG_RESPONSE);
     flit.head = (flit_count_q == '0);
     flit.tail = (flit_count_q == sel_info_q.data_flits);
-    if (flit_count_q == '0) begin
-      flit.payload = head_to_payload(head);
-    end else begin
-      flit.payload = sel_error_q ? '0 : rd_data;
-    end
+    flit.payload = (flit_count_q == '0) ? head_to_payload(head) : '0;
   end
 
+  // Fill in the buffer data one cycle after the read
   always_ff @(posedge clk_noc or negedge rst_noc_n) begin
     if (!rst_noc_n) begin
-      out_valid_q <= 1'b0;
-    end else if (out_load) begin
-      out_valid_q <= send;
+      fetch_valid_q <= 1'b0;
+      fetch_ram_q   <= 1'b0;
+    end else begin
+      fetch_valid_q <= send;
+      fetch_ram_q   <= send && read_needed;
     end
   end
 
   always_ff @(posedge clk_noc) begin
-    if (send) out_flit_q <= flit;
+    if (send) fetch_flit_q <= flit;
   end
 
-  assign ni_node_rsp_valid = out_valid_q;
-  assign ni_node_rsp_flit = out_flit_q;
+  always_comb begin
+    fetch_out_flit = fetch_flit_q;
+    if (fetch_ram_q) fetch_out_flit.payload = rd_data;
+  end
+
+  wp_fifo #(
+      .data_t(flit_t),
+      .DEPTH (OUT_DEPTH)
+  ) u_out_fifo (
+      .clk       (clk_noc),
+      .rst_n     (rst_noc_n),
+      .flush     (1'b0),
+      .push_valid(fetch_valid_q),
+      .push_ready(unused_out_ready),
+      .push_data (fetch_out_flit),
+      .pop_valid (out_valid),
+      .pop_ready (node_ni_rsp_ready),
+      .pop_data  (ni_node_rsp_flit),
+      .count     (out_count)
+  );
+
+  assign ni_node_rsp_valid = out_valid;
   assign unused_wr_info = ^{wr_grant_info.buf_idx, wr_grant_info.addr, wr_grant_info.len,
                             wr_grant_info.size, wr_grant_info.burst};
 

@@ -41,16 +41,24 @@ module wp_ni_targ_rdata
     input logic [NUM_CLASSES-1:0]             buf_release_valid,
     input logic [NUM_CLASSES-1:0][BIDX_W-1:0] buf_release_index,
 
-    // Read ports, one per class
-    input  logic    [NUM_CLASSES-1:0][     BIDX_W-1:0] rd_buf,
-    input  window_t [NUM_CLASSES-1:0]                  rd_flit,
-    output logic    [NUM_CLASSES-1:0][FLIT_DATA_W-1:0] rd_data,
-    output logic    [NUM_CLASSES-1:0][     SIDE_W-1:0] rd_codes,
+    // Read port shared by the classes, data one cycle after the grant
+    input  logic    [NUM_CLASSES-1:0]             buf_read_request,
+    output logic    [NUM_CLASSES-1:0]             buf_read_grant,
+    input  logic    [NUM_CLASSES-1:0][BIDX_W-1:0] rd_buf,
+    input  window_t [NUM_CLASSES-1:0]             rd_flit,
+    output logic    [FLIT_DATA_W-1:0]             rd_data,
+    output logic    [NUM_CLASSES-1:0][SIDE_W-1:0] rd_codes,
 
     output logic [BCOUNT_W-1:0] buf_busy_count
 );
 
-  localparam logic [SIDE_W-1:0] CODES_INIT = {(SIDE_W / 2) {wp_axi_pkg::RESP_EXOKAY}};
+  localparam int unsigned CODE_W = CHUNK_WORDS * 2;
+  localparam int unsigned RAM_DEPTH = BUFFERS * MAX_DATA_FLITS;
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam logic [CODE_W-1:0] CODES_INIT = {CHUNK_WORDS{wp_axi_pkg::RESP_EXOKAY}};
+  localparam logic [SIDE_W-CODE_W-1:0] CODES_UNUSED = {
+    ((SIDE_W - CODE_W) / 2) {wp_axi_pkg::RESP_EXOKAY}
+  };
 
   // Beat registered from the R channel
   logic r0_valid_q;
@@ -76,19 +84,42 @@ module wp_ni_targ_rdata
   logic [FLIT_DATA_W-1:0] r2_data_q;
   logic [1:0] r2_resp_q;
   logic r2_last_q;
+  logic r2_first_q;
+  logic r2_flit_end_q;
+  logic r2_hold_first_q;
+  logic r2_wrap_back_q;
   chunk_addr_t run_addr_q;
+
+  // Flit and codes being assembled
+  logic flit_open_q;
+  logic [FLIT_DATA_W-1:0] flit_data_q;
+  logic [FLIT_DATA_W-1:0] first_data_q;
+  logic [CODE_W-1:0] codes_q;
 
   // Buffers
   logic [BUFFERS-1:0] buf_busy_q;
-  logic [FLIT_DATA_W-1:0] buf_data_q[BUFFERS][MAX_DATA_FLITS];
-  logic [SIDE_W-1:0] buf_codes_q[BUFFERS];
   logic [BCOUNT_W-1:0] buf_free_q;
   logic buf_alloc_last_q;
+  logic [BUFFERS-1:0] codes_write;
+  logic [BUFFERS-1:0][CODE_W-1:0] codes_write_data;
+  logic [BUFFERS-1:0][CODE_W-1:0] codes_read_data;
 
   logic [FLIT_DATA_W-1:0] r2_bit_mask;
+  logic [FLIT_DATA_W-1:0] r2_flit_base;
+  logic [FLIT_DATA_W-1:0] r2_flit_data;
+  logic [CODE_W-1:0] r2_codes;
   chunk_addr_t r1_addr;
+  chunk_addr_t r1_next_addr;
   lanes_t r1_lanes;
   window_t r1_flit;
+  window_t r1_window0;
+  logic r1_flit_end;
+  logic r1_wrap_back;
+  logic ram_write;
+  logic [RAM_ADDR_W-1:0] ram_write_addr;
+  logic [FLIT_DATA_W-1:0] ram_write_data;
+  logic ram_read;
+  logic [RAM_ADDR_W-1:0] ram_read_addr;
   logic [BCOUNT_W-1:0] buf_free_now;
   logic [BCOUNT_W:0] buf_margin;
   logic buf_any_free;
@@ -145,15 +176,21 @@ module wp_ni_targ_rdata
 
   // Place the beat in its data flit
   assign r1_addr = (r1_beat_q == '0) ? r1_info_q.addr : run_addr_q;
+  assign r1_next_addr = next_addr(r1_addr, r1_info_q.len, r1_info_q.size, r1_info_q.burst);
   assign r1_lanes = beat_lanes(r1_addr[LANE_W-1:0], r1_info_q.size);
+  assign r1_window0 = first_window(r1_info_q.addr, r1_info_q.len, r1_info_q.size, r1_info_q.burst);
   assign r1_flit = beat_flit(
-      r1_addr[CHUNK_ADDR_W-1:LANE_W],
-      first_window(
-          r1_info_q.addr, r1_info_q.len, r1_info_q.size, r1_info_q.burst
-      ),
-      r1_info_q.burst,
-      r1_beat_q[WINDOW_W-1:0]
+      r1_addr[CHUNK_ADDR_W-1:LANE_W], r1_window0, r1_info_q.burst, r1_beat_q[WINDOW_W-1:0]
   );
+
+  // Find the last beat of each data flit. A WRAP burst that starts inside a flit of a
+  // container wider than one flit comes back to that flit with its last beats, so the first
+  // visit is held aside and merged into the last one.
+  assign r1_flit_end = r1_last_q || (r1_info_q.burst == wp_axi_pkg::BURST_FIXED) ||
+      (r1_next_addr[CHUNK_ADDR_W-1:LANE_W] != r1_addr[CHUNK_ADDR_W-1:LANE_W]);
+  assign r1_wrap_back = (r1_info_q.burst == wp_axi_pkg::BURST_WRAP) && (wrap_mask(
+      r1_info_q.len, r1_info_q.size
+  ) >= chunk_addr_t'(FLIT_BYTES)) && (r1_info_q.addr[LANE_W-1:0] != '0);
 
   always_ff @(posedge clk_noc or negedge rst_noc_n) begin
     if (!rst_noc_n) begin
@@ -162,7 +199,7 @@ module wp_ni_targ_rdata
     end else begin
       r2_valid_q <= r1_valid_q;
       if (r1_valid_q) begin
-        run_addr_q <= next_addr(r1_addr, r1_info_q.len, r1_info_q.size, r1_info_q.burst);
+        run_addr_q <= r1_next_addr;
       end
     end
   end
@@ -170,56 +207,89 @@ module wp_ni_targ_rdata
   always_ff @(posedge clk_noc) begin
     if (r1_valid_q) begin
       r2_index_q <= r1_index_q;
-      r2_buf_q   <= BIDX_W'(r1_info_q.buf_idx);
-      r2_flit_q  <= r1_flit;
+      r2_buf_q <= BIDX_W'(r1_info_q.buf_idx);
+      r2_flit_q <= r1_flit;
       r2_lanes_q <= r1_lanes;
-      r2_data_q  <= r1_data_q;
-      r2_resp_q  <= r1_resp_q;
-      r2_last_q  <= r1_last_q;
+      r2_data_q <= r1_data_q;
+      r2_resp_q <= r1_resp_q;
+      r2_last_q <= r1_last_q;
+      r2_first_q <= (r1_beat_q == '0);
+      r2_flit_end_q <= r1_flit_end;
+      r2_hold_first_q <= r1_wrap_back && r1_flit_end && !r1_last_q &&
+          (r1_addr[CHUNK_ADDR_W-1:LANE_W] == r1_info_q.addr[CHUNK_ADDR_W-1:LANE_W]);
+      r2_wrap_back_q <= r1_wrap_back;
     end
   end
 
   assign fill_done_valid = r2_valid_q && r2_last_q;
   assign fill_done_index = r2_index_q;
 
-  // Clear a buffer when it is allocated, then write each beat's lanes and merge its code into
-  // the words it touches, so lanes that no beat touched leave as zero
+  // Merge each beat's lanes into its flit, which starts from zero, so lanes that no beat
+  // touched leave as zero
   always_comb begin
     for (int unsigned lane = 0; lane < FLIT_BYTES; lane++) begin
       r2_bit_mask[lane*8+:8] = {8{r2_lanes_q[lane]}};
     end
   end
 
+  assign r2_flit_base = (flit_open_q && !r2_first_q) ? flit_data_q : '0;
+  assign r2_flit_data = (r2_flit_base & ~r2_bit_mask) | (r2_data_q & r2_bit_mask);
+
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
+      flit_open_q <= 1'b0;
+    end else if (r2_valid_q) begin
+      flit_open_q <= !r2_flit_end_q;
+    end
+  end
+
   always_ff @(posedge clk_noc) begin
-    for (int unsigned buffer = 0; buffer < BUFFERS; buffer++) begin
-      for (int unsigned flit = 0; flit < MAX_DATA_FLITS; flit++) begin
-        if (buf_alloc_valid && buf_alloc_index == BIDX_W'(buffer)) begin
-          buf_data_q[buffer][flit] <= '0;
-        end else if (r2_valid_q && r2_buf_q == BIDX_W'(buffer) && r2_flit_q == WINDOW_W'(flit)) begin
-          buf_data_q[buffer][flit] <= (buf_data_q[buffer][flit] & ~r2_bit_mask) |
-              (r2_data_q & r2_bit_mask);
+    if (r2_valid_q) begin
+      flit_data_q <= r2_flit_data;
+    end
+    if (r2_valid_q && r2_hold_first_q) begin
+      first_data_q <= r2_flit_data;
+    end
+  end
+
+  // Write each finished flit, with the held first visit of a WRAP burst
+  assign ram_write = r2_valid_q && r2_flit_end_q && !r2_hold_first_q;
+  assign ram_write_addr = {r2_buf_q, r2_flit_q};
+  assign ram_write_data = (r2_wrap_back_q && r2_last_q) ? (r2_flit_data | first_data_q) :
+      r2_flit_data;
+
+  // Merge each beat's code into the words it touches
+  always_comb begin
+    r2_codes = r2_first_q ? CODES_INIT : codes_q;
+    for (int unsigned flit = 0; flit < MAX_DATA_FLITS; flit++) begin
+      for (int unsigned word = 0; word < FLIT_WORDS; word++) begin
+        if (r2_flit_q == WINDOW_W'(flit) && r2_lanes_q[word*4+:4] != '0) begin
+          r2_codes[(flit*FLIT_WORDS+word)*2+:2] =
+              resp_merge(r2_codes[(flit*FLIT_WORDS+word)*2+:2], r2_resp_q);
         end
       end
     end
   end
 
   always_ff @(posedge clk_noc) begin
-    for (int unsigned buffer = 0; buffer < BUFFERS; buffer++) begin
-      if (buf_alloc_valid && buf_alloc_index == BIDX_W'(buffer)) begin
-        buf_codes_q[buffer] <= CODES_INIT;
-      end else begin
-        for (int unsigned flit = 0; flit < MAX_DATA_FLITS; flit++) begin
-          for (int unsigned word = 0; word < FLIT_WORDS; word++) begin
-            if (r2_valid_q && r2_buf_q == BIDX_W'(buffer) && r2_flit_q == WINDOW_W'(flit) &&
-                r2_lanes_q[word*4+:4] != '0) begin
-              buf_codes_q[buffer][(flit*FLIT_WORDS+word)*2+:2] <=
-                  resp_merge(buf_codes_q[buffer][(flit*FLIT_WORDS+word)*2+:2], r2_resp_q);
-            end
-          end
-        end
-      end
-    end
+    if (r2_valid_q) codes_q <= r2_codes;
   end
+
+  // Store the codes of a read with its last beat
+  for (genvar buffer = 0; buffer < BUFFERS; buffer++) begin : gen_codes
+    assign codes_write[buffer] = r2_valid_q && r2_last_q && (r2_buf_q == BIDX_W'(buffer));
+    assign codes_write_data[buffer] = r2_codes;
+  end
+
+  wp_reg_array #(
+      .DEPTH(BUFFERS),
+      .WIDTH(CODE_W)
+  ) u_codes (
+      .clk         (clk_noc),
+      .write_enable(codes_write),
+      .write_data  (codes_write_data),
+      .read_data   (codes_read_data)
+  );
 
   // Allocate the lowest free buffer
   always_comb begin
@@ -261,12 +331,44 @@ module wp_ni_targ_rdata
 
   assign buf_busy_count = BCOUNT_W'(BUFFERS) - buf_free_q;
 
-  // Read ports
+  // Share the read port between the classes in turn
+  wp_rr_arbiter #(
+      .NUM_REQ(NUM_CLASSES)
+  ) u_read_arb (
+      .clk    (clk_noc),
+      .rst_n  (rst_noc_n),
+      .req    (buf_read_request),
+      .advance(1'b1),
+      .grant  (buf_read_grant)
+  );
+
   always_comb begin
+    ram_read = 1'b0;
+    ram_read_addr = '0;
     for (int unsigned port = 0; port < NUM_CLASSES; port++) begin
-      rd_data[port]  = buf_data_q[rd_buf[port]][rd_flit[port]];
-      rd_codes[port] = buf_codes_q[rd_buf[port]];
+      if (buf_read_grant[port]) begin
+        ram_read = 1'b1;
+        ram_read_addr = {rd_buf[port], rd_flit[port]};
+      end
     end
+  end
+
+  wp_ram_1r1w #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(FLIT_DATA_W)
+  ) u_data (
+      .clk         (clk_noc),
+      .write_enable(ram_write),
+      .write_addr  (ram_write_addr),
+      .write_data  (ram_write_data),
+      .read_enable (ram_read),
+      .read_addr   (ram_read_addr),
+      .read_data   (rd_data)
+  );
+
+  // Codes of each class's packet
+  for (genvar port = 0; port < NUM_CLASSES; port++) begin : gen_codes_read
+    assign rd_codes[port] = {CODES_UNUSED, codes_read_data[rd_buf[port]]};
   end
 
   assign unused_r_id = ^r1_info_q.rsp;
