@@ -57,14 +57,18 @@ The blocks are synthesized hierarchically with every module kept
 (``SYNTH_HIERARCHICAL``), so the cell report gives a count per unit and ABC
 maps one unit at a time.
 
-The reorder buffer data array (256 x 256 bits) is the only RAM. In synthesis
-``syn/asap7/wp_ram_1r1w.sv`` takes the place of the behavioural model and
-builds it from eight ``fakeregfile_128x64`` macros (two banks of 128 words,
-four 64-bit slices). The flow refuses inferred arrays above
-``SYNTH_MEMORY_MAX_BITS``, which is raised to 32,768 bits because the write
-buffer, the read table and the response assembly buffers are flop arrays by
-design. The largest of these is the response assembly buffer of an HBM node
-(32 x 1,024 bits).
+Arrays of more than 4,096 bits are placed in RAM macros. The flow refuses an
+inferred array above ``SYNTH_MEMORY_MAX_BITS``, and the configuration keeps
+the flow's default of 4,096 bits. A RAM sits behind ``wp_ram_1r1w`` (one read
+and one write port) or ``wp_ram_1p`` (one port). In synthesis
+``syn/asap7/wp_ram_1r1w.sv`` and ``syn/asap7/wp_ram_1p.sv`` take the place of
+the behavioural models and tile the array onto the platform macros, as
+described in RAM wrappers below. ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``
+list every macro that the wrappers can choose, and a block holds only those
+that its shapes select. The read chunk requests of the initiator interface
+(64 x 81 bits) are still flops, so the compute, host and peripheral nodes pass
+the check only with ``SYNTH_MEMORY_MAX_BITS=8192`` on the command line. The
+HBM node passes at the default.
 
 The router input buffers are register arrays (``wp_reg_array``) of four
 entries per VC, 20 arrays per router. An entry holds a flit without its VC
@@ -84,6 +88,136 @@ gate are clocked by ``clk_noc``. Each gate drives 290 clock pins (about
 synthesis because the clock is ideal before layout. Because every module is
 kept, an array stores every bit it is given, so the input unit leaves out the
 bits that it never reads.
+
+RAM wrappers
+------------
+
+Each ASAP7 wrapper picks, for its depth and width, the macro that covers the
+array in the least macro area. It banks the array in depth, slices it in
+width and pads the last slice where the width does not divide the macro's.
+Only the bank that an access addresses is enabled, and the bank of a read is
+registered to select the read data one cycle later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Macros it can choose
+   * - ``wp_ram_1r1w``
+     - ``fakeregfile_32x46``, ``fakeregfile_64x64``, ``fakeregfile_128x64``
+   * - ``wp_ram_1p``
+     - ``fakeram7_64x21``, ``_64x25``, ``_64x28``, ``_64x256``, ``_128x64``,
+       ``_256x32``, ``_256x34``, ``_256x256``, ``_2048x39``
+
+The behavioural models and the macros agree on the read timing. Read data is
+valid only in the cycle after a read enable, and ``wp_ram_1r1w`` returns no
+valid data for a row that is written in the same cycle. The models return
+unknown data in every other cycle, so a design that relies on held data fails
+its tests. A macro has no reset, so no array may be relied on before it has
+been written.
+
+``make test-ram`` checks both wrappers against a reference memory of the
+testbench at ten shapes, among them both target buffer shapes, the reorder
+buffer, banks in a count that is not a power of two and padding in depth and
+width. It runs once on the behavioural models and once on the ASAP7 wrappers
+over simulation models of the macros in ``dv/ram``, which follow the same read
+rules.
+
+Arrays of a node
+----------------
+
+The table lists every array of a node of more than 1,000 bits. Accesses are
+per network cycle, and a read counts every port that can select a different
+entry in the same cycle. Entries marked flops are below the size limit or
+need more reads per cycle than a macro has ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Unit
+     - Shape (bits)
+     - Accesses per cycle
+     - Maps to
+   * - Reorder buffer data
+     - ``wp_ni_init``
+     - 256 x 256 (65,536)
+     - 1 write, 1 read
+     - 8 ``fakeregfile_128x64``
+   * - Response assembly data, HBM node
+     - ``wp_ni_targ_rdata``
+     - 128 x 256 (32,768)
+     - 1 write, 1 read shared by both class sequencers
+     - 4 ``fakeregfile_128x64``
+   * - Response assembly data, other nodes
+     - ``wp_ni_targ_rdata``
+     - 32 x 256 (8,192)
+     - 1 write, 1 read
+     - 6 ``fakeregfile_32x46`` (20 bits of padding)
+   * - Read chunk requests
+     - ``wp_ni_rob_rd_chunk``
+     - 64 x 81 (5,184)
+     - 1 write, 2 reads (one chunk walk per class)
+     - flops, over the limit (a known issue)
+   * - Reorder slot descriptors
+     - ``wp_ni_rob_slots``
+     - 64 x 64 (4,096)
+     - 2 writes (allocation, link), 1 read
+     - flops
+   * - Target read table
+     - ``wp_ni_targ_table``
+     - 64 x 54 plus links, HBM node (3,456); 16 x 54 elsewhere (864)
+     - 1 write, 3 reads (beat match, two sequencers), ID compare on every entry
+     - flops
+   * - Write buffer pending queue
+     - ``wp_ni_init_wbuf``
+     - 32 x 86 (2,752)
+     - 1 write, 1 read
+     - flops
+   * - W and R clock-crossing FIFOs, per port
+     - ``wp_async_fifo``
+     - 8 x 289, 8 x 273 (2,312, 2,184)
+     - 1 write on the tile clock, 1 read on the other clock
+     - flops
+   * - Target write slots, per class
+     - ``wp_ni_targ_intake``
+     - 2 x 1,024 data, 2 x 128 strobes, 2 x 107 request (2,518)
+     - 1 write (flit), 1 read (W beat)
+     - flops
+   * - Reorder slot codes
+     - ``wp_ni_rob_slots``
+     - 64 x 36 (2,304)
+     - 1 write, 1 read
+     - flops
+   * - Write buffer data and strobes
+     - ``wp_ni_init_wbuf``
+     - 2 x 1,024 and 2 x 128 (2,304)
+     - 1 write (W beat), 1 read (whole chunk)
+     - flops
+   * - Response codes, HBM node
+     - ``wp_ni_targ_rdata``
+     - 32 x 64 (2,048); 8 x 64 elsewhere (512)
+     - 1 write, 2 reads (head flit of each class)
+     - clock-gated register array
+   * - Target write table
+     - ``wp_ni_targ_table``
+     - 32 x 54 plus links, HBM node (1,728); 16 x 54 elsewhere (864)
+     - 1 write, 2 reads, ID compare on every entry
+     - flops
+   * - R queue of the initiator
+     - ``wp_ni_rob_rpath``
+     - 4 x 284 (1,136)
+     - 1 write, 1 read
+     - flops
+   * - Eject FIFOs, one per VC
+     - ``wp_node_eject``
+     - 4 x 260 (1,040)
+     - 1 write, 1 read
+     - flops
+
+The read table of the initiator is split into several arrays of 64 entries
+(ID, class, time, head slot, successor), each of at most 1,024 bits. The
+router input buffers are outside the nodes and are described below.
 
 Sized timing
 ------------
@@ -186,7 +320,9 @@ The flop-to-flop column is the worst path that starts and ends at flops inside
 the block. Each slack cell gives the figure as synthesized and after sizing,
 and the last column gives the targets that measured them. Cells include the
 eight ``fakeregfile_128x64`` macros of every initiator node, and area
-includes their 2,202 um2.
+includes their 2,202 um2. The HBM row includes the four
+``fakeregfile_128x64`` macros of its response assembly buffers (1,124 um2).
+The other node rows were measured while those buffers were flops.
 
 .. list-table::
    :header-rows: 1
@@ -217,10 +353,10 @@ includes their 2,202 um2.
      - ``synth-node_compute``, ``size-node_compute``
    * - HBM node
      - 8
-     - 439,335
-     - 55,327
-     - +244, +244
-     - +729, +729
+     - 156,284
+     - 23,243
+     - +133, +133
+     - +721, +721
      - +1,565, +1,565
      - ``synth-node_hbm``, ``size-node_hbm``
    * - PCIe host node
@@ -304,12 +440,53 @@ the host node is the flop that drives ``node_rtr_credit``, whose slack is set
 by the output budget, and at both nodes every endpoint of the two former paths
 has more than 300 ps of slack as synthesized.
 
-Most of a node is flop storage with its hold multiplexers. In the host node
-the response assembly buffers of the target interface take 68,790 cells, the
+Most of a node was flop storage with its hold multiplexers. In the host node
+the response assembly buffers of the target interface took 68,790 cells, the
 reorder buffer slot logic 43,592, the read chunk unit 40,244, the four 256-bit
 clock crossing FIFOs 48,810 and the four eject FIFOs 21,712. At an HBM node
-the response assembly buffers are four times as large (32 x 1,024 bits),
-which makes it the largest node.
+the response assembly buffers were four times as large (32 x 1,024 bits),
+which made it the largest node. With the buffers in four register files the
+HBM node shrinks from 438,207 cells and 55,128 um2 to 156,284 cells and
+23,243 um2. The table gives the cells per unit with its submodules, both
+measured by ``make synth-node_hbm``, the first on the design before the move
+with ``SYNTH_MEMORY_MAX_BITS`` raised and the second at the default limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Buffers in flops
+     - Buffers in RAM
+   * - Response read path and buffers (``wp_ni_targ_rdata``)
+     - 303,720
+     - 17,042 (4 macros)
+   * - Response sequencers (``wp_ni_targ_inject``, both classes)
+     - 11,572
+     - 16,250
+   * - Request intake (``wp_ni_targ_intake``, both classes)
+     - 31,073
+     - 31,238
+   * - Read and write tracking tables
+     - 34,019
+     - 33,923
+   * - Rest of the target interface
+     - 4,467
+     - 4,481
+   * - Clock crossing
+     - 28,995
+     - 28,995
+   * - Eject FIFOs and injection arbiter
+     - 23,659
+     - 23,653
+   * - Node top level
+     - 702
+     - 702
+   * - HBM node
+     - 438,207
+     - 156,284
+
+The sequencers grow by their fetch registers and two-flit output queues. The
+clock-gated codes array takes 2,081 cells of the read path.
 
 The following paths fail and must be fixed in the RTL. The constraints stay as
 they are.
@@ -411,6 +588,8 @@ The setup request leaves qualification at 1,364 ps against its budget of
 What was not run
 ----------------
 
+* The compute, host and peripheral nodes with the response assembly buffers
+  in RAM macros. Only the HBM node was synthesized after the move.
 * Floorplan, placement and wires inside a block. Every block figure is taken
   on the synthesized netlist, before or after sizing, and only the bypass
   paths include link wires.

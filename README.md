@@ -125,7 +125,7 @@ These work and are tested in `make test`:
 | Router, ASAP7 slow corner, 2,222 ps, synthesized and sized without placement | no negative slack | -520 ps synthesized, -358 ps sized, 100,647 cells with clock-gated input buffers | | `make synth-router`, `make size-router` |
 | Four-link traversal with 384 um links, before the injection-time tier | no negative slack | -657 ps | | `make synth-bypass` |
 | Setup path across three links, before the injection-time tier | no negative slack | -372 ps (-539 ps across four) | | `make synth-bypass` |
-| Nodes, synthesized and sized | no negative slack | compute +133 ps; HBM +244 ps, host +244 ps, peripheral +213 ps with the earlier credit budget (111 ps less at the current one) | | `make synth` |
+| Nodes, synthesized and sized | no negative slack | compute +133 ps; HBM +133 ps with its response buffers in RAM macros (156,284 cells); host +244 ps, peripheral +213 ps with the earlier credit budget (111 ps less at the current one) | | `make synth`, `make synth-node_hbm` |
 | Whole 6x6 mesh, sum of the blocks | | about 17.8 million cells with the current router (`make synth-router`) and the node and register blocks of `make synth` | | `make synth` |
 | RTL line and branch coverage, unit, mesh and 2x2 top-level tests, with the exclusions of `cov/exclusions.tsv` | 90% | 99.6% lines (94.6% without exclusions), 99.4% branch arms (94.5% without), 18 of 18 cover points | | `make coverage` |
 | Per-landing `.ci/run` on 8 cores, clean clone | about 30 minutes | about 47 minutes: lint, test and elab 1,738 s, then coverage (824 s) beside formal-ci | | `.ci/run` |
@@ -138,7 +138,7 @@ Each line is a failing test, a missed target or a feature not built yet.
 - Uniform random saturation is 0.347 flits per node per cycle against the target of 0.35 (`make test`, test-top, listed in `dv/known_failures.txt`). It was 0.351 before allocation applied the credit, token and output VC effects of a candidate only where the candidate is the front flit of its VC, the change that restores the head-of-line argument (design review, sixth review). Where the lost throughput goes has not been found.
 - The router is 100,647 cells against an estimate of about 60,000. Clock-gating every input buffer entry in synthesis took it from 153,532. Most of the rest is the read multiplexers of the input units and the arbiters.
 - `make pnr` is not built, so nothing has been placed or routed, and no hold, gate-level or tile-clock check after layout has been run. Block timing is taken on synthesized netlists, sized without placement.
-- In synthesis the reorder buffer's RAM is replaced by a macro wrapper under `syn/` whose read data is not held while the read enable is low, unlike the behavioural model. The reorder buffer does not depend on it, but the two are not the same.
+- The read chunk requests of the initiator interface (64 x 81 bits) are still a flop array above the flow's limit of 4,096 bits, so the synthesis of the compute, host and peripheral nodes stops at the memory check unless `SYNTH_MEMORY_MAX_BITS=8192` is given on the command line. Their rows in the synthesis document were measured while the limit was raised.
 - Formal (`make formal`): no flit at a full buffer, exactly-once delivery (counted per VC) and the order of a watched packet are proved by k-induction on the 1x4 row and the 2x2 mesh at hop limits 1 and 3, bypass agreement on both at hop limit 3, and the head-of-line bound at hop limit 1. Most rows at hop limit 3 ran on the router before the stop for passing heads at an aged head and the front condition of allocation, and only `buffer_mesh2x2_hop3` and `delivery_mesh2x2_hop3` were rerun after both (formal document, Results). The head-of-line bound at hop limit 3 is not proved, and the claim checks are bounded far short of their depth.
 - With a hop limit above 1 the head-of-line bound (T(c) + 43 lost cycles, router document) is argued and checked in simulation (`hol_pending_candidate` of `make formal-ci` and the random runs), not proved. The hol tasks at hop limit 3 have no invariants for allocation one cycle ahead and fail their induction step. Before allocation applied only the effects of candidates at the front of their VC, that directed case broke the bound.
 - An aged head loses no output VC claim to passing packets (router document, Lost claims). The limit of four claims that it can lose to the heads of other inputs of its own router is tested in the router and mesh cases at every hop limit, not proved. The claim tasks of `make formal` run BMC and stop far short of their depth of 48 cycles.
