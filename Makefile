@@ -21,16 +21,13 @@ endif
 # Run lint, test and elab side by side when only they and the coverage and formal checks are
 # named. The tests keep most cores busy, and lint and elaboration are single-threaded jobs that
 # fill the gaps. A lint or Yosys job of the 6x6 mesh takes about 3 GB, so unless lint or elab
-# runs alone, each of them runs one job at a time. Coverage and formal start once the tests
-# have finished, side by side.
+# runs alone, each of them runs one job at a time. The formal subset starts with the tests,
+# because its proofs are the longest single jobs of the run.
 PER_LANDING_GOALS := $(or $(MAKECMDGOALS),all)
 ifeq ($(filter-out all lint test elab coverage formal-ci,$(PER_LANDING_GOALS)),)
-  MAKEFLAGS += -j$(words $(BUILDS) $(BUILDS) $(BUILDS) test coverage formal)
+  MAKEFLAGS += -j$(shell echo $$(( $(JOBS) / 2 + 4 )))
   ifneq ($(filter-out lint elab,$(PER_LANDING_GOALS))$(word 2,$(PER_LANDING_GOALS)),)
     .NOTPARALLEL: lint elab
-  endif
-  ifneq ($(filter test all,$(PER_LANDING_GOALS)),)
-    coverage formal-ci formal-sva formal-ci-proofs: | test
   endif
 endif
 
@@ -54,7 +51,8 @@ TB_OPT ?= -O0
 VERILATOR_TB_FLAGS := --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -j $(JOBS) -O2 --output-groups 0 -CFLAGS -std=c++17 \
   -MAKEFLAGS OPT_FAST=$(TB_OPT) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=$(TB_OPT)
-SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+SEED_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+SIM_ARGS = $(SEED_ARGS) $(COV_SIM_ARG)
 
 TEST_TARGETS :=
 BUILD_INDEPENDENT_TARGETS :=
@@ -62,11 +60,11 @@ BUILD_INDEPENDENT_TARGETS :=
 .PHONY: all lint elab test model mutants help clean
 all: lint test elab
 
+include cov/coverage.mk
 include $(sort $(wildcard dv/*/test.mk))
 -include model/model.mk
 -include formal/formal.mk
 -include syn/syn.mk
--include cov/coverage.mk
 
 # Lint: Verilator -Wall and slang on every shipped build
 lint: $(addprefix lint-build-,$(BUILDS))
@@ -109,26 +107,64 @@ elab-check-one:
 	  "$(TOP_PARAMS) MESH_X=2 MESH_Y=2"
 	@echo "elab: 2x2 mesh clean ($(BUILD) build)"
 
-# Tests: every unit and top-level test on every build, one summary line at the end
-test:
-	@BUILDS="$(BUILDS)" SEED=$(SEED) \
-	  BUILD_INDEPENDENT="$(BUILD_INDEPENDENT_TARGETS)" \
-	  scripts/run_tests.sh $(TEST_TARGETS)
+# Tests: every target on every build, each into its own log, then one summary. The harness
+# and mesh targets have the longest builds and go first, and the mutant rows wait for the unit
+# tests, whose builds fill the compiler cache that the mutant builds reuse.
+TEST_LOGS := build/logs
+TEST_HEAVY := test-top test-mesh
+TEST_LAST := test-mutants
+test_runs = $(foreach target,$(1),$(foreach build,$(if $(filter $(target),$(BUILD_INDEPENDENT_TARGETS)),$(firstword $(BUILDS)),$(BUILDS)),run.$(target).$(build)))
+HEAVY_RUNS := $(call test_runs,$(filter $(TEST_HEAVY),$(TEST_TARGETS)))
+LIGHT_RUNS := $(call test_runs,$(filter-out $(TEST_HEAVY) $(TEST_LAST),$(TEST_TARGETS)))
+LAST_RUNS := $(call test_runs,$(filter $(TEST_LAST),$(TEST_TARGETS)))
+TEST_RUNS := $(HEAVY_RUNS) $(LIGHT_RUNS) $(LAST_RUNS)
 
-# Mutants: apply each row of dv/mutants.tsv to a copy and run the test named there
-mutants:
-	MUTANT_JOBS=$(MUTANT_JOBS) scripts/mutants.sh run
+.PHONY: test-start $(TEST_RUNS)
+test: $(TEST_RUNS)
+	@scripts/run_tests.sh $(TEST_RUNS:run.%=%)
 
-# The rows of units whose own tests pass run with every landing
+test-start:
+	@rm -rf $(TEST_LOGS) $(COV_DATA)
+	@mkdir -p $(TEST_LOGS) $(COV_DATA)
+	@if [ "$(OBJCACHE)" = ccache ]; then ccache --zero-stats >/dev/null; fi
+	@echo "tests: $(words $(TEST_RUNS)) target runs, seed $(SEED)"
+
+# Give a heavy target four threads and the others two. A run always succeeds here, and the
+# summary reads its status file.
+$(TEST_RUNS): run.%: | test-start
+	@set -- $(subst ., ,$*); \
+	threads=$(if $(filter $(TEST_HEAVY:%=run.%.%),$@),4,2); \
+	echo "=== $$1 ($$2 build) started"; \
+	start=$$(date +%s); \
+	$(MAKE) --no-print-directory $$1 BUILD=$$2 SEED=$(SEED) JOBS=$$threads >$(TEST_LOGS)/$*.log 2>&1; \
+	echo $$? >$(TEST_LOGS)/$*.log.status; \
+	echo "=== $$1 ($$2 build) finished after $$(( $$(date +%s) - start )) s"
+
+$(LAST_RUNS): | $(LIGHT_RUNS)
+
+# Mutants: apply each row of dv/mutants.tsv to a copy and run the test named there. The rows of
+# units whose own tests pass run with every landing.
 MUTANT_CI_UNITS := cdc dwc ni_init ni_targ regs router top
 MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
+mutant_rows = $(shell awk -F'\t' '$$1 ~ /^[0-9]+$$/ && ("$(1)" == "" || index(" $(1) ", " " $$3 " ")) { print $$1 }' dv/mutants.tsv)
+MUTANT_ALL := $(call mutant_rows,)
+MUTANT_CI := $(call mutant_rows,$(MUTANT_CI_UNITS))
 TEST_TARGETS += test-mutants
 BUILD_INDEPENDENT_TARGETS += test-mutants
 
-.PHONY: test-mutants
-test-mutants:
-	@MUTANT_UNITS="$(MUTANT_CI_UNITS)" MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_BUILD_JOBS=1 \
-	  scripts/mutants.sh run
+ifeq ($(MAKECMDGOALS),mutants)
+  MAKEFLAGS += -j$(MUTANT_JOBS)
+endif
+
+.PHONY: mutants test-mutants $(MUTANT_ALL:%=mutant-%)
+mutants: $(MUTANT_ALL:%=mutant-%)
+	@scripts/mutants.sh count $(MUTANT_ALL)
+
+test-mutants: $(MUTANT_CI:%=mutant-%)
+	@scripts/mutants.sh count $(MUTANT_CI)
+
+$(MUTANT_ALL:%=mutant-%): mutant-%:
+	@scripts/mutants.sh run $*
 
 help:
 	@echo "make lint test elab [BUILD=default|min] [SEED=N]"

@@ -4,9 +4,12 @@ SBY ?= sby
 VERILATOR ?= verilator
 JOBS ?= $(shell nproc)
 SEED ?= 1
-SIM_ARGS ?= +verilator+rand+reset+2 +verilator+seed+$(SEED)
+SEED_ARGS ?= +verilator+rand+reset+2 +verilator+seed+$(SEED)
 VERILATOR_TB_FLAGS ?= --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -j $(JOBS) -O2 -CFLAGS -O1 -CFLAGS -std=c++17
+
+# Keep the formal wrapper out of the coverage data, which make coverage reads from the tests only
+FORMAL_TB_FLAGS = $(filter-out --coverage-line --coverage-user,$(VERILATOR_TB_FLAGS))
 
 FORMAL_BUILD ?= build/formal
 FORMAL_SBY := formal/wp_formal_mesh.sby
@@ -50,16 +53,16 @@ formal-sva:
 	  echo "formal-sva: building and running $(config)"; \
 	  rm -f $(FORMAL_BUILD)/sva_$(config)/tb_formal_mesh $(FORMAL_BUILD)/sva_$(config)/*.log \
 	    $(FORMAL_BUILD)/sva_$(config)/*.status; \
-	  ( $(VERILATOR) $(VERILATOR_TB_FLAGS) --binary --Mdir $(FORMAL_BUILD)/sva_$(config) \
+	  ( $(VERILATOR) $(FORMAL_TB_FLAGS) --binary --Mdir $(FORMAL_BUILD)/sva_$(config) \
 	      -o tb_formal_mesh --top-module tb_formal_mesh $(FORMAL_PARAMS_$(config)) \
 	      $(FORMAL_SOURCES) formal/tb_formal_mesh.sv \
 	      >$(FORMAL_BUILD)/sva_$(config)/build.log 2>&1 && \
 	    timeout 300 $(FORMAL_BUILD)/sva_$(config)/tb_formal_mesh +case=formal_sva_$(config) \
-	      $(SIM_ARGS) >$(FORMAL_BUILD)/sva_$(config)/run.log 2>&1; \
+	      $(SEED_ARGS) >$(FORMAL_BUILD)/sva_$(config)/run.log 2>&1; \
 	    echo $$? >$(FORMAL_BUILD)/sva_$(config)/run.status; \
 	    for name in $(patsubst $(config):%,%,$(filter $(config):%,$(FORMAL_DIRECTED))); do \
 	      [ -x $(FORMAL_BUILD)/sva_$(config)/tb_formal_mesh ] || break; \
-	      timeout 300 $(FORMAL_BUILD)/sva_$(config)/tb_formal_mesh +case=$$name $(SIM_ARGS) \
+	      timeout 300 $(FORMAL_BUILD)/sva_$(config)/tb_formal_mesh +case=$$name $(SEED_ARGS) \
 	        >$(FORMAL_BUILD)/sva_$(config)/$$name.log 2>&1; \
 	      echo $$? >$(FORMAL_BUILD)/sva_$(config)/$$name.status; \
 	    done ) & ) \

@@ -135,7 +135,7 @@ run_row() {
   local copy=$work/$row
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r Makefile rtl dv scripts lint "$copy"/
+  cp -r Makefile rtl dv scripts lint cov "$copy"/
   local found
   found=$(locate "$copy/$file" "$line" "$old")
   if [ -z "$found" ]; then
@@ -155,7 +155,7 @@ run_row() {
   read -r -a test_args <<<"$test"
   : >"$copy/run.log"
   timeout "${MUTANT_TIMEOUT:-900}" make -C "$copy" --no-print-directory BUILD=default SEED=1 \
-    JOBS="${MUTANT_BUILD_JOBS:-2}" MUTANT_GOLD="$PWD" "${test_args[@]}" >"$copy/run.log" 2>&1 &
+    JOBS="${MUTANT_BUILD_JOBS:-1}" MUTANT_GOLD="$PWD" "${test_args[@]}" >"$copy/run.log" 2>&1 &
   local pid=$!
 
   # Stop the test at its first failure, since one failing case decides the row
@@ -190,36 +190,17 @@ run_row() {
   fi
 }
 
-# Keep a row's log beside its verdict and drop its copy, since thirty copies with their builds
-# take several gigabytes. MUTANT_KEEP=1 keeps the copies for debugging.
-clean_row() {
-  [ -f "$work/$1/run.log" ] && mv "$work/$1/run.log" "$work/$1.log"
-  [ "${MUTANT_KEEP:-0}" = 1 ] || rm -rf "${work:?}/$1"
-}
-
-# Run every row, the rows named, or the rows of the units in MUTANT_UNITS, MUTANT_JOBS at a time
-run() {
-  mkdir -p "$work"
-  rm -f "$work"/*.verdict
-  local only=" $* "
-  local units=" ${MUTANT_UNITS:-} "
-  local rows=()
-  while IFS=$'\t' read -r row _ unit _; do
-    [[ "$row" =~ ^[0-9]+$ ]] || continue
-    [ "$#" -eq 0 ] || [[ "$only" == *" $row "* ]] || continue
-    [ -z "${MUTANT_UNITS:-}" ] || [[ "$units" == *" $unit "* ]] || continue
-    rows+=("$row")
-  done <"$table"
-  echo "mutants: ${#rows[@]} rows, ${MUTANT_JOBS:-1} at a time"
-  export -f run_row clean_row locate stop_tree
-  export work table
-  printf '%s\n' "${rows[@]}" |
-    xargs -P "${MUTANT_JOBS:-1}" -I{} bash -c 'run_row "$1" >"$work/$1.verdict" 2>&1; cat "$work/$1.verdict"
-      clean_row "$1"' _ {}
+# Print the verdict of each row given, and fail when one survived or did not build
+count() {
+  local row verdicts=""
+  for row in "$@"; do
+    verdicts+=$(grep -hE '^(PASS|FAIL|NOTBUILT) ' "$work/$row.verdict" 2>/dev/null || echo "FAIL mutant_$row")$'\n'
+  done
+  printf '%s' "$verdicts"
   local killed survived unbuilt
-  killed=$(cat "$work"/*.verdict 2>/dev/null | grep -c '^PASS ')
-  survived=$(cat "$work"/*.verdict 2>/dev/null | grep -c '^FAIL ')
-  unbuilt=$(cat "$work"/*.verdict 2>/dev/null | grep -c '^NOTBUILT ')
+  killed=$(grep -c '^PASS ' <<<"$verdicts")
+  survived=$(grep -c '^FAIL ' <<<"$verdicts")
+  unbuilt=$(grep -c '^NOTBUILT ' <<<"$verdicts")
   echo "mutants: $killed killed or waived, $survived survived, $unbuilt not built"
   [ "$survived" -eq 0 ] && [ "$unbuilt" -eq 0 ]
 }
@@ -227,11 +208,20 @@ run() {
 case "${1:-}" in
   draw) draw ;;
   run)
+    # Keep the row's log beside its verdict and drop its copy, because forty copies with their
+    # builds take several gigabytes. MUTANT_KEEP=1 keeps the copy for debugging.
+    mkdir -p "$work"
+    run_row "$2" >"$work/$2.verdict" 2>&1
+    grep -vE '^(PASS|FAIL|NOTBUILT) ' "$work/$2.verdict"
+    [ -f "$work/$2/run.log" ] && mv "$work/$2/run.log" "$work/$2.log"
+    [ "${MUTANT_KEEP:-0}" = 1 ] || rm -rf "${work:?}/$2"
+    ;;
+  count)
     shift
-    run "$@"
+    count "$@"
     ;;
   *)
-    echo "usage: [MUTANT_FILES=PATTERN] scripts/mutants.sh draw | run [ROW...]"
+    echo "usage: [MUTANT_FILES=PATTERN] scripts/mutants.sh draw | run ROW | count ROW..."
     exit 2
     ;;
 esac

@@ -1,7 +1,7 @@
 # Top-level harness: directed and random cases on the 2x2 build, target figures on the 6x6 build
 
-HARNESS_SRCS := $(sort $(wildcard dv/harness/*.cpp))
-HARNESS_SVA := $(sort $(wildcard dv/sva/*.sv))
+HARNESS_SRCS := $(sort $(wildcard dv/harness/*.cpp)) $(COV_DUMP_CPP)
+HARNESS_SVA := $(sort $(wildcard dv/sva/*.sv)) $(COV_DUMP_SV) $(COV_POINTS_NI_INIT) $(COV_POINTS)
 HARNESS_DEFINES = $(foreach param,$(TOP_PARAMS),-CFLAGS -DWP_$(param))
 # Limited unrolling and no inlining shrink the generated C++ to less than half, and the build time with it
 # The long 6x6 figure runs need the evaluation code optimized, while the code that runs once

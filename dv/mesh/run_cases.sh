@@ -18,9 +18,13 @@ for spec in "$@"; do
     continue
   fi
   echo "test-mesh: running $label"
+  # Give every case its own coverage data file when the build is instrumented
+  coverage=()
+  [ -z "${COV_DATA:-}" ] || coverage=("+verilator+coverage+file+$(mktemp -u -p "$COV_DATA")")
+
   # Flush every line, so a case stopped by the time-out still leaves its log
   # shellcheck disable=SC2086
-  (timeout 300 stdbuf -oL "$binary" +case="$name" $sim_args >"$log" 2>&1; echo $? >"$log.status") &
+  (timeout 300 stdbuf -oL "$binary" +case="$name" $sim_args "${coverage[@]}" >"$log" 2>&1; echo $? >"$log.status") &
   running=$((running + 1))
   if [ "$running" -ge "$jobs" ]; then
     wait -n

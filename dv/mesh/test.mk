@@ -9,7 +9,7 @@ MESH_HOP_PARAMS := $(addprefix -G,$(filter HOP_LIMIT=%,$(TOP_PARAMS)))
 MESH_VFLAGS := --unroll-count 4 --unroll-stmts 100 -fno-inline -CFLAGS -O0
 MESH_SOURCES := rtl/wp_pkg.sv rtl/common/wp_fifo.sv rtl/common/wp_rr_arbiter.sv \
   -f rtl/router/router.f $(wildcard dv/sva/wp_router_checker.sv dv/sva/wp_router_bind.sv) \
-  dv/mesh/tb_mesh.sv
+  dv/mesh/tb_mesh.sv $(COV_POINTS)
 MESH_RUN_JOBS := 2
 
 # Mesh variants: parameters, a suffix for the case names and the cases run on each. The bypass
@@ -62,4 +62,4 @@ test-mesh:
 	    >$(MESH_BUILD)/$(variant)/build.log 2>&1 \
 	    || { rm -f $(MESH_BUILD)/$(variant)/tb_mesh; tail -n 20 $(MESH_BUILD)/$(variant)/build.log; \
 	         echo "test-mesh: $(variant) did not build"; };)
-	@dv/mesh/run_cases.sh $(MESH_BUILD) $(MESH_RUN_JOBS) "$(SIM_ARGS)" $(MESH_SPECS)
+	@dv/mesh/run_cases.sh $(MESH_BUILD) $(MESH_RUN_JOBS) "$(SEED_ARGS)" $(MESH_SPECS)

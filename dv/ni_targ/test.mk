@@ -9,7 +9,7 @@ NI_TARG_CASES := random exclusive fence tile_reset first_cycle stream isolation 
   urgency
 NI_TARG_SRCS := rtl/wp_pkg.sv rtl/wp_axi_pkg.sv rtl/common/wp_fifo.sv rtl/common/wp_rr_arbiter.sv \
   -f rtl/ni/ni_targ.f dv/sva/wp_ni_targ_checker.sv dv/sva/wp_ni_targ_bind.sv \
-  dv/ni_targ/tb_ni_targ.sv
+  dv/ni_targ/tb_ni_targ.sv $(COV_POINTS)
 
 .PHONY: test-ni_targ
 test-ni_targ:

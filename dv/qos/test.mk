@@ -7,7 +7,7 @@ QOS_DIR := $(BUILD_DIR)/qos
 QOS_CASES := rate_zero rate_max depth_zero depth_max big_packet rewrite enable escalate \
   classes reset first_cycle random
 QOS_SRCS := rtl/wp_pkg.sv rtl/ni/wp_qos_reg.sv dv/sva/wp_qos_reg_checker.sv \
-  dv/sva/wp_qos_reg_bind.sv dv/qos/tb_qos_reg.sv
+  dv/sva/wp_qos_reg_bind.sv dv/qos/tb_qos_reg.sv $(COV_POINTS)
 
 .PHONY: test-qos
 test-qos:

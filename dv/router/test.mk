@@ -10,7 +10,7 @@ ROUTER_PARAMS := $(addprefix -G,$(filter HOP_LIMIT=%,$(TOP_PARAMS)))
 ROUTER_VFLAGS := --unroll-count 4 --unroll-stmts 100 -fno-inline
 ROUTER_SOURCES := rtl/wp_pkg.sv rtl/common/wp_fifo.sv rtl/common/wp_rr_arbiter.sv \
   -f rtl/router/router.f $(wildcard dv/sva/wp_router_checker.sv dv/sva/wp_router_bind.sv) \
-  dv/router/tb_router.sv
+  dv/router/tb_router.sv $(COV_POINTS)
 
 .PHONY: test-router
 test-router:
