@@ -25,9 +25,17 @@ endif
 # because its proofs are the longest single jobs of the run.
 PER_LANDING_GOALS := $(or $(MAKECMDGOALS),all)
 ifeq ($(filter-out all lint test elab coverage formal-ci,$(PER_LANDING_GOALS)),)
-  MAKEFLAGS += -j$(shell echo $$(( $(JOBS) / 2 + 4 )))
+  MAKEFLAGS += -j$(shell echo $$(( $(JOBS) + 1 )))
   ifneq ($(filter-out lint elab,$(PER_LANDING_GOALS))$(word 2,$(PER_LANDING_GOALS)),)
     .NOTPARALLEL: lint elab
+  endif
+endif
+
+# On fewer than four cores the formal subset waits for the tests. Its proofs stop at a
+# wall-clock limit, which they would spend waiting for a core beside the tests.
+ifneq ($(filter test,$(PER_LANDING_GOALS)),)
+  ifeq ($(shell [ $(JOBS) -lt 4 ] && echo small),small)
+    formal-sva formal-ci-proofs: | test
   endif
 endif
 
@@ -129,11 +137,13 @@ test-start:
 	@if [ "$(OBJCACHE)" = ccache ]; then ccache --zero-stats >/dev/null; fi
 	@echo "tests: $(words $(TEST_RUNS)) target runs, seed $(SEED)"
 
-# Give a heavy target four threads and the others two. A run always succeeds here, and the
-# summary reads its status file.
+# Give a heavy target two to four threads, and the others two. A run always
+# succeeds here, and the summary reads its status file.
+HEAVY_THREADS := $(if $(filter 1 2 3,$(JOBS)),2,$(if $(filter 4 5,$(JOBS)),$(JOBS),4))
+
 $(TEST_RUNS): run.%: | test-start
 	@set -- $(subst ., ,$*); \
-	threads=$(if $(filter $(TEST_HEAVY:%=run.%.%),$@),4,2); \
+	threads=$(if $(filter $(TEST_HEAVY:%=run.%.%),$@),$(HEAVY_THREADS),2); \
 	echo "=== $$1 ($$2 build) started"; \
 	start=$$(date +%s); \
 	$(MAKE) --no-print-directory $$1 BUILD=$$2 SEED=$(SEED) JOBS=$$threads >$(TEST_LOGS)/$*.log 2>&1; \
