@@ -179,6 +179,8 @@ $(MUTANT_ALL:%=mutant-%): mutant-%:
 help:
 	@echo "make lint test elab [BUILD=default|min] [SEED=N]"
 	@echo "lint, test and elab run side by side when named together"
+	@echo "make coverage runs the tests and reports their coverage, COVERAGE=0 leaves it out"
+	@echo "make formal-ci runs the per-landing proofs: $(FORMAL_CI_TASKS)"
 	@echo "test targets: $(TEST_TARGETS)"
 
 clean:
