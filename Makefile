@@ -115,6 +115,9 @@ elab-check-one:
 	  "$(TOP_PARAMS) MESH_X=2 MESH_Y=2"
 	@echo "elab: 2x2 mesh clean ($(BUILD) build)"
 
+TEST_TARGETS += test-mutants
+BUILD_INDEPENDENT_TARGETS += test-mutants
+
 # Tests: every target on every build, each into its own log, then one summary. The harness
 # and mesh targets have the longest builds and go first, and the mutant rows wait for the unit
 # tests, whose builds fill the compiler cache that the mutant builds reuse.
@@ -159,8 +162,6 @@ MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
 mutant_rows = $(shell awk -F'\t' '$$1 ~ /^[0-9]+$$/ && ("$(1)" == "" || index(" $(1) ", " " $$3 " ")) { print $$1 }' dv/mutants.tsv)
 MUTANT_ALL := $(call mutant_rows,)
 MUTANT_CI := $(call mutant_rows,$(MUTANT_CI_UNITS))
-TEST_TARGETS += test-mutants
-BUILD_INDEPENDENT_TARGETS += test-mutants
 
 ifeq ($(MAKECMDGOALS),mutants)
   MAKEFLAGS += -j$(MUTANT_JOBS)
