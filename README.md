@@ -38,15 +38,20 @@ block holds the firewall, the per-node settings, error logs and counters.
 | `make model` | the Murphi models of the bypass protocol and the reorder buffer (outside CI) |
 | `make formal` | every SymbiYosys task and the concurrent forms of the router rules (outside CI) |
 | `make formal-ci` | the concurrent forms and the proof tasks that fit the per-landing run |
-| `make coverage` | line, branch and cover point coverage of the unit, mesh and 2x2 top-level tests |
-| `make mutants` | runs every row of `dv/mutants.tsv` (outside CI) |
+| `make coverage` | runs `make test` and reports line, branch and cover point coverage of all its runs |
+| `make mutants` | runs every row of `dv/mutants.tsv` (outside CI), and `make mutant-N` runs row N |
 | `make synth` | block synthesis and timing of the 6x6 default build on ASAP7, and the bypass paths with link wires (outside CI) |
 | `make synth-router` | router block synthesis and timing on ASAP7 (outside CI) |
 
 `make test` builds `build/wp_harness` on its way and runs the targets and builds
-in parallel. It also runs the mutant rows of the units whose own tests pass
-(`test-mutants`). Coverage and formal start once the tests have finished. The minimum build (`BUILD=min`) has a hop limit of one, no
-regulators and direct tile connections on the network clock.
+in parallel as make jobs, each into its own log in `build/logs`. It also runs
+the mutant rows of the units whose own tests pass (`test-mutants`). Every test
+build is instrumented for line, branch and cover point coverage, and every
+simulation writes its own data file, so `make coverage` needs no build or run
+of its own. `COVERAGE=0` leaves the instrumentation out of a quick local run.
+The formal subset starts beside the tests on four or more cores and after them
+on fewer. The minimum build (`BUILD=min`) has a hop limit of one, no regulators
+and direct tile connections on the network clock.
 
 The tools are Verilator 5.040 or newer, slang, Yosys with `read_slang`, eqy
 (for the equivalence rows of the mutant table), SymbiYosys, and Rumur (Debian
@@ -127,8 +132,22 @@ These work and are tested in `make test`:
 | Setup path across three links, before the injection-time tier | no negative slack | -372 ps (-539 ps across four) | | `make synth-bypass` |
 | Nodes, synthesized and sized | no negative slack | compute +133 ps; HBM +244 ps, host +244 ps, peripheral +213 ps with the earlier credit budget (111 ps less at the current one) | | `make synth` |
 | Whole 6x6 mesh, sum of the blocks | | about 17.8 million cells with the current router (`make synth-router`) and the node and register blocks of `make synth` | | `make synth` |
-| RTL line and branch coverage, unit, mesh and 2x2 top-level tests, with the exclusions of `cov/exclusions.tsv` | 90% | 99.6% lines (94.6% without exclusions), 99.4% branch arms (94.5% without), 18 of 18 cover points | | `make coverage` |
-| Per-landing `.ci/run` on 8 cores, clean clone | about 30 minutes | about 47 minutes: lint, test and elab 1,738 s, then coverage (824 s) beside formal-ci | | `.ci/run` |
+| RTL line and branch coverage, with the exclusions of `cov/exclusions.tsv` | 90% | 99.6% lines (94.6% without exclusions), 99.4% branch arms (94.5% without), 18 of 18 cover points, measured on the unit, mesh and 2x2 top-level tests before the 6x6 and minimum-build runs were counted | | `make coverage` |
+| Per-landing `.ci/run` on 8 cores, clean clone | about 30 minutes | to be measured by the next clean run (47 minutes before coverage was taken from the test runs) | | `.ci/run` |
+| Per-landing `.ci/run` on 2 cores | under 90 minutes | not measured, estimated at 80 to 110 minutes | | processor time of the parts, below |
+
+The CI time on 2 cores is estimated from the processor time of its parts, which
+were measured one at a time with `JOBS=2` on a shared machine at a load of 25
+to 50, so the wall-clock times of that session are not usable. Coverage
+instrumentation took the router testbench build from 50 to 60 s of processor
+time and its `router_random` case from 1.4 to 2.0 s. The seven unit test runs
+took 409 s together and the 2x2 mesh variant of the minimum build 113 s, all
+instrumented. Yosys took 392 s to prepare the model of `delivery_row1x4_hop1`
+before its proof started. The rest of the estimate, mostly the four 6x6 builds,
+the 6x6 figure runs, the mutant rows and elaboration, comes from the 8-core run
+before this change, less the separate coverage build (about 54 minutes of
+processor time) and the two head-of-line proofs (about 30), plus the
+instrumentation.
 
 ## Known issues
 
@@ -145,7 +164,8 @@ Each line is a failing test, a missed target or a feature not built yet.
 - The Murphi bypass model checks its allocation forecast rule without the front condition that the RTL applies, and the registered front bit of the allocator is compared with the allocator's own front check only by a simulation run outside the testbench (design review, sixth review).
 - A held regulator class can still stall the other class through the port's shared W order and tables, as the interface specification states.
 - Mutants: rows 45 and 47 are waived as equivalent without an eqy proof.
-- `make coverage` does not build the 6x6 harness, so the 6x6 top-level and mesh cases are not counted, and it measures line and branch coverage only. Three implied else arms of saturating counters (the two fence stall counters of the target interface and the router's aging counter) are not reached.
+- `make coverage` measures line and branch coverage only. Three implied else arms of saturating counters (the two fence stall counters of the target interface and the router's aging counter) are not reached.
 - The flat latch, loop and net check of `make elab` runs on the 2x2 mesh, which holds every module and node kind. On the 6x6 mesh Yosys reads and elaborates the whole design, but the flat check did not finish within 20 minutes.
-- A per-landing CI run takes about 47 minutes on 8 cores, above the half-hour aim for a CI with coverage and formal. The tests with lint and elaboration beside them take 29 minutes (1,738 s), mostly the two 6x6 harness builds and figure runs, and `make coverage formal-ci` after them about 18 minutes, mostly the two head-of-line proofs of 15 minutes each (914 s for the 1x4 row).
+- The head-of-line proofs at hop limit 1 (`hol_row1x4_hop1` and `hol_mesh2x2_hop1`, about 15 minutes each, 914 s and 936 s in their last per-landing run) left the per-landing CI to save time and run in `make formal` only. In their place `make formal-ci` proves no flit at a full buffer on the 2x2 mesh (`buffer_mesh2x2_hop1`) and exactly-once delivery on the 1x4 row (`delivery_row1x4_hop1`). Between releases the head-of-line bound is therefore checked per landing only in simulation.
+- The per-landing CI time has not been measured on 2 cores. The figure in the measured results is an estimate from the processor time of its parts, and a 2-core run may also meet the wall-clock limits of single cases (900 s for a top-level case, 300 s for a unit or mesh case), which were set on 8 cores. The per-landing proofs stop at the limits of the SymbiYosys file (900 s for `buffer_mesh2x2_hop1`, 1,800 s for `delivery_row1x4_hop1`), and on a shared machine at a load of 30 to 50 both reached them while Yosys was still preparing the model. On fewer than four cores they therefore start after the tests.
 - At peripheral nodes the width converter keeps at most four reads and four writes outstanding per direction, and a FIXED read wider than 8 bytes waits until no other read is outstanding.
