@@ -34,10 +34,11 @@ FORMAL_SOURCES := rtl/wp_pkg.sv rtl/common/wp_fifo.sv rtl/common/wp_rr_arbiter.s
 # Proof tasks of the sby file, one per property group, size and hop limit
 FORMAL_TASKS := $(shell sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/s/ .*//p}' $(FORMAL_SBY))
 
-# Tasks of the per-landing run: no flit at a full buffer on the 2x2 mesh and exactly-once
-# delivery on the 1x4 row, both at hop limit 1 and about 8 minutes each. The head-of-line
-# proofs take about 15 minutes each and run in make formal only.
-FORMAL_CI_TASKS ?= buffer_mesh2x2_hop1 delivery_row1x4_hop1
+# Tasks of the per-landing run: the head-of-line bound on the 1x4 row (about 15 minutes) and
+# no flit at a full buffer on the 2x2 mesh (about 9 minutes), both at hop limit 1 and both
+# proved on the router as it stands. The head-of-line proof on the 2x2 mesh runs in make
+# formal only, because it has run past 25 minutes without a verdict.
+FORMAL_CI_TASKS ?= hol_row1x4_hop1 buffer_mesh2x2_hop1
 FORMAL_CI_JOBS ?= 2
 FORMAL_CI_TIMEOUT ?= 2400
 

@@ -134,7 +134,7 @@ These work and are tested in `make test`:
 | Whole 6x6 mesh, sum of the blocks | | about 17.8 million cells with the current router (`make synth-router`) and the node and register blocks of `make synth` | | `make synth` |
 | RTL line and branch coverage, with the exclusions of `cov/exclusions.tsv` | 90% | 99.6% lines (94.6% without exclusions), 99.4% branch arms (94.5% without), 18 of 18 cover points, measured on the unit, mesh and 2x2 top-level tests before the 6x6 and minimum-build runs were counted | | `make coverage` |
 | Per-landing `.ci/run` on 8 cores, clean clone | about 30 minutes | to be measured by the next clean run (47 minutes before coverage was taken from the test runs) | | `.ci/run` |
-| Per-landing `.ci/run` on 2 cores | under 90 minutes | not measured, estimated at 80 to 110 minutes | | processor time of the parts, below |
+| Per-landing `.ci/run` on 2 cores | under 90 minutes | not measured, estimated at 85 to 115 minutes | | processor time of the parts, below |
 
 The CI time on 2 cores is estimated from the processor time of its parts, which
 were measured one at a time with `JOBS=2` on a shared machine at a load of 25
@@ -142,12 +142,12 @@ to 50, so the wall-clock times of that session are not usable. Coverage
 instrumentation took the router testbench build from 50 to 60 s of processor
 time and its `router_random` case from 1.4 to 2.0 s. The seven unit test runs
 took 409 s together and the 2x2 mesh variant of the minimum build 113 s, all
-instrumented. Yosys took 392 s to prepare the model of `delivery_row1x4_hop1`
-before its proof started. The rest of the estimate, mostly the four 6x6 builds,
+instrumented. Yosys took 392 s to prepare the model of a delivery proof at hop limit 1
+before the proof started. The rest of the estimate, mostly the four 6x6 builds,
 the 6x6 figure runs, the mutant rows and elaboration, comes from the 8-core run
 before this change, less the separate coverage build (about 54 minutes of
-processor time) and the two head-of-line proofs (about 30), plus the
-instrumentation.
+processor time) and the head-of-line proof on the 2x2 mesh (about 15), plus the
+buffer proof (about 9) and the instrumentation.
 
 ## Known issues
 
@@ -166,6 +166,6 @@ Each line is a failing test, a missed target or a feature not built yet.
 - Mutants: rows 45 and 47 are waived as equivalent without an eqy proof.
 - `make coverage` measures line and branch coverage only. Three implied else arms of saturating counters (the two fence stall counters of the target interface and the router's aging counter) are not reached.
 - The flat latch, loop and net check of `make elab` runs on the 2x2 mesh, which holds every module and node kind. On the 6x6 mesh Yosys reads and elaborates the whole design, but the flat check did not finish within 20 minutes.
-- The head-of-line proofs at hop limit 1 (`hol_row1x4_hop1` and `hol_mesh2x2_hop1`, about 15 minutes each, 914 s and 936 s in their last per-landing run) left the per-landing CI to save time and run in `make formal` only. In their place `make formal-ci` proves no flit at a full buffer on the 2x2 mesh (`buffer_mesh2x2_hop1`) and exactly-once delivery on the 1x4 row (`delivery_row1x4_hop1`). Between releases the head-of-line bound is therefore checked per landing only in simulation.
-- The per-landing CI time has not been measured on 2 cores. The figure in the measured results is an estimate from the processor time of its parts, and a 2-core run may also meet the wall-clock limits of single cases (900 s for a top-level case, 300 s for a unit or mesh case), which were set on 8 cores. The per-landing proofs stop at the limits of the SymbiYosys file (900 s for `buffer_mesh2x2_hop1`, 1,800 s for `delivery_row1x4_hop1`), and on a shared machine at a load of 30 to 50 both reached them while Yosys was still preparing the model. On fewer than four cores they therefore start after the tests.
+- The head-of-line proof on the 2x2 mesh at hop limit 1 (`hol_mesh2x2_hop1`, 936 s in its last proved run, and one later run stopped at 1,500 s without a verdict) left the per-landing CI to save time and runs in `make formal` only. In its place `make formal-ci` proves no flit at a full buffer on the 2x2 mesh (`buffer_mesh2x2_hop1`, 523 s), beside the head-of-line proof on the 1x4 row (`hol_row1x4_hop1`, 914 s). Per landing, the head-of-line bound on the 2x2 mesh is therefore checked only in simulation.
+- The per-landing CI time has not been measured on 2 cores. The figure in the measured results is an estimate from the processor time of its parts, and a 2-core run may also meet the wall-clock limits of single cases (900 s for a top-level case, 300 s for a unit or mesh case), which were set on 8 cores. The per-landing proofs stop at the limits of the SymbiYosys file (900 s for `buffer_mesh2x2_hop1`, 3,600 s for `hol_row1x4_hop1`), and on a shared machine at a load of 30 to 50 the buffer proof reached its limit while Yosys was still preparing the model. On fewer than four cores they therefore start after the tests.
 - At peripheral nodes the width converter keeps at most four reads and four writes outstanding per direction, and a FIXED read wider than 8 bytes waits until no other read is outstanding.
