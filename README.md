@@ -48,7 +48,8 @@ in parallel as make jobs, each into its own log in `build/logs`. It also runs
 the mutant rows of the units whose own tests pass (`test-mutants`). Every test
 build is instrumented for line, branch and cover point coverage, and every
 simulation writes its own data file, so `make coverage` needs no build or run
-of its own. `COVERAGE=0` leaves the instrumentation out of a quick local run.
+of its own. `COVERAGE=0` leaves the instrumentation out of a quick local run
+or of `build/wp_harness` (`make harness COVERAGE=0`).
 The formal subset starts beside the tests on four or more cores and after them
 on fewer. The minimum build (`BUILD=min`) has a hop limit of one, no regulators
 and direct tile connections on the network clock.
