@@ -4,9 +4,12 @@ SBY ?= sby
 VERILATOR ?= verilator
 JOBS ?= $(shell nproc)
 SEED ?= 1
-SIM_ARGS ?= +verilator+rand+reset+2 +verilator+seed+$(SEED)
+SEED_ARGS ?= +verilator+rand+reset+2 +verilator+seed+$(SEED)
 VERILATOR_TB_FLAGS ?= --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -j $(JOBS) -O2 -CFLAGS -O1 -CFLAGS -std=c++17
+
+# Keep the formal wrapper out of the coverage data, which make coverage reads from the tests only
+FORMAL_TB_FLAGS = $(filter-out --coverage-line --coverage-user,$(VERILATOR_TB_FLAGS))
 
 FORMAL_BUILD ?= build/formal
 FORMAL_SBY := formal/wp_formal_mesh.sby
@@ -31,9 +34,12 @@ FORMAL_SOURCES := rtl/wp_pkg.sv rtl/common/wp_fifo.sv rtl/common/wp_rr_arbiter.s
 # Proof tasks of the sby file, one per property group, size and hop limit
 FORMAL_TASKS := $(shell sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/s/ .*//p}' $(FORMAL_SBY))
 
-# Tasks of the per-landing run, which must finish within the CI timeout 4 at a time
-FORMAL_CI_TASKS ?= hol_row1x4_hop1 hol_mesh2x2_hop1
-FORMAL_CI_JOBS ?= 4
+# Tasks of the per-landing run: the head-of-line bound on the 1x4 row (about 15 minutes) and
+# no flit at a full buffer on the 2x2 mesh (about 9 minutes), both at hop limit 1 and both
+# proved on the router as it stands. The head-of-line proof on the 2x2 mesh runs in make
+# formal only, because it has run past 25 minutes without a verdict.
+FORMAL_CI_TASKS ?= hol_row1x4_hop1 buffer_mesh2x2_hop1
+FORMAL_CI_JOBS ?= 2
 FORMAL_CI_TIMEOUT ?= 2400
 
 .PHONY: formal formal-sva formal-proofs formal-ci formal-ci-proofs
@@ -50,16 +56,16 @@ formal-sva:
 	  echo "formal-sva: building and running $(config)"; \
 	  rm -f $(FORMAL_BUILD)/sva_$(config)/tb_formal_mesh $(FORMAL_BUILD)/sva_$(config)/*.log \
 	    $(FORMAL_BUILD)/sva_$(config)/*.status; \
-	  ( $(VERILATOR) $(VERILATOR_TB_FLAGS) --binary --Mdir $(FORMAL_BUILD)/sva_$(config) \
+	  ( $(VERILATOR) $(FORMAL_TB_FLAGS) --binary --Mdir $(FORMAL_BUILD)/sva_$(config) \
 	      -o tb_formal_mesh --top-module tb_formal_mesh $(FORMAL_PARAMS_$(config)) \
 	      $(FORMAL_SOURCES) formal/tb_formal_mesh.sv \
 	      >$(FORMAL_BUILD)/sva_$(config)/build.log 2>&1 && \
 	    timeout 300 $(FORMAL_BUILD)/sva_$(config)/tb_formal_mesh +case=formal_sva_$(config) \
-	      $(SIM_ARGS) >$(FORMAL_BUILD)/sva_$(config)/run.log 2>&1; \
+	      $(SEED_ARGS) >$(FORMAL_BUILD)/sva_$(config)/run.log 2>&1; \
 	    echo $$? >$(FORMAL_BUILD)/sva_$(config)/run.status; \
 	    for name in $(patsubst $(config):%,%,$(filter $(config):%,$(FORMAL_DIRECTED))); do \
 	      [ -x $(FORMAL_BUILD)/sva_$(config)/tb_formal_mesh ] || break; \
-	      timeout 300 $(FORMAL_BUILD)/sva_$(config)/tb_formal_mesh +case=$$name $(SIM_ARGS) \
+	      timeout 300 $(FORMAL_BUILD)/sva_$(config)/tb_formal_mesh +case=$$name $(SEED_ARGS) \
 	        >$(FORMAL_BUILD)/sva_$(config)/$$name.log 2>&1; \
 	      echo $$? >$(FORMAL_BUILD)/sva_$(config)/$$name.status; \
 	    done ) & ) \
