@@ -66,6 +66,7 @@ include $(sort $(wildcard dv/*/test.mk))
 -include model/model.mk
 -include formal/formal.mk
 -include syn/syn.mk
+-include syn/pnr.mk
 -include cov/coverage.mk
 
 # Lint: Verilator -Wall and slang on every shipped build

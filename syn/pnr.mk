@@ -1,0 +1,33 @@
+# Layout of the 3x3 mesh blocks on ASAP7 (outside CI)
+
+PNR_WORK := $(CURDIR)/build/pnr
+PNR_CORES ?= 3
+PNR_BLOCKS := router_credit router_bypass router_setup router_xbar router_input router_alloc \
+  rob_ram cdc dwc regs
+
+pnr_flow = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+  WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) PNR_BLOCK=$(1)
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_BLOCKS))
+
+# Lay out one block at a time, finish the list after a failure and fail at the end
+pnr:
+	@echo "pnr: $(words $(PNR_BLOCKS)) blocks on ASAP7, one at a time"
+	@status=0; \
+	for block in $(PNR_BLOCKS); do \
+	  $(MAKE) --no-print-directory pnr-$$block || status=1; \
+	done; \
+	echo "pnr: summary"; \
+	python3 syn/pnr/report.py $(PNR_WORK) $(PNR_BLOCKS) || status=1; \
+	exit $$status
+
+$(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr-$*: FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	@echo "pnr-$*: synthesis, floorplan, placement, clock tree, routing of $*"
+	TMPDIR=/tmp $(call pnr_flow,$*) finish > $(PNR_WORK)/$*_flow.log 2>&1 || \
+	  { tail -n 20 $(PNR_WORK)/$*_flow.log; exit 1; }
+	@echo "pnr-$*: routed timing per corner and clock"
+	$(call pnr_flow,$*) RUN_SCRIPT=$(CURDIR)/syn/pnr/timing.tcl RUN_LOG_NAME_STEM=pnr_timing run \
+	  > $(PNR_WORK)/$*_timing.log 2>&1 || { tail -n 20 $(PNR_WORK)/$*_timing.log; exit 1; }
+	python3 syn/pnr/report.py $(PNR_WORK) $*

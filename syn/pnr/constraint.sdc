@@ -1,0 +1,137 @@
+# Layout block constraints
+
+set network_period 2222
+set tile_period 3333
+set hold_margin 20
+
+# Create the clocks that the block has. The clock crossing takes the tile clock on its manager
+# side and the network clock on its subordinate side, as in an initiator node.
+set network_ports [get_ports -quiet {clk_noc clk sub_clk}]
+set tile_ports [get_ports -quiet {tile_clk mgr_clk}]
+if {[llength $network_ports] > 0} {
+  create_clock -name clk_noc -period $network_period $network_ports
+}
+if {[llength $tile_ports] > 0} {
+  create_clock -name tile_clk -period $tile_period $tile_ports
+  set_clock_groups -asynchronous -group clk_noc -group tile_clk
+}
+
+# Budgets as a fraction of the cycle, the arrival of an input and the output delay of an
+# output. The first pattern that matches the bus name of a port sets its budget. Ports on a
+# block boundary of the mesh keep the budgets of the block constraints, with a link allowance of
+# 5 percent and a register block allowance of 10 percent. A port between two units of one block
+# gets half the cycle on each side, and a flop output of the neighbouring unit (suffix _q)
+# arrives by 5 percent, which is its clock-to-output delay and a short wire.
+set input_budgets {
+  router_x*          clk_noc  0.00
+  router_y*          clk_noc  0.00
+  node_id*           clk_noc  0.00
+  link_rtr_flit*     clk_noc  0.35
+  rtr_node_flit*     clk_noc  0.35
+  link_rtr_credit*   clk_noc  0.15
+  link_rtr_token*    clk_noc  0.15
+  rtr_node_credit*   clk_noc  0.15
+  link_rtr_hint*     clk_noc  0.35
+  link_rtr_ssr*      clk_noc  0.45
+  regs_*             clk_noc  0.20
+  ni_regs_*          clk_noc  0.60
+  tgt_regs_*         clk_noc  0.60
+  apb_regs_*         clk_noc  0.40
+  mgr_*              tile_clk 0.40
+  rst_*              clk_noc  0.20
+  *_q                clk_noc  0.05
+  *                  clk_noc  0.50
+}
+set output_budgets {
+  rtr_link_flit*     clk_noc  0.70
+  node_rtr_flit*     clk_noc  0.70
+  rtr_link_credit*   clk_noc  0.90
+  rtr_link_token*    clk_noc  0.90
+  node_rtr_credit*   clk_noc  0.90
+  rtr_link_hint*     clk_noc  0.85
+  rtr_link_ssr*      clk_noc  0.75
+  regs_apb_*         clk_noc  0.40
+  irq_error          clk_noc  0.40
+  regs_*             clk_noc  0.90
+  ni_regs_*          clk_noc  0.50
+  tgt_regs_*         clk_noc  0.50
+  mgr_*              tile_clk 0.40
+  *                  clk_noc  0.50
+}
+
+proc clock_period {clock_name} {
+  return [get_property [get_clocks $clock_name] period]
+}
+
+# Sort ports into the rows of a budget table by the name of their bus
+proc sort_ports {ports budgets} {
+  set groups [dict create]
+  foreach port $ports {
+    regsub {\[[0-9]+\]$} [get_name $port] {} name
+    foreach {pattern clock_name fraction} $budgets {
+      if {[string match $pattern $name]} {
+        dict lappend groups "$clock_name $fraction" $port
+        break
+      }
+    }
+  }
+  return $groups
+}
+
+# Leave the clock ports out of the data ports
+set clock_ports [concat $network_ports $tile_ports]
+set data_inputs {}
+foreach port [all_inputs] {
+  if {[lsearch -exact $clock_ports $port] < 0} {
+    lappend data_inputs $port
+  }
+}
+
+# Time every port against the clock pin of one register of its clock. Once the clock tree is
+# built, the unit on the other side of a port is taken to launch and capture with the same tree
+# latency as this block, where a port timed against the clock source would see every flop of
+# the block late by its own tree and need a hold buffer on every input.
+proc reference_args {clock_name} {
+  set pins [all_registers -clock $clock_name -clock_pins -edge_triggered]
+  if {[llength $pins] == 0} {
+    return {}
+  }
+  return [list -reference_pin [lindex $pins 0]]
+}
+
+# Apply the input budgets. Tie-offs arrive with the clock edge and get no hold margin.
+dict for {key ports} [sort_ports $data_inputs $input_budgets] {
+  lassign $key clock_name fraction
+  set max_delay [expr {[clock_period $clock_name] * $fraction}]
+  set min_delay [expr {$fraction > 0 ? $hold_margin : 0}]
+  set reference [reference_args $clock_name]
+  set_input_delay -max $max_delay -clock $clock_name {*}$reference $ports
+  set_input_delay -min $min_delay -clock $clock_name {*}$reference $ports
+}
+
+# Apply the output budgets
+dict for {key ports} [sort_ports [all_outputs] $output_budgets] {
+  lassign $key clock_name fraction
+  set reference [reference_args $clock_name]
+  set_output_delay -max [expr {[clock_period $clock_name] * $fraction}] -clock $clock_name \
+    {*}$reference $ports
+  set_output_delay -min [expr {-$hold_margin}] -clock $clock_name {*}$reference $ports
+}
+
+# A bypassed flit crosses the router inputs on its way to a later link, so the flit-to-flit path
+# takes a feedthrough budget of 10 percent of the cycle instead of a full cycle less both link
+# budgets.
+set flit_inputs [get_ports -quiet link_rtr_flit*]
+set flit_outputs [get_ports -quiet rtr_link_flit*]
+if {[llength $flit_inputs] > 0 && [llength $flit_outputs] > 0} {
+  set_max_delay [expr {$network_period * (0.35 + 0.10 + 0.70)}] \
+    -from $flit_inputs -to $flit_outputs
+}
+
+# The clock crossing releases both of its resets through its own synchronizers, so its reset
+# ports are asynchronous and only the synchronizer outputs are timed. Every other block gets
+# its resets from a synchronizer flop on the network clock and times them as recovery checks.
+set raw_resets [get_ports -quiet {mgr_rst_n sub_rst_n}]
+if {[llength $raw_resets] > 0} {
+  set_false_path -from $raw_resets
+}
