@@ -2,8 +2,10 @@
 
 PNR_WORK := $(CURDIR)/build/pnr
 PNR_CORES ?= 3
-PNR_BLOCKS := router_credit router_bypass router_setup router_xbar router_input router_alloc \
-  rob_ram cdc dwc regs
+PNR_BLOCKS := router_input router_alloc router_setup router_bypass router_credit router_xbar \
+  ini_rd_table ini_rd_chunk ini_slots ini_wr_table ini_wbuf ini_inject ini_qos ini_rsp ini_rpath \
+  ini_stat rob_ram tgt_intake tgt_issue tgt_wgen tgt_rd_table tgt_wr_table tgt_rdata tgt_inject \
+  node_inject node_eject cdc dwc regs
 
 pnr_flow = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
   WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) PNR_BLOCK=$(1)
@@ -21,8 +23,10 @@ pnr:
 	python3 syn/pnr/report.py $(PNR_WORK) $(PNR_BLOCKS) || status=1; \
 	exit $$status
 
+# Start every block from an empty folder, because the flow does not see a change of the SDC
 $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr-$*: FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
+	@rm -rf $(foreach stage,results logs reports objects,$(PNR_WORK)/$(stage)/asap7/$*)
 	@mkdir -p $(PNR_WORK)
 	@echo "pnr-$*: synthesis, floorplan, placement, clock tree, routing of $*"
 	TMPDIR=/tmp $(call pnr_flow,$*) finish > $(PNR_WORK)/$*_flow.log 2>&1 || \

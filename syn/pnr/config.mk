@@ -5,6 +5,7 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../asap7.mk
 PNR_BLOCK ?= router_credit
 
 MESH_PARAMS = MESH_X 3 MESH_Y 3
+NODE_TABLE_PARAMS = NODE_TABLE wp_pkg::default_node_table(3,3,0)
 ROUTER_PARAMS = HOP_LIMIT 4
 
 # Router units at the default hop limit
@@ -21,11 +22,40 @@ PNR_PARAMS_router_credit = $(ROUTER_PARAMS)
 PNR_TOP_router_xbar = wp_router_xbar
 PNR_PARAMS_router_xbar = $(ROUTER_PARAMS)
 
-# Reorder buffer data array with its register file macros
+# Initiator interface units, with the reorder buffer data array and its register file macros
+PNR_TOP_ini_rd_table = wp_ni_rob_rd_table
+PNR_PARAMS_ini_rd_table = $(NODE_TABLE_PARAMS)
+PNR_TOP_ini_rd_chunk = wp_ni_rob_rd_chunk
+PNR_TOP_ini_slots = wp_ni_rob_slots
+PNR_TOP_ini_wr_table = wp_ni_rob_wr_table
+PNR_PARAMS_ini_wr_table = $(NODE_TABLE_PARAMS)
+PNR_TOP_ini_wbuf = wp_ni_init_wbuf
+PNR_TOP_ini_inject = wp_ni_init_inject
+PNR_TOP_ini_qos = wp_qos_reg
+PNR_TOP_ini_rsp = wp_ni_rob_rsp
+PNR_TOP_ini_rpath = wp_ni_rob_rpath
+PNR_TOP_ini_stat = wp_ni_init_stat
 PNR_TOP_rob_ram = wp_ram_1r1w
 PNR_PARAMS_rob_ram = DEPTH 256 WIDTH 256
 
-# Clock crossing of a wide initiator port, width converter and register block
+# Target interface units of an HBM node. The response assembly buffers take four of the 32
+# buffers of 1,024 bits, to stay within the cell limit of one layout.
+PNR_TOP_tgt_intake = wp_ni_targ_intake
+PNR_TOP_tgt_issue = wp_ni_targ_issue
+PNR_PARAMS_tgt_issue = BUFFERS 32
+PNR_TOP_tgt_wgen = wp_ni_targ_wgen
+PNR_TOP_tgt_rd_table = wp_ni_targ_table
+PNR_PARAMS_tgt_rd_table = ENTRIES 64 RESERVE 16 FILL_STAGE 1
+PNR_TOP_tgt_wr_table = wp_ni_targ_table
+PNR_PARAMS_tgt_wr_table = ENTRIES 32 RESERVE 8 FILL_STAGE 0
+PNR_TOP_tgt_rdata = wp_ni_targ_rdata
+PNR_PARAMS_tgt_rdata = ENTRIES 16 BUFFERS 4 RESERVE 1
+PNR_TOP_tgt_inject = wp_ni_targ_inject
+PNR_PARAMS_tgt_inject = RD_ENTRIES 64 WR_ENTRIES 32 BUFFERS 32
+
+# Node attachment, clock crossing of a wide initiator port, width converter, register block
+PNR_TOP_node_inject = wp_node_inject
+PNR_TOP_node_eject = wp_node_eject
 PNR_TOP_cdc = wp_axi_cdc
 PNR_TOP_dwc = wp_axi_dwc
 PNR_TOP_regs = wp_regs
@@ -48,4 +78,6 @@ PNR_UTILIZATION_router_credit = 20
 PNR_UTILIZATION_router_bypass = 30
 PNR_UTILIZATION_router_setup = 30
 PNR_UTILIZATION_router_xbar = 30
+PNR_UTILIZATION_ini_stat = 20
+PNR_UTILIZATION_rob_ram = 40
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_BLOCK)),50)

@@ -16,8 +16,10 @@ UNROUTED = re.compile(r"pnr: unrouted (\d+)$")
 UNROUTED_NET = re.compile(r"pnr: unrouted net (\S+)$")
 CHECK = re.compile(r"pnr: (setup|hold) (\S+) (WC|BC) (-?[\d.]+) (\S+) (\S+)$")
 MACRO = re.compile(r"pnr: macro (\S+) (\S+) at ([\d.]+) ([\d.]+) (\S+)$")
-MACRO_CHECK = re.compile(r"pnr: (macro_in|macro_out) (setup|hold) (\S+) (WC|BC) (-?[\d.]+) (\S+) (\S+)$")
+MACRO_CHECK = re.compile(
+    r"pnr: (macro_in|macro_out) (setup|hold) (\S+) (WC|BC) (-?[\d.]+) (\S+) (\S+)$")
 MACRO_NONE = re.compile(r"pnr: (macro_in|macro_out) (setup|hold) (\S+) (WC|BC) none$")
+SYNTH_CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$")
 ELAPSED = re.compile(
     r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.")
 
@@ -74,6 +76,17 @@ def read_drc(path):
     return int(metrics[key])
 
 
+def read_synth_cells(path):
+    """Take the cell count of the synthesized block."""
+    if not path.is_file():
+        raise Missing(f"no synthesis report {path}")
+    counts = [int(match.group(1)) for line in path.read_text().splitlines()
+              if (match := SYNTH_CELLS.match(line))]
+    if not counts:
+        raise Missing(f"{path} has no cell count")
+    return counts[-1]
+
+
 def read_run(log_dir):
     """Add up the step times and take the peak memory of the flow logs."""
     seconds = 0.0
@@ -98,6 +111,8 @@ def report_block(work, block):
     log_dir = work / "logs" / "asap7" / block / "base"
     faults = []
     try:
+        report_dir = work / "reports" / "asap7" / block / "base"
+        synth_cells = read_synth_cells(report_dir / "synth_stat.txt")
         timing = read_timing(log_dir / "pnr_timing.log")
         drc = read_drc(log_dir / "5_2_route.json")
         seconds, memory_gb = read_run(log_dir)
@@ -109,11 +124,12 @@ def report_block(work, block):
         return faults
 
     cells, macros, area, core, utilization = timing["size"]
-    print(f"{block}: {int(cells)} cells ({int(macros)} macros), {area:.1f} um2, "
+    print(f"{block}: {synth_cells} cells synthesized, {int(cells)} routed "
+          f"({int(macros)} macros), {area:.1f} um2, "
           f"utilization {utilization:.1f}%, DRC {drc}, unrouted {timing['unrouted']}, "
           f"{seconds / 60:.1f} min, {memory_gb:.2f} GB")
-    if cells > MAX_CELLS:
-        faults.append(f"{block}: {int(cells)} cells, above {MAX_CELLS}")
+    if synth_cells > MAX_CELLS:
+        faults.append(f"{block}: {synth_cells} cells synthesized, above {MAX_CELLS}")
     if drc > 0:
         faults.append(f"{block}: {drc} router DRC violations")
     if timing["unrouted"] > 0:

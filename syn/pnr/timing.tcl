@@ -14,16 +14,15 @@ set_propagated_clock [all_clocks]
 
 set block [ord::get_db_block]
 set microns [$block getDbUnitsPerMicron]
-set physical_masters [find_physical_only_masters]
 
-# Count cells and area without fill, tap and end cap cells
+# Count cells and area without fill, decap, tap and end cap cells
 set cell_count 0
 set macro_count 0
 set cell_area 0.0
 set macros {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if {[lsearch -exact $physical_masters $master] >= 0} {
+  if {[$master getType] in {CORE_SPACER CORE_WELLTAP} || [string match ENDCAP* [$master getType]]} {
     continue
   }
   incr cell_count
