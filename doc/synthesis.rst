@@ -426,3 +426,238 @@ What was not run
   serves every position, so the 24 edge-facing input units of the 6x6 mesh are
   counted although their inputs are tied off.
 
+
+Layout
+------
+
+``make pnr`` places and routes the blocks of a 3x3 mesh with one network
+interface of each kind through the stock OpenROAD flow scripts on ASAP7. A
+router is about 100,000 cells and a node between 360,000 and 440,000, while
+the flow on this platform takes about 18 GB of memory at 60,000 cells and an
+hour to route 30,000. The mesh is therefore laid out unit by unit, and no
+block is meant to exceed 40,000 synthesized cells. Where a unit has a size
+parameter and exceeds that at its full size, it is laid out at a reduced size.
+
+Every block comes from ``syn/pnr/config.mk``, selected by ``PNR_BLOCK``, and
+is constrained by ``syn/pnr/constraint.sdc``. Both use the platform settings of
+``syn/asap7.mk`` (the slang frontend, ``-noabc``, the WC and BC corners with
+the macro Liberty files, a macro halo of 2 um and the register file macros of
+the reorder buffer). Each block is synthesized flat, because it is a single
+unit.
+
+Blocks
+~~~~~~
+
+The routers and nodes use the parameters of the 3x3 mesh (``MESH_X`` and
+``MESH_Y`` of 3, its node table and the default hop limit of 4). The cell
+counts are from the hierarchical synthesis of the 6x6 router and HBM node
+(``make synth-router``, ``make synth-node_hbm``), and of the host node for the
+initiator units, which were counted before the injection change. A dash means
+that the unit was not counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block (``make pnr-<block>``)
+     - Unit
+     - Parameters
+     - Cells in the 6x6 synthesis
+   * - ``router_input``
+     - ``wp_router_input``, a mesh-facing input
+     - ``PLAN_AHEAD`` 1
+     - 13,600
+   * - ``router_alloc``
+     - ``wp_router_alloc`` with its arbiters
+     -
+     - 19,729
+   * - ``router_setup``
+     - ``wp_router_setup``
+     -
+     - 3,557
+   * - ``router_bypass``
+     - ``wp_router_bypass``
+     -
+     - 2,746
+   * - ``router_credit``
+     - ``wp_router_credit``
+     -
+     - 882
+   * - ``router_xbar``
+     - ``wp_router_xbar``
+     -
+     - 4,639
+   * - ``ini_rd_table``, ``ini_wr_table``
+     - read and write tables of the reorder buffer, with address decode
+     -
+     - \-
+   * - ``ini_rd_chunk``
+     - ``wp_ni_rob_rd_chunk``
+     -
+     - 40,244
+   * - ``ini_slots``
+     - ``wp_ni_rob_slots``
+     -
+     - 43,592
+   * - ``ini_wbuf``, ``ini_inject``, ``ini_qos``, ``ini_rsp``, ``ini_rpath``,
+       ``ini_stat``
+     - write buffer, class injector (latency class) with its firewalls,
+       regulator, response and R path units, counters
+     -
+     - \-
+   * - ``rob_ram``
+     - ``wp_ram_1r1w``, the reorder buffer data array, eight
+       ``fakeregfile_128x64`` macros
+     - 256 x 256 bits
+     - 8 macros, 2,202 um2
+   * - ``tgt_intake``
+     - request intake of one class, with its command queue
+     -
+     - 15,536
+   * - ``tgt_issue``, ``tgt_wgen``
+     - issue order, write generation
+     - 32 buffers
+     - 1,097, 2,491
+   * - ``tgt_rd_table``, ``tgt_wr_table``
+     - tracking tables of an HBM node
+     - 64 and 32 entries
+     - 22,615, 11,404
+   * - ``tgt_rdata``
+     - response assembly buffers, reduced
+     - 16 entries, 4 buffers
+     - 303,720 at 64 entries and 32 buffers
+   * - ``tgt_inject``
+     - response injector of one class
+     - 64 read and 32 write entries, 32 buffers
+     - 5,789
+   * - ``node_inject``, ``node_eject``
+     - node injection and ejection
+     -
+     - 1,927, 21,732
+   * - ``cdc``
+     - ``wp_axi_cdc`` of a wide port
+     -
+     - 28,690
+   * - ``dwc``
+     - ``wp_axi_dwc``
+     -
+     - \-
+   * - ``regs``
+     - ``wp_regs`` of the 3x3 mesh
+     -
+     - 97,130 for the 6x6 mesh
+
+One block is laid out at a reduced size. The response assembly buffers of an
+HBM node hold 32 buffers of 1,024 bits, about eight times the limit, so
+``tgt_rdata`` is built with 4 buffers and 16 entries. The read chunk unit and
+the slot unit of the reorder buffer have no size parameter and are laid out
+whole, although their counts in the hierarchical synthesis are just above the
+limit. ``make pnr`` reports the synthesized count of each block and fails a
+block above 40,000 cells.
+
+The logic in the unit tops (``wp_router``, ``wp_ni_init``, ``wp_ni_targ``,
+``wp_node``, ``wp_mesh`` and ``wp_noc``) holds wiring, tie-offs and a few
+gates between the units and is not laid out. The bulk-class injector is the
+latency-class module with another class parameter, and the narrow and target
+clock crossings are the same module with other AXI types, so each is laid out
+once.
+
+Running it
+~~~~~~~~~~
+
+``make pnr`` lays out every block in turn and prints the summary of all of
+them. ``make pnr-<block>`` lays out one block from an empty folder and
+prints its summary. Each run uses ``PNR_CORES`` cores (3 by default). The flow
+writes to ``build/pnr`` (results, reports and logs under
+``asap7/<block>/base``), and the output of each run is in
+``build/pnr/<block>_flow.log``.
+
+After the flow has finished, ``syn/pnr/timing.tcl`` loads the final database
+with its extracted parasitics, sets the clocks propagated and prints the
+cells, area, utilization, unrouted nets and the worst setup and hold slack of
+every clock at both corners, each with its start and end point. For a block
+with macros it prints their placement and the worst paths into and out of
+their pins. ``syn/pnr/report.py`` reads this output, the router violation count
+of the route step (``5_2_route.json``) and the run time and peak memory of
+every step. It fails a block when a file or section is missing, a line does
+not parse, or a figure misses:
+
+* negative setup or hold slack on any clock at either corner,
+* a router DRC violation or an unrouted net,
+* a macro that is not placed or has no timing,
+* more than 40,000 synthesized cells, or a step above 18 GB.
+
+``make gate`` runs the routed netlist of ``router_credit`` in Icarus with the
+ASAP7 cell models. The flops start unknown, the inputs are held idle, and the
+reset is asserted for five cycles. The check fails if any output is unknown in
+the last reset cycle or in the ten cycles after the release.
+
+Constraints
+~~~~~~~~~~~
+
+The network clock is 2,222 ps and the tile clock 3,333 ps. The SDC creates the
+clocks that a block has (``clk_noc``, or ``clk`` of the RAM, and at the clock
+crossing ``mgr_clk`` as the tile clock and ``sub_clk`` as the network clock)
+and gives every data port a maximum and a minimum delay. Ports on a block
+boundary of the mesh keep the budgets of the block constraints above. A port
+between two units gets half the cycle on each side, and a flop output of the
+neighbouring unit (a name ending in ``_q``) arrives by 5 percent of the cycle.
+Every minimum delay is 20 ps.
+
+The delays of every port are taken against the clock pin of one register of
+the block. After clock tree synthesis the unit on the other side of a port is
+therefore taken to launch and capture with the same tree latency as the block.
+Timed against the clock source, every input would arrive a full tree latency
+early at its flop and need a hold buffer. With source-referenced delays the
+credit unit needed more hold buffers than the flow allows (``RSZ-0060``).
+
+The resets of the clock crossing are released by its own synchronizers and are
+false paths. Every other block takes its reset from a synchronizer flop on the
+network clock (20 percent of the cycle) and times it as recovery and removal.
+The flit feedthrough of the router keeps its ``set_max_delay`` budget.
+
+Results
+~~~~~~~
+
+The figures are from the routed database with extracted parasitics and
+propagated clocks. Slack is given in ps as the worst setup and hold slack of
+``clk_noc`` at the WC and BC corners. Run time is the sum of the flow steps on
+3 cores of a shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells, synthesized and routed
+     - Area (um2), utilization
+     - Setup WC, BC
+     - Hold WC, BC
+     - DRC, unrouted nets
+     - Run time, peak memory
+     - Measured by
+   * - ``router_credit``
+     - 882, 1,409
+     - 165.1, 26.5%
+     - +92.8, +111.1
+     - 0.0, 0.0
+     - 0, 0
+     - 5.2 min, 1.5 GB
+     - ``pnr-router_credit``
+
+Only the blocks in the table were laid out. The first layout of ``rob_ram``, at
+a core utilization of 40 percent, stopped in the detailed placement of clock
+tree synthesis (``DPL-0036``) because a clock buffer found no legal site
+between the macros, and the block now starts at 25 percent.
+
+What was not run
+~~~~~~~~~~~~~~~~
+
+* Every block missing from the results table. ``make pnr`` has not been run
+  over the whole list, so the mesh has no layout figures yet.
+* A layout at the 40,000-cell size. No run has shown the memory and run time
+  of the largest blocks.
+* KLayout DRC and LVS of the final GDS. The DRC count is that of the
+  detailed router.
+* The gate-level check on any block other than ``router_credit``, and a
+  top-level test on a synthesized netlist.
+* Timing between blocks. Each block meets its own budgets, and the budgets of
+  the ports between units are not checked against each other.
