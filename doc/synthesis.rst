@@ -443,7 +443,12 @@ is constrained by ``syn/pnr/constraint.sdc``. Both use the platform settings of
 ``syn/asap7.mk`` (the slang frontend, ``-noabc``, the WC and BC corners with
 the macro Liberty files, a macro halo of 2 um and the register file macros of
 the reorder buffer). Each block is synthesized flat, because it is a single
-unit.
+unit. The core utilization is 50 percent. The setup, bypass and crossbar units
+of the router carry whole links and setup requests on their ports, so their
+size is set by the pins, and they start at 15 percent (``router_credit`` at 20
+and ``rob_ram`` at 25). Pins are placed one track apart, twice as dense as the
+flow default. The first layout of ``router_setup`` at 30 percent stopped in pin
+placement with 2,046 pins for 1,660 positions (``PPL-0024``).
 
 Blocks
 ~~~~~~

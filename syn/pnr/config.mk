@@ -73,11 +73,15 @@ export SDC_FILE = $(SYN_DIR)/pnr/constraint.sdc
 # Flatten each block, which is one unit
 export SYNTH_HIERARCHICAL = 0
 
-# Give the small units room for their pins and the power grid
+# Give the small units room for their pins and the power grid. The router units carry whole
+# links and setup requests on their ports, so their size is set by the pins.
 PNR_UTILIZATION_router_credit = 20
-PNR_UTILIZATION_router_bypass = 30
-PNR_UTILIZATION_router_setup = 30
-PNR_UTILIZATION_router_xbar = 30
+PNR_UTILIZATION_router_bypass = 15
+PNR_UTILIZATION_router_setup = 15
+PNR_UTILIZATION_router_xbar = 15
 PNR_UTILIZATION_ini_stat = 20
 PNR_UTILIZATION_rob_ram = 25
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_BLOCK)),50)
+
+# Place pins one track apart, twice as dense as the default
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
