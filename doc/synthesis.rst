@@ -651,7 +651,13 @@ propagated clocks. Slack is given in ps as the worst setup and hold slack of
 Only the blocks in the table were laid out. The first layout of ``rob_ram``, at
 a core utilization of 40 percent, stopped in the detailed placement of clock
 tree synthesis (``DPL-0036``) because a clock buffer found no legal site
-between the macros, and the block now starts at 25 percent.
+between the macros, and the block now starts at 25 percent. The second stopped
+in the hold repair after clock tree synthesis. The macros hold their write
+data and address for 50 ps, and the write data arrive from the block inputs
+with a minimum delay of 20 ps, so 273 macro pins failed hold by up to 98 ps and
+needed more buffers than the stock limit of 20 percent of the cells
+(``RSZ-0060``). ``syn/pnr/repair.tcl`` now raises the limit to 100 percent for
+the timing repair after clock tree synthesis and after global route.
 
 What was not run
 ~~~~~~~~~~~~~~~~

@@ -85,3 +85,7 @@ export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_BLOCK)),50)
 
 # Place pins one track apart, twice as dense as the default
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Raise the buffer limit of timing repair after clock tree synthesis and global route
+export PRE_CTS_TCL = $(SYN_DIR)/pnr/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr/repair.tcl
