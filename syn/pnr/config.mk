@@ -1,0 +1,91 @@
+# Layout blocks of the 3x3 mesh
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../asap7.mk
+
+PNR_BLOCK ?= router_credit
+
+MESH_PARAMS = MESH_X 3 MESH_Y 3
+NODE_TABLE_PARAMS = NODE_TABLE wp_pkg::default_node_table(3,3,0)
+ROUTER_PARAMS = HOP_LIMIT 4
+
+# Router units at the default hop limit
+PNR_TOP_router_input = wp_router_input
+PNR_PARAMS_router_input = $(MESH_PARAMS) $(ROUTER_PARAMS) PLAN_AHEAD 1
+PNR_TOP_router_alloc = wp_router_alloc
+PNR_PARAMS_router_alloc = $(ROUTER_PARAMS)
+PNR_TOP_router_setup = wp_router_setup
+PNR_PARAMS_router_setup = $(ROUTER_PARAMS)
+PNR_TOP_router_bypass = wp_router_bypass
+PNR_PARAMS_router_bypass = $(ROUTER_PARAMS)
+PNR_TOP_router_credit = wp_router_credit
+PNR_PARAMS_router_credit = $(ROUTER_PARAMS)
+PNR_TOP_router_xbar = wp_router_xbar
+PNR_PARAMS_router_xbar = $(ROUTER_PARAMS)
+
+# Initiator interface units, with the reorder buffer data array and its register file macros
+PNR_TOP_ini_rd_table = wp_ni_rob_rd_table
+PNR_PARAMS_ini_rd_table = $(NODE_TABLE_PARAMS)
+PNR_TOP_ini_rd_chunk = wp_ni_rob_rd_chunk
+PNR_TOP_ini_slots = wp_ni_rob_slots
+PNR_TOP_ini_wr_table = wp_ni_rob_wr_table
+PNR_PARAMS_ini_wr_table = $(NODE_TABLE_PARAMS)
+PNR_TOP_ini_wbuf = wp_ni_init_wbuf
+PNR_TOP_ini_inject = wp_ni_init_inject
+PNR_TOP_ini_qos = wp_qos_reg
+PNR_TOP_ini_rsp = wp_ni_rob_rsp
+PNR_TOP_ini_rpath = wp_ni_rob_rpath
+PNR_TOP_ini_stat = wp_ni_init_stat
+PNR_TOP_rob_ram = wp_ram_1r1w
+PNR_PARAMS_rob_ram = DEPTH 256 WIDTH 256
+
+# Target interface units of an HBM node. The response assembly buffers take four of the 32
+# buffers of 1,024 bits, to stay within the cell limit of one layout.
+PNR_TOP_tgt_intake = wp_ni_targ_intake
+PNR_TOP_tgt_issue = wp_ni_targ_issue
+PNR_PARAMS_tgt_issue = BUFFERS 32
+PNR_TOP_tgt_wgen = wp_ni_targ_wgen
+PNR_TOP_tgt_rd_table = wp_ni_targ_table
+PNR_PARAMS_tgt_rd_table = ENTRIES 64 RESERVE 16 FILL_STAGE 1
+PNR_TOP_tgt_wr_table = wp_ni_targ_table
+PNR_PARAMS_tgt_wr_table = ENTRIES 32 RESERVE 8 FILL_STAGE 0
+PNR_TOP_tgt_rdata = wp_ni_targ_rdata
+PNR_PARAMS_tgt_rdata = ENTRIES 16 BUFFERS 4 RESERVE 1
+PNR_TOP_tgt_inject = wp_ni_targ_inject
+PNR_PARAMS_tgt_inject = RD_ENTRIES 64 WR_ENTRIES 32 BUFFERS 32
+
+# Node attachment, clock crossing of a wide initiator port, width converter, register block
+PNR_TOP_node_inject = wp_node_inject
+PNR_TOP_node_eject = wp_node_eject
+PNR_TOP_cdc = wp_axi_cdc
+PNR_TOP_dwc = wp_axi_dwc
+PNR_TOP_regs = wp_regs
+PNR_PARAMS_regs = $(MESH_PARAMS) $(ROUTER_PARAMS)
+
+ifeq ($(PNR_TOP_$(PNR_BLOCK)),)
+  $(error PNR_BLOCK $(PNR_BLOCK) is not a layout block)
+endif
+
+export DESIGN_NAME = $(PNR_TOP_$(PNR_BLOCK))
+export DESIGN_NICKNAME = $(PNR_BLOCK)
+export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(PNR_BLOCK))
+export SDC_FILE = $(SYN_DIR)/pnr/constraint.sdc
+
+# Flatten each block, which is one unit
+export SYNTH_HIERARCHICAL = 0
+
+# Give the small units room for their pins and the power grid. The router units carry whole
+# links and setup requests on their ports, so their size is set by the pins.
+PNR_UTILIZATION_router_credit = 20
+PNR_UTILIZATION_router_bypass = 15
+PNR_UTILIZATION_router_setup = 15
+PNR_UTILIZATION_router_xbar = 15
+PNR_UTILIZATION_ini_stat = 20
+PNR_UTILIZATION_rob_ram = 25
+export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_BLOCK)),50)
+
+# Place pins one track apart, twice as dense as the default
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Raise the buffer limit of timing repair after clock tree synthesis and global route
+export PRE_CTS_TCL = $(SYN_DIR)/pnr/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr/repair.tcl
