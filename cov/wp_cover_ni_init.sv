@@ -9,13 +9,20 @@ module wp_cover_ni_init
     input wp_axi_pkg::ini256_req_t   tile_ni_axi_req,
     input wp_axi_pkg::ini256_rsp_t   ni_tile_axi_rsp,
     input logic                      ni_regs_drain_busy,
-    input err_event_t                ni_regs_err
+    input err_event_t                ni_regs_err,
+    input fw_cfg_t                   regs_ni_fw,
+    input logic  [NUM_CLASSES-1:0]   ni_node_req_valid,
+    input flit_t [NUM_CLASSES-1:0]   ni_node_req_flit,
+    input logic  [NUM_CLASSES-1:0]   node_ni_req_ready,
+    input logic  [NUM_CLASSES-1:0]   reg_wait,
+    input logic  [NUM_CLASSES-1:0]   reg_pass
 );
 
   import wp_axi_pkg::*;
 
   localparam int unsigned CHUNK_BYTES = 128;
   localparam int unsigned BYTES_W = 16;
+  localparam int unsigned WRITES_W = 8;
 
   logic aw_fire;
   logic ar_fire;
@@ -36,6 +43,60 @@ module wp_cover_ni_init
   assign ax = aw_fire ? tile_ni_axi_req.aw : tile_ni_axi_req.ar;
   assign ax_bytes = (BYTES_W'(ax.len) + 1'b1) << ax.size;
   assign size_mask = (AXI_ADDR_W'(1) << ax.size) - 1'b1;
+
+  // Mark every ID with a write chunk injected and no B returned since
+  logic [2**INI_ID_W-1:0] write_sent_q;
+  logic [2**INI_ID_W-1:0] write_sent_next;
+  head_t sent_head;
+
+  always_comb begin
+    write_sent_next = write_sent_q;
+    if (b_fire) write_sent_next[ni_tile_axi_rsp.b.id] = 1'b0;
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      sent_head = payload_to_head(ni_node_req_flit[c].payload);
+      if (ni_node_req_valid[c] && node_ni_req_ready[c] && ni_node_req_flit[c].head &&
+          sent_head.mtype == MSG_WR_REQ) begin
+        write_sent_next[sent_head.axi_id] = 1'b1;
+      end
+    end
+  end
+
+  // Count the writes accepted at the port whose W beats have not started
+  logic [WRITES_W-1:0] aw_ahead_q;
+  logic w_open_q;
+  logic write_without_data;
+
+  assign write_without_data = aw_ahead_q > WRITES_W'(w_open_q);
+
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
+      write_sent_q <= '0;
+      aw_ahead_q <= '0;
+      w_open_q <= 1'b0;
+    end else if (!tile_rst_sync_n) begin
+      write_sent_q <= '0;
+      aw_ahead_q <= '0;
+      w_open_q <= 1'b0;
+    end else begin
+      write_sent_q <= write_sent_next;
+      if (aw_fire && !(w_fire && tile_ni_axi_req.w.last)) begin
+        aw_ahead_q <= aw_ahead_q + 1'b1;
+      end else if (!aw_fire && w_fire && tile_ni_axi_req.w.last && aw_ahead_q != '0) begin
+        aw_ahead_q <= aw_ahead_q - 1'b1;
+      end
+      if (w_fire) w_open_q <= !tile_ni_axi_req.w.last;
+    end
+  end
+
+  // Firewall with no region enabled
+  logic no_region;
+
+  always_comb begin
+    no_region = regs_ni_fw.enable;
+    for (int unsigned region = 0; region < NUM_REGIONS; region++) begin
+      if (regs_ni_fw.region[region].enable) no_region = 1'b0;
+    end
+  end
 
   // Burst kinds at the port
   burst_incr :
@@ -106,6 +167,17 @@ module wp_cover_ni_init
   cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
       ni_regs_err.valid && ni_regs_err.kind == ERR_FIREWALL_READ);
 
+  // Write chunk refused after an earlier chunk of the same ID was sent
+  firewall_write_later_chunk :
+  cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+      ni_regs_err.valid && ni_regs_err.kind == ERR_FIREWALL_WRITE &&
+      write_sent_q[ni_regs_err.axi_id]);
+
+  firewall_refused_unprogrammed :
+  cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+      ni_regs_err.valid && no_region &&
+      (ni_regs_err.kind == ERR_FIREWALL_READ || ni_regs_err.kind == ERR_FIREWALL_WRITE));
+
   // Drain status
   drain_set :
   cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
@@ -121,6 +193,15 @@ module wp_cover_ni_init
       (tile_ni_axi_req.ar_valid || tile_ni_axi_req.aw_valid || ni_tile_axi_rsp.r_valid ||
        ni_tile_axi_rsp.b_valid) ##1 !tile_rst_sync_n);
 
+  // Tile reset with a request held by its regulator, or a write whose data has not started
+  initiator_reset_regulator_held :
+  cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+      tile_rst_sync_n && (reg_wait & ~reg_pass) != '0 ##1 !tile_rst_sync_n);
+
+  initiator_reset_write_without_data :
+  cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
+      tile_rst_sync_n && write_without_data ##1 !tile_rst_sync_n);
+
 endmodule
 
 bind wp_ni_init wp_cover_ni_init u_cover_points (
@@ -130,5 +211,11 @@ bind wp_ni_init wp_cover_ni_init u_cover_points (
     .tile_ni_axi_req   (tile_ni_axi_req),
     .ni_tile_axi_rsp   (ni_tile_axi_rsp),
     .ni_regs_drain_busy(ni_regs_drain_busy),
-    .ni_regs_err       (ni_regs_err)
+    .ni_regs_err       (ni_regs_err),
+    .regs_ni_fw        (regs_ni_fw),
+    .ni_node_req_valid (ni_node_req_valid),
+    .ni_node_req_flit  (ni_node_req_flit),
+    .node_ni_req_ready (node_ni_req_ready),
+    .reg_wait          (reg_wait),
+    .reg_pass          (reg_pass)
 );

@@ -1639,6 +1639,58 @@ void test_drain_status(Harness& h) {
   for (const TxnP& read : slow) check_resp(h, read, kOkay, "slow read across the region write");
 }
 
+// Stall limit 0 turns the fence off. A stopped HBM subordinate then holds its port and its intake
+// for longer than the 20-bit fence counters can count, and the target must stay unfenced and
+// complete every held request once the subordinate resumes.
+void test_target_stall_no_fence(Harness& h) {
+  constexpr uint64_t kCounterRange = uint64_t{1} << 20;
+  constexpr uint64_t kStopCycles = kCounterRange + 30000;
+  constexpr uint64_t kReportEvery = uint64_t{1} << 17;
+  constexpr int kPerNode = 24;
+  bring_up(h);
+  h.reg_write(kRegStallLimit, 0);
+  Rng rng(h.opt.seed);
+  int hbm = h.topo.kind_node(kHbm, 0);
+  uint64_t base = h.topo.target_base(hbm);
+  Subordinate& sub = *h.subordinates[hbm];
+
+  // Stop the subordinate and queue 128-byte reads and writes from every initiator
+  sub.stopped = true;
+  std::vector<TxnP> held;
+  for (int node = 0; node < h.topo.nodes(); ++node) {
+    if (!h.managers[node]) continue;
+    uint32_t size = h.topo.is_narrow(node) ? 3 : 5;
+    uint32_t len = (128u >> size) - 1;
+    for (int index = 0; index < kPerNode; ++index) {
+      uint64_t addr = base + 0x20000 + static_cast<uint64_t>(node) * 0x4000 + index * 0x80;
+      held.push_back(h.make(node, index % 3 == 2, addr, len, size, kIncr, index % 8, 0, rng));
+      h.send(held.back());
+    }
+  }
+  std::printf("target_stall_no_fence: %zu requests queued at the stopped HBM port of node %d\n",
+              held.size(), hbm);
+
+  // Hold the subordinate past the counter range, reading FENCED as it goes
+  uint64_t stop_cycle = h.noc_cycle;
+  while (h.noc_cycle < stop_cycle + kStopCycles) {
+    h.run(kReportEvery);
+    uint32_t fenced = h.reg_read(kRegFencedLo);
+    size_t done = std::count_if(held.begin(), held.end(), [](const TxnP& txn) { return txn->done; });
+    std::printf("target_stall_no_fence: stopped for %llu cycles, FENCED 0x%x, %zu of %zu done\n",
+                static_cast<unsigned long long>(h.noc_cycle - stop_cycle), fenced, done, held.size());
+    h.check(((fenced >> hbm) & 1) == 0, "target fenced with a stall limit of 0");
+    h.check(done == 0, "requests completed while the subordinate was stopped");
+  }
+  h.check(!h.irq(), "irq_error high with the fence off");
+
+  // Resume and check that every held request completes normally
+  sub.stopped = false;
+  h.wait_done(held, 60000, "requests held at the stopped target");
+  for (const TxnP& txn : held) check_resp(h, txn, kOkay, "request held at the stopped target");
+  std::printf("target_stall_no_fence: all %zu requests completed after the subordinate resumed\n",
+              held.size());
+}
+
 struct Case {
   const char* name;
   void (*run)(Harness&);
@@ -1669,6 +1721,7 @@ const Case kCases[] = {
     {"figure_aggressor_regulated", test_figure_aggressor_regulated},
     {"slow_target", test_slow_target},
     {"drain_status", test_drain_status},
+    {"target_stall_no_fence", test_target_stall_no_fence},
 };
 
 }  // namespace

@@ -1763,6 +1763,21 @@ module tb_mesh;
     probe_bypass(0, HOP_LIMIT);
   endtask
 
+  // Case: a granted link left unused because the flit stopped early before its turn. Router 0
+  // sends single flits to node 1, whose ejection is slow, and to the last node of row 1. Those
+  // for row 1 are cut short at router 1 behind the flits for node 1, while router 2 has granted
+  // them its east link toward router 3, where they turn.
+  task automatic run_corner_unused_grant_cut();
+    set_thresholds(NEVER_AGED, NEVER_AGED);
+    hold_ejection(1, VC_BULK_REQ, 12);
+    add_feed(0, VC_BULK_REQ, 1, 2 * MESH_X - 1, 1);
+    run_feeds(800);
+    drain_and_check();
+    expect_seen("grant of a passing top request left unused", seen_unused_grant);
+    expect_seen("unused grant for a flit that turns at its planned stop", seen_unused_grant_turn);
+    probe_bypass(0, MESH_X - 1);
+  endtask
+
   // Case: review S1, the aged top request stopped by its own router, the turning local winner
   // below it not promoted
   task automatic run_s1_top_stopped_local();
@@ -2468,6 +2483,7 @@ module tb_mesh;
       "corner_farther_aged": if (needs_row(4, 1, 3)) run_corner_farther_aged();
       "corner_cut_last_slot": if (needs_row(4, 1, 3)) run_corner_cut_last_slot();
       "corner_unused_grant_turn": if (needs_row(6, 2, 4)) run_corner_unused_grant_turn();
+      "corner_unused_grant_cut": if (needs_row(4, 2, 3)) run_corner_unused_grant_cut();
       "s1_top_stopped_local": if (needs_row(6, 2, 4)) run_s1_top_stopped_local();
       "ce_naive_promotion": if (needs_row(4, 1, 3)) run_ce_naive_promotion();
       "ce_lost_upstream": if (needs_row(6, 1, 3)) run_ce_lost_upstream();

@@ -42,7 +42,7 @@ else
     ce_naive_promotion r2_body_cut pipe_credit_taken pipe_vc_taken pipe_tail_outranked \
     pipe_landing_missing pipe_forecast_lock $(MESH_STARVE_CASES)
   MESH_CASES_row1x4_h1 := $(MESH_STARVE_CASES)
-  MESH_CASES_mesh4x2 := pipe_body_turn
+  MESH_CASES_mesh4x2 := pipe_body_turn corner_unused_grant_cut
   MESH_CASES_mesh6x6 := mesh_6x6_random zero_load_6x6 corner_unused_grant_turn \
     s1_top_stopped_local ce_lost_upstream ce_aged_local_stop ce_token_twice
 endif

@@ -152,6 +152,9 @@ module tb_router;
   bit aged_request[int unsigned];
   bit check_aged;
 
+  // Starvation watchdog limit, raised by the cases with the largest aging threshold
+  int unsigned starve_limit = STARVE_LIMIT;
+
   // Router-like upstream of the directed streams
   flit_rec_t stream_q[NUM_PORTS][NUM_VCS][$];
 
@@ -944,7 +947,7 @@ module tb_router;
     // Starvation watchdog per input VC
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
-        if (order_q[port][channel].size() != 0 && cycle > front_since[port][channel] + STARVE_LIMIT
+        if (order_q[port][channel].size() != 0 && cycle > front_since[port][channel] + starve_limit
             && !starve_reported[port][channel]) begin
           starve_reported[port][channel] = 1'b1;
           fail($sformatf(
@@ -954,7 +957,7 @@ module tb_router;
                ),
                channel,
                order_q[port][channel][0],
-               STARVE_LIMIT
+               starve_limit
                ));
         end
       end
@@ -1722,8 +1725,8 @@ module tb_router;
       fail($sformatf("aged head on west vc%0d was not granted", head_vc));
       return;
     end
-    $display("router_aged_clear: west vc%0d head lost %0d cycles to local vc%0d (threshold %0d, expected %0d), aged request %0b",
-             head_vc, wait_at_grant[head], stream_vc, threshold, expected,
+    $display("%s: west vc%0d head lost %0d cycles to local vc%0d (threshold %0d, expected %0d), aged request %0b",
+             case_name, head_vc, wait_at_grant[head], stream_vc, threshold, expected,
              aged_request.exists(head));
     if (wait_at_grant[head] != expected) begin
       fail($sformatf("west vc%0d head granted after %0d lost cycles, expected %0d", head_vc,
@@ -2011,6 +2014,21 @@ module tb_router;
     final_checks();
   endtask
 
+  // Case: a bulk head held losing to a latency stream for longer than its wait counter can count,
+  // at the largest bulk threshold. It is aged and granted after exactly T(c) + 2 lost cycles
+  // (T(c) + 1 at hop limit 1), as with a small threshold.
+  task automatic run_router_aged_saturate();
+    localparam int unsigned LARGEST_THRESHOLD = 2 ** AGING_W - 1;
+    check_aged = 1'b1;
+    regs_rtr_cfg.aging_threshold[CLASS_LATENCY] = AGING_W'(4);
+    regs_rtr_cfg.aging_threshold[CLASS_BULK] = AGING_W'(LARGEST_THRESHOLD);
+    starve_limit = STARVE_LIMIT + LARGEST_THRESHOLD;
+    for (int unsigned vc = NUM_VCS / 2; vc < NUM_VCS; vc++) begin
+      aged_head_trial(vc, vc - NUM_VCS / 2);
+    end
+    final_checks();
+  endtask
+
   initial begin
     if (!$value$plusargs("case=%s", case_name)) case_name = "router_random";
     $display("%s: hop limit %0d, router %0d at (%0d,%0d)", case_name, HOP_LIMIT, NODE_ID, MY_X,
@@ -2033,6 +2051,7 @@ module tb_router;
       "router_aged_clear": run_router_aged_clear();
       "router_claim_stream": run_router_claim_stream();
       "router_single_flit_pass": run_router_single_flit_pass();
+      "router_aged_saturate": run_router_aged_saturate();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
     if (error_count == 0) begin
