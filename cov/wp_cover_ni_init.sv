@@ -14,6 +14,9 @@ module wp_cover_ni_init
     input logic  [NUM_CLASSES-1:0]   ni_node_req_valid,
     input flit_t [NUM_CLASSES-1:0]   ni_node_req_flit,
     input logic  [NUM_CLASSES-1:0]   node_ni_req_ready,
+    input logic  [NUM_CLASSES-1:0]   node_ni_rsp_valid,
+    input flit_t [NUM_CLASSES-1:0]   node_ni_rsp_flit,
+    input logic  [NUM_CLASSES-1:0]   ni_node_rsp_ready,
     input logic  [NUM_CLASSES-1:0]   reg_wait,
     input logic  [NUM_CLASSES-1:0]   reg_pass
 );
@@ -85,6 +88,39 @@ module wp_cover_ni_init
         aw_ahead_q <= aw_ahead_q - 1'b1;
       end
       if (w_fire) w_open_q <= !tile_ni_axi_req.w.last;
+    end
+  end
+
+  // Keep the targets of the read packets of every ID in injection order. A response head that
+  // matches a later packet than the first one came back ahead of an older read to another target.
+  node_t read_targets[2**INI_ID_W][$];
+  logic read_reversed_q;
+
+  always @(posedge clk_noc or negedge rst_noc_n) begin
+    head_t head;
+    int match;
+    if (!rst_noc_n || !tile_rst_sync_n) begin
+      foreach (read_targets[id]) read_targets[id].delete();
+      read_reversed_q <= 1'b0;
+    end else begin
+      read_reversed_q <= 1'b0;
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        head = payload_to_head(ni_node_req_flit[c].payload);
+        if (ni_node_req_valid[c] && node_ni_req_ready[c] && ni_node_req_flit[c].head &&
+            head.mtype == MSG_RD_REQ) begin
+          read_targets[head.axi_id].push_back(head.dst);
+        end
+        head = payload_to_head(node_ni_rsp_flit[c].payload);
+        if (node_ni_rsp_valid[c] && ni_node_rsp_ready[c] && node_ni_rsp_flit[c].head &&
+            head.mtype == MSG_RD_RSP) begin
+          match = -1;
+          foreach (read_targets[head.axi_id][index]) begin
+            if (match < 0 && read_targets[head.axi_id][index] == head.src) match = index;
+          end
+          if (match > 0) read_reversed_q <= 1'b1;
+          if (match >= 0) read_targets[head.axi_id].delete(match);
+        end
+      end
     end
   end
 
@@ -178,6 +214,10 @@ module wp_cover_ni_init
       ni_regs_err.valid && no_region &&
       (ni_regs_err.kind == ERR_FIREWALL_READ || ni_regs_err.kind == ERR_FIREWALL_WRITE));
 
+  // Same-ID read data from a target ahead of an older read to another target
+  same_id_read_reversed :
+  cover property (@(posedge clk_noc) disable iff (!rst_noc_n) read_reversed_q);
+
   // Drain status
   drain_set :
   cover property (@(posedge clk_noc) disable iff (!rst_noc_n)
@@ -216,6 +256,9 @@ bind wp_ni_init wp_cover_ni_init u_cover_points (
     .ni_node_req_valid (ni_node_req_valid),
     .ni_node_req_flit  (ni_node_req_flit),
     .node_ni_req_ready (node_ni_req_ready),
+    .node_ni_rsp_valid (node_ni_rsp_valid),
+    .node_ni_rsp_flit  (node_ni_rsp_flit),
+    .ni_node_rsp_ready (ni_node_rsp_ready),
     .reg_wait          (reg_wait),
     .reg_pass          (reg_pass)
 );

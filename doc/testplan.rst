@@ -321,6 +321,15 @@ Cases
        traffic while a region is written. DRAIN must be set for each of those
        initiators until its held read completes and clear afterwards.
      - Drain status of the firewall
+   * - ``target_stall_no_fence``
+     - 2x2
+     - STALL_LIMIT is 0 and the HBM subordinate stops accepting while every
+       initiator queues 24 reads and writes of 128 bytes to it. For 2^20 plus
+       30,000 network cycles, longer than the 20-bit fence counters can
+       count, nothing may complete, FENCED must read 0 and ``irq_error`` must
+       stay low. The subordinate then resumes and every request must complete
+       with OKAY and the model's data.
+     - A stall limit of 0 disables the fence
    * - ``same_id_reverse_hbm``
      - 6x6
      - Same-ID reads to two HBM ports, the first 300 cycles slower, so the
@@ -431,18 +440,27 @@ Cover points
 each SVA ``cover`` property that stands for it was hit and each case named for
 it passed, both in the coverage run. An unreached row fails the target. The
 properties are bound into the initiator and target interfaces, the regulators,
-the register block and the router, so the unit testbenches count as well as
-the harness. They observe the AXI port of the initiator interface (burst kind,
-size, alignment, length, strobes, response codes), the error events, the drain
-status, the fence state, the regulator settings while a packet is offered, the
-error log and the interrupt. ``cov/cover_points.tsv`` maps each row to its
+the register block, the router and the clock-crossing FIFOs, so the unit and
+mesh testbenches count as well as the harness. They observe the AXI ports of
+both interfaces (burst kind, size, alignment, length, strobes, response codes,
+AxQOS), the error events, the drain status, the fence state, the regulator
+settings while a packet is offered, the error log, the interrupt, the FIFO
+resets and pointers, and the setup requests, landings, credits, hints and
+candidates of every router. ``cov/cover_points.tsv`` maps each row to its
 properties and cases.
 
-Where the ports show only part of a row (same-ID order, which write chunk the
-firewall stopped, a failed exclusive write), the row also needs its case. The
-6x6 cases do not run under coverage, so the reverse-order row is carried by
-the initiator unit case ``ni_init_same_id_reverse`` and the intake-fence row
-by its cover property alone.
+Where the ports or the router show only part of a row (same-ID order, which
+write chunk the firewall stopped, a failed exclusive write, the issue order of
+same-ID requests), the row also needs its case. The 6x6 cases do not run under
+coverage, so the reverse-order row is carried by the initiator unit case
+``ni_init_same_id_reverse``, the intake-fence row by its cover property alone,
+and the unused grant at a turn by ``corner_unused_grant_cut`` on the 4x2 mesh.
+
+Every corner case of the requirements and every high-severity finding of the
+design review document has a row. The timing findings R9, S6 and P1 share one
+row, the landing of a flit that crossed the hop limit of links in one cycle,
+which is the path their timing runs measure. The timing itself is not a
+coverage matter.
 
 .. list-table::
    :header-rows: 1
@@ -473,7 +491,7 @@ by its cover property alone.
        it
      - ``reset_noc_idle``, ``reset_noc_tiles_traffic``,
        ``reset_tile_initiator``, ``reset_tile_target``
-   * - Target fenced and cleared
+   * - Target fenced and cleared, the stalled subordinate of review S3
      - ``target_fence``
    * - Target fenced by the intake condition while it still makes progress
      - ``slow_target``
@@ -482,14 +500,70 @@ by its cover property alone.
      - ``regulator_modes``
    * - Regulator bucket filled by ENABLE after a network reset
      - ``regulator_reset``
-   * - Same-ID responses from two targets in reverse order
-     - ``same_id_reverse_hbm``
+   * - Same-ID reads to two HBM ports that return in reverse order
+     - ``same_id_reverse_hbm``, ``ni_init_same_id_reverse``
    * - Error log overflow and clear, interrupt enables
      - ``decode_error_order``, ``registers``
-   * - Two setup requests from different distances, the farther one aged
+   * - Two setup requests from different distances, the farther one aged and
+       carried on the link
      - ``corner_farther_aged`` (mesh testbench)
-   * - A bypass cut short onto the last free landing slot
+   * - A bypass cut short onto the last free landing slot, which leaves its
+       VC full
      - ``corner_cut_last_slot`` (mesh testbench)
+   * - A granted link left unused because the flit stopped early, the flit's
+       planned stop being its turn
+     - ``corner_unused_grant_cut`` (mesh testbench, 4x2)
+   * - A firewall violation in the middle of a write burst, after an earlier
+       chunk of the same ID was sent (review R6)
+     - ``firewall_write_midburst``
+   * - Review R1: the last credit of an output VC spent, and the candidate for
+       it in the next setup cycle refused
+     - ``router_last_credit``
+   * - Review R2: a body flit cut short at a router its head passed
+     - ``r2_body_cut``
+   * - Review R3: one VC carrying a flit on a mesh link in eight cycles in a
+       row
+     - ``chain_stream``, ``router_stream``
+   * - Review R4: a non-aged bulk front flit kept out of allocation by a
+       latency hint
+     - ``ce_lost_upstream`` (1x6 row)
+   * - Review R5: a tile reset with a request held by its regulator, and with
+       an accepted write whose W beats have not started
+     - ``ni_init_tile_reset``, ``reset_tile_initiator``
+   * - Review R7: one side of a crossing FIFO reset alone after its pointer
+       has moved, for either side
+     - ``reset_noc_idle``, ``reset_noc_tiles_traffic``
+   * - Reviews R9, S6 and P1: a flit landing the hop limit of links from its
+       source router in one cycle
+     - ``row_random`` (1x6 row at hop limit 3)
+   * - Review S1: a top request that reached its router and cannot pass, with
+       the local winner below it not promoted and the link idle
+     - ``ce_naive_promotion``
+   * - Review S2: a reset of one FIFO side while the other side runs
+     - ``fifo_stale_pointer_push_reset``, ``fifo_stale_pointer_pop_reset``
+   * - Review S4: an access refused by the firewall while no region is
+       enabled
+     - ``reset_noc_idle``
+   * - Review S5: a latency-class read issued, with AxQOS bit 3, while a bulk
+       request waits
+     - ``ni_targ_isolation``
+   * - Review T1: same-ID requests of rising urgency issued in arrival order
+     - ``ni_targ_urgency``, ``regulator_same_id_order``
+   * - Review T2: time in the mesh not counted by the fence
+     - ``ni_targ_fence_age``, ``ni_targ_fence_age_limit``
+   * - Review T3: a W beat with zero strobes issued after the fence
+     - ``ni_targ_fence_wstall``
+   * - Review T4: a bulk flit aged in the cycle after a hint kept it out
+     - ``ce_lost_upstream`` (1x6 row)
+   * - Review P2: a passing flit taking the last credit, and the local
+       candidate for it refused in the next setup cycle
+     - ``pipe_credit_taken``, ``pipe_vc_taken``
+   * - Review P3: a body flit cut short where its head passed, with the head
+       turning further on
+     - ``pipe_body_turn``
+   * - The router's wait counter and both fence counters of the target
+       interface held at their largest value
+     - ``router_aged_saturate``, ``target_stall_no_fence``
 
 Router and mesh testbenches
 ---------------------------
@@ -592,6 +666,13 @@ and random destination bits with a body flit.
      - The same with single-flit packets, requested in exactly the cycles in
        which a credit of the output VC comes back one at a time. The head
        must age in at least one of two phases per VC and then loses no claim.
+   * - ``router_aged_saturate``
+     - one router
+     - With a bulk aging threshold of 1,023, the largest the field holds, a
+       head on each bulk VC loses to a latency stream on its output for longer
+       than its wait counter can count. It is granted after exactly
+       ``T(c) + 2`` lost cycles (``T(c) + 1`` at hop limit 1) with an aged
+       request, as with a small threshold.
    * - ``row_random``, ``mesh_2x2_random``, ``mesh_6x6_random``
      - 1x4, 1x6 at hop limit 3, 2x2, 6x6
      - Random traffic with random ejection backpressure. All checks above.
@@ -613,6 +694,13 @@ and random destination bits with a body flit.
        ``corner_unused_grant_turn``
      - 1x4, 6x6
      - The bypass corner cases of the requirements are reached.
+   * - ``corner_unused_grant_cut``
+     - 4x2
+     - Router 0 sends single flits to node 1, whose ejection is slow, and to
+       the last node of row 1. Flits for row 1 are cut short at router 1
+       behind those for node 1, while router 2 has granted them its east link
+       toward router 3, where they turn. The case fails when no such grant is
+       left unused.
    * - ``s1_top_stopped_local``, ``r2_body_cut``
      - 6x6, 1x4
      - Cases of the design review are reached.
@@ -819,8 +907,9 @@ Not yet covered
 The bypass corner cases of the requirements (two setup requests from different
 distances with the farther one aged, a granted link left unused after an early
 stop at a turn, a bypass cut short onto the last free landing slot) are not
-visible at the ports. They belong to the router and mesh testbenches and the
-proofs, and the top-level cases only exercise them as random traffic.
+visible at the ports. They belong to the router and mesh testbenches, the
+router's cover points and the proofs, and the top-level cases only exercise
+them as random traffic.
 
 Urgency is not visible at the ports. The cases check only its effect on the
 hotspot share and the isolation figures.
