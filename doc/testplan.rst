@@ -529,7 +529,8 @@ coverage matter.
      - ``ce_lost_upstream`` (1x6 row)
    * - Review R5: a tile reset with a request held by its regulator, and with
        an accepted write whose W beats have not started
-     - ``ni_init_tile_reset``, ``reset_tile_initiator``
+     - ``ni_init_tile_reset``, ``ni_init_reg_tile_reset``,
+       ``reset_tile_initiator``
    * - Review R7: one side of a crossing FIFO reset alone after its pointer
        has moved, for either side
      - ``reset_noc_idle``, ``reset_noc_tiles_traffic``
@@ -985,7 +986,7 @@ figures are printed with and without the exclusions. The entries are:
 Results
 ~~~~~~~
 
-Results of ``make coverage`` (``JOBS=8``, clean clone) at seed 1 on the default build:
+Results of ``make coverage`` (``JOBS=2``) at seed 1 on the default build:
 
 .. list-table::
    :header-rows: 1
@@ -1001,8 +1002,8 @@ Results of ``make coverage`` (``JOBS=8``, clean clone) at seed 1 on the default 
      - 30 / 30 (100.0%)
      - 30 / 30 (100.0%)
    * - ``common``
-     - 50 / 50 (100.0%)
-     - 50 / 50 (100.0%)
+     - 51 / 51 (100.0%)
+     - 51 / 51 (100.0%)
      - 25 / 25 (100.0%)
      - 25 / 25 (100.0%)
    * - ``dwc``
@@ -1013,51 +1014,47 @@ Results of ``make coverage`` (``JOBS=8``, clean clone) at seed 1 on the default 
    * - ``ni``
      - 1254 / 1256 (99.8%)
      - 1253 / 1253 (100.0%)
-     - 425 / 429 (99.1%)
-     - 424 / 426 (99.5%)
+     - 427 / 429 (99.5%)
+     - 426 / 426 (100.0%)
    * - ``packages``
-     - 12 / 119 (10.1%)
-     - 12 / 12 (100.0%)
-     - 4 / 36 (11.1%)
-     - 4 / 4 (100.0%)
+     - 12 / 128 (9.4%)
+     - 12 / 21 (57.1%)
+     - 4 / 38 (10.5%)
+     - 4 / 6 (66.7%)
    * - ``regs``
      - 220 / 220 (100.0%)
      - 220 / 220 (100.0%)
      - 102 / 102 (100.0%)
      - 102 / 102 (100.0%)
    * - ``router``
-     - 652 / 673 (96.9%)
-     - 652 / 654 (99.7%)
-     - 140 / 149 (94.0%)
-     - 140 / 143 (97.9%)
+     - 669 / 688 (97.2%)
+     - 669 / 669 (100.0%)
+     - 143 / 149 (96.0%)
+     - 143 / 143 (100.0%)
    * - ``top``
      - 26 / 26 (100.0%)
      - 26 / 26 (100.0%)
      - 11 / 11 (100.0%)
      - 11 / 11 (100.0%)
    * - Total
-     - 2383 / 2513 (94.8%)
-     - 2382 / 2384 (99.9%)
-     - 775 / 820 (94.5%)
-     - 774 / 779 (99.4%)
+     - 2401 / 2538 (94.6%)
+     - 2400 / 2409 (99.6%)
+     - 780 / 822 (94.9%)
+     - 779 / 781 (99.7%)
 
-Every cover point was reached. Three unhit branch arms are the implied
-``else`` of saturating counters: the two stall counters of the target fence
-and the wait counter of router aging. The fence counters saturate only after
-about a million cycles of stall with a stall limit of 0, which takes the
-target interface testbench several minutes, and the aging counter only after
-1,023 eligible cycles lost in a row, which no router or mesh case produces.
-The other two unhit arms of the table were the early return of the
-round-robin function of the allocator and of the tiered arbiter, which the
-report gave as never taken although the rotation depends on it. The round-robin
-pick is now one package function without an early return.
-Verilator placed the branch counter of that return after the jump it emits for
-it and then dropped the counter, so the arm read as never taken. The table
-above was measured before that change. In the run of the final RTL
-(``make coverage``, 99.6% of lines and 99.4% of branch arms with exclusions)
-the package function itself shows as unhit, because Verilator inlines every
-call and keeps no line point of its body, like the package functions that the
-exclusions list. It has no exclusion row and stays in the count.
+All 38 cover points were reached. The only unhit lines and branch arms after
+the exclusions are the body of the round-robin package function of the
+allocator and the tiered arbiter. Verilator inlines every call and keeps no
+line point of the body, like the package functions that the exclusions list,
+but it has no exclusion row and stays in the count.
+
+The implied ``else`` arms of the saturating counters are reached by two cases.
+``router_aged_saturate`` keeps a bulk head losing for 1,024 eligible cycles in
+a row at a bulk threshold of 1,023, so the 10-bit wait counter stays at its
+largest value in its last lost cycle. ``target_stall_no_fence`` holds the
+target interface with work for its subordinate and a head at its intake for
+about 1.18 million network cycles, more than the 1,048,575 that the 20-bit
+no-progress and intake counters take to saturate. It takes about 500 s under coverage.
 
 The cases ``ni_init_tile_reset_orphan`` and ``ni_targ_fence_clear_wstall``
 reach the orphaned response slots of the reorder buffer and the strobe discard
@@ -1066,8 +1063,12 @@ of writes still queued when a fence is cleared, which no other case reached.
 Run time
 ~~~~~~~~
 
-On two cores (``JOBS=2``, one job at a time) on a shared, loaded machine, the
-run took 1189 s with part of the objects in the compiler cache, and takes
+The run of the results above took 5,111 s at ``JOBS=2`` on a machine that
+other builds kept at a load of 25 to 50 on eight cores. Its 2x2 harness job
+took 1,270 s, of which about 500 s is ``target_stall_no_fence``.
+
+Before the two saturation cases, on two cores (``JOBS=2``, one job at a time)
+on a shared, loaded machine, the run took 1189 s with part of the objects in the compiler cache, and takes
 about 27 minutes from an empty cache. The longest jobs are the 2x2 harness
 (184 s, 233 s from an empty cache), the target interface testbench (232 s,
 most of it simulation) and the four mesh variants of the default build (108 to

@@ -127,7 +127,7 @@ These work and are tested in `make test`:
 | Setup path across three links, before the injection-time tier | no negative slack | -372 ps (-539 ps across four) | | `make synth-bypass` |
 | Nodes, synthesized and sized | no negative slack | compute +133 ps; HBM +244 ps, host +244 ps, peripheral +213 ps with the earlier credit budget (111 ps less at the current one) | | `make synth` |
 | Whole 6x6 mesh, sum of the blocks | | about 17.8 million cells with the current router (`make synth-router`) and the node and register blocks of `make synth` | | `make synth` |
-| RTL line and branch coverage, unit, mesh and 2x2 top-level tests, with the exclusions of `cov/exclusions.tsv` | 90% | 99.6% lines (94.6% without exclusions), 99.4% branch arms (94.5% without), 18 of 18 cover points | | `make coverage` |
+| RTL line and branch coverage, unit, mesh and 2x2 top-level tests, with the exclusions of `cov/exclusions.tsv` | 90% | 99.6% lines (94.6% without exclusions), 99.7% branch arms (94.9% without), 38 of 38 cover points | | `make coverage` |
 | Per-landing `.ci/run` on 8 cores, clean clone | about 30 minutes | about 47 minutes: lint, test and elab 1,738 s, then coverage (824 s) beside formal-ci | | `.ci/run` |
 
 ## Known issues
@@ -145,7 +145,8 @@ Each line is a failing test, a missed target or a feature not built yet.
 - The Murphi bypass model checks its allocation forecast rule without the front condition that the RTL applies, and the registered front bit of the allocator is compared with the allocator's own front check only by a simulation run outside the testbench (design review, sixth review).
 - A held regulator class can still stall the other class through the port's shared W order and tables, as the interface specification states.
 - Mutants: rows 45 and 47 are waived as equivalent without an eqy proof.
-- `make coverage` does not build the 6x6 harness, so the 6x6 top-level and mesh cases are not counted, and it measures line and branch coverage only. Three implied else arms of saturating counters (the two fence stall counters of the target interface and the router's aging counter) are not reached.
+- `make coverage` does not build the 6x6 harness, so the 6x6 top-level and mesh cases are not counted, and it measures line and branch coverage only. The cover point of review R9, S6 and P1 (a flit landing the hop limit of links away) is therefore reached only on the 1x6 row at hop limit 3, never over four links.
+- The cover points of review findings T1 and T2 rest on their unit and top-level cases alone, without a cover property, because the issue order of same-ID requests and the wait of a request at the intake are internal to the target interface's command queues.
 - The flat latch, loop and net check of `make elab` runs on the 2x2 mesh, which holds every module and node kind. On the 6x6 mesh Yosys reads and elaborates the whole design, but the flat check did not finish within 20 minutes.
 - A per-landing CI run takes about 47 minutes on 8 cores, above the half-hour aim for a CI with coverage and formal. The tests with lint and elaboration beside them take 29 minutes (1,738 s), mostly the two 6x6 harness builds and figure runs, and `make coverage formal-ci` after them about 18 minutes, mostly the two head-of-line proofs of 15 minutes each (914 s for the 1x4 row).
 - At peripheral nodes the width converter keeps at most four reads and four writes outstanding per direction, and a FIXED read wider than 8 bytes waits until no other read is outstanding.
