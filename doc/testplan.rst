@@ -321,6 +321,15 @@ Cases
        traffic while a region is written. DRAIN must be set for each of those
        initiators until its held read completes and clear afterwards.
      - Drain status of the firewall
+   * - ``target_stall_no_fence``
+     - 2x2
+     - STALL_LIMIT is 0 and the HBM subordinate stops accepting while every
+       initiator queues 24 reads and writes of 128 bytes to it. For 2^20 plus
+       30,000 network cycles, longer than the 20-bit fence counters can
+       count, nothing may complete, FENCED must read 0 and ``irq_error`` must
+       stay low. The subordinate then resumes and every request must complete
+       with OKAY and the model's data.
+     - A stall limit of 0 disables the fence
    * - ``same_id_reverse_hbm``
      - 6x6
      - Same-ID reads to two HBM ports, the first 300 cycles slower, so the
@@ -431,18 +440,27 @@ Cover points
 each SVA ``cover`` property that stands for it was hit and each case named for
 it passed, both in the coverage run. An unreached row fails the target. The
 properties are bound into the initiator and target interfaces, the regulators,
-the register block and the router, so the unit testbenches count as well as
-the harness. They observe the AXI port of the initiator interface (burst kind,
-size, alignment, length, strobes, response codes), the error events, the drain
-status, the fence state, the regulator settings while a packet is offered, the
-error log and the interrupt. ``cov/cover_points.tsv`` maps each row to its
+the register block, the router and the clock-crossing FIFOs, so the unit and
+mesh testbenches count as well as the harness. They observe the AXI ports of
+both interfaces (burst kind, size, alignment, length, strobes, response codes,
+AxQOS), the error events, the drain status, the fence state, the regulator
+settings while a packet is offered, the error log, the interrupt, the FIFO
+resets and pointers, and the setup requests, landings, credits, hints and
+candidates of every router. ``cov/cover_points.tsv`` maps each row to its
 properties and cases.
 
-Where the ports show only part of a row (same-ID order, which write chunk the
-firewall stopped, a failed exclusive write), the row also needs its case. The
-6x6 cases do not run under coverage, so the reverse-order row is carried by
-the initiator unit case ``ni_init_same_id_reverse`` and the intake-fence row
-by its cover property alone.
+Where the ports or the router show only part of a row (same-ID order, which
+write chunk the firewall stopped, a failed exclusive write, the issue order of
+same-ID requests), the row also needs its case. The 6x6 cases do not run under
+coverage, so the reverse-order row is carried by the initiator unit case
+``ni_init_same_id_reverse``, the intake-fence row by its cover property alone,
+and the unused grant at a turn by ``corner_unused_grant_cut`` on the 4x2 mesh.
+
+Every corner case of the requirements and every high-severity finding of the
+design review document has a row. The timing findings R9, S6 and P1 share one
+row, the landing of a flit that crossed the hop limit of links in one cycle,
+which is the path their timing runs measure. The timing itself is not a
+coverage matter.
 
 .. list-table::
    :header-rows: 1
@@ -473,7 +491,7 @@ by its cover property alone.
        it
      - ``reset_noc_idle``, ``reset_noc_tiles_traffic``,
        ``reset_tile_initiator``, ``reset_tile_target``
-   * - Target fenced and cleared
+   * - Target fenced and cleared, the stalled subordinate of review S3
      - ``target_fence``
    * - Target fenced by the intake condition while it still makes progress
      - ``slow_target``
@@ -482,14 +500,71 @@ by its cover property alone.
      - ``regulator_modes``
    * - Regulator bucket filled by ENABLE after a network reset
      - ``regulator_reset``
-   * - Same-ID responses from two targets in reverse order
-     - ``same_id_reverse_hbm``
+   * - Same-ID reads to two HBM ports that return in reverse order
+     - ``same_id_reverse_hbm``, ``ni_init_same_id_reverse``
    * - Error log overflow and clear, interrupt enables
      - ``decode_error_order``, ``registers``
-   * - Two setup requests from different distances, the farther one aged
+   * - Two setup requests from different distances, the farther one aged and
+       carried on the link
      - ``corner_farther_aged`` (mesh testbench)
-   * - A bypass cut short onto the last free landing slot
+   * - A bypass cut short onto the last free landing slot, which leaves its
+       VC full
      - ``corner_cut_last_slot`` (mesh testbench)
+   * - A granted link left unused because the flit stopped early, the flit's
+       planned stop being its turn
+     - ``corner_unused_grant_cut`` (mesh testbench, 4x2)
+   * - A firewall violation in the middle of a write burst, after an earlier
+       chunk of the same ID was sent (review R6)
+     - ``firewall_write_midburst``
+   * - Review R1: the last credit of an output VC spent, and the candidate for
+       it in the next setup cycle refused
+     - ``router_last_credit``
+   * - Review R2: a body flit cut short at a router its head passed
+     - ``r2_body_cut``
+   * - Review R3: one VC carrying a flit on a mesh link in eight cycles in a
+       row
+     - ``chain_stream``, ``router_stream``
+   * - Review R4: a non-aged bulk front flit kept out of allocation by a
+       latency hint
+     - ``ce_lost_upstream`` (1x6 row)
+   * - Review R5: a tile reset with a request held by its regulator, and with
+       an accepted write whose W beats have not started
+     - ``ni_init_tile_reset``, ``ni_init_reg_tile_reset``,
+       ``reset_tile_initiator``
+   * - Review R7: one side of a crossing FIFO reset alone after its pointer
+       has moved, for either side
+     - ``reset_noc_idle``, ``reset_noc_tiles_traffic``
+   * - Reviews R9, S6 and P1: a flit landing the hop limit of links from its
+       source router in one cycle
+     - ``row_random`` (1x6 row at hop limit 3)
+   * - Review S1: a top request that reached its router and cannot pass, with
+       the local winner below it not promoted and the link idle
+     - ``ce_naive_promotion``
+   * - Review S2: a reset of one FIFO side while the other side runs
+     - ``fifo_stale_pointer_push_reset``, ``fifo_stale_pointer_pop_reset``
+   * - Review S4: an access refused by the firewall while no region is
+       enabled
+     - ``reset_noc_idle``
+   * - Review S5: a latency-class read issued, with AxQOS bit 3, while a bulk
+       request waits
+     - ``ni_targ_isolation``
+   * - Review T1: same-ID requests of rising urgency issued in arrival order
+     - ``ni_targ_urgency``, ``regulator_same_id_order``
+   * - Review T2: time in the mesh not counted by the fence
+     - ``ni_targ_fence_age``, ``ni_targ_fence_age_limit``
+   * - Review T3: a W beat with zero strobes issued after the fence
+     - ``ni_targ_fence_wstall``
+   * - Review T4: a bulk flit aged in the cycle after a hint kept it out
+     - ``ce_lost_upstream`` (1x6 row)
+   * - Review P2: a passing flit taking the last credit, and the local
+       candidate for it refused in the next setup cycle
+     - ``pipe_credit_taken``, ``pipe_vc_taken``
+   * - Review P3: a body flit cut short where its head passed, with the head
+       turning further on
+     - ``pipe_body_turn``
+   * - The router's wait counter and both fence counters of the target
+       interface held at their largest value
+     - ``router_aged_saturate``, ``target_stall_no_fence``
 
 Router and mesh testbenches
 ---------------------------
@@ -592,6 +667,13 @@ and random destination bits with a body flit.
      - The same with single-flit packets, requested in exactly the cycles in
        which a credit of the output VC comes back one at a time. The head
        must age in at least one of two phases per VC and then loses no claim.
+   * - ``router_aged_saturate``
+     - one router
+     - With a bulk aging threshold of 1,023, the largest the field holds, a
+       head on each bulk VC loses to a latency stream on its output for longer
+       than its wait counter can count. It is granted after exactly
+       ``T(c) + 2`` lost cycles (``T(c) + 1`` at hop limit 1) with an aged
+       request, as with a small threshold.
    * - ``row_random``, ``mesh_2x2_random``, ``mesh_6x6_random``
      - 1x4, 1x6 at hop limit 3, 2x2, 6x6
      - Random traffic with random ejection backpressure. All checks above.
@@ -613,6 +695,13 @@ and random destination bits with a body flit.
        ``corner_unused_grant_turn``
      - 1x4, 6x6
      - The bypass corner cases of the requirements are reached.
+   * - ``corner_unused_grant_cut``
+     - 4x2
+     - Router 0 sends single flits to node 1, whose ejection is slow, and to
+       the last node of row 1. Flits for row 1 are cut short at router 1
+       behind those for node 1, while router 2 has granted them its east link
+       toward router 3, where they turn. The case fails when no such grant is
+       left unused.
    * - ``s1_top_stopped_local``, ``r2_body_cut``
      - 6x6, 1x4
      - Cases of the design review are reached.
@@ -819,8 +908,9 @@ Not yet covered
 The bypass corner cases of the requirements (two setup requests from different
 distances with the farther one aged, a granted link left unused after an early
 stop at a turn, a bypass cut short onto the last free landing slot) are not
-visible at the ports. They belong to the router and mesh testbenches and the
-proofs, and the top-level cases only exercise them as random traffic.
+visible at the ports. They belong to the router and mesh testbenches, the
+router's cover points and the proofs, and the top-level cases only exercise
+them as random traffic.
 
 Urgency is not visible at the ports. The cases check only its effect on the
 hotspot share and the isolation figures.
@@ -896,7 +986,7 @@ figures are printed with and without the exclusions. The entries are:
 Results
 ~~~~~~~
 
-Results of ``make coverage`` (``JOBS=8``, clean clone) at seed 1 on the default build:
+Results of ``make coverage`` (``JOBS=2``) at seed 1 on the default build:
 
 .. list-table::
    :header-rows: 1
@@ -912,8 +1002,8 @@ Results of ``make coverage`` (``JOBS=8``, clean clone) at seed 1 on the default 
      - 30 / 30 (100.0%)
      - 30 / 30 (100.0%)
    * - ``common``
-     - 50 / 50 (100.0%)
-     - 50 / 50 (100.0%)
+     - 51 / 51 (100.0%)
+     - 51 / 51 (100.0%)
      - 25 / 25 (100.0%)
      - 25 / 25 (100.0%)
    * - ``dwc``
@@ -924,51 +1014,47 @@ Results of ``make coverage`` (``JOBS=8``, clean clone) at seed 1 on the default 
    * - ``ni``
      - 1254 / 1256 (99.8%)
      - 1253 / 1253 (100.0%)
-     - 425 / 429 (99.1%)
-     - 424 / 426 (99.5%)
+     - 427 / 429 (99.5%)
+     - 426 / 426 (100.0%)
    * - ``packages``
-     - 12 / 119 (10.1%)
-     - 12 / 12 (100.0%)
-     - 4 / 36 (11.1%)
-     - 4 / 4 (100.0%)
+     - 12 / 128 (9.4%)
+     - 12 / 21 (57.1%)
+     - 4 / 38 (10.5%)
+     - 4 / 6 (66.7%)
    * - ``regs``
      - 220 / 220 (100.0%)
      - 220 / 220 (100.0%)
      - 102 / 102 (100.0%)
      - 102 / 102 (100.0%)
    * - ``router``
-     - 652 / 673 (96.9%)
-     - 652 / 654 (99.7%)
-     - 140 / 149 (94.0%)
-     - 140 / 143 (97.9%)
+     - 669 / 688 (97.2%)
+     - 669 / 669 (100.0%)
+     - 143 / 149 (96.0%)
+     - 143 / 143 (100.0%)
    * - ``top``
      - 26 / 26 (100.0%)
      - 26 / 26 (100.0%)
      - 11 / 11 (100.0%)
      - 11 / 11 (100.0%)
    * - Total
-     - 2383 / 2513 (94.8%)
-     - 2382 / 2384 (99.9%)
-     - 775 / 820 (94.5%)
-     - 774 / 779 (99.4%)
+     - 2401 / 2538 (94.6%)
+     - 2400 / 2409 (99.6%)
+     - 780 / 822 (94.9%)
+     - 779 / 781 (99.7%)
 
-Every cover point was reached. Three unhit branch arms are the implied
-``else`` of saturating counters: the two stall counters of the target fence
-and the wait counter of router aging. The fence counters saturate only after
-about a million cycles of stall with a stall limit of 0, which takes the
-target interface testbench several minutes, and the aging counter only after
-1,023 eligible cycles lost in a row, which no router or mesh case produces.
-The other two unhit arms of the table were the early return of the
-round-robin function of the allocator and of the tiered arbiter, which the
-report gave as never taken although the rotation depends on it. The round-robin
-pick is now one package function without an early return.
-Verilator placed the branch counter of that return after the jump it emits for
-it and then dropped the counter, so the arm read as never taken. The table
-above was measured before that change. In the run of the final RTL
-(``make coverage``, 99.6% of lines and 99.4% of branch arms with exclusions)
-the package function itself shows as unhit, because Verilator inlines every
-call and keeps no line point of its body, like the package functions that the
-exclusions list. It has no exclusion row and stays in the count.
+All 38 cover points were reached. The only unhit lines and branch arms after
+the exclusions are the body of the round-robin package function of the
+allocator and the tiered arbiter. Verilator inlines every call and keeps no
+line point of the body, like the package functions that the exclusions list,
+but it has no exclusion row and stays in the count.
+
+The implied ``else`` arms of the saturating counters are reached by two cases.
+``router_aged_saturate`` keeps a bulk head losing for 1,024 eligible cycles in
+a row at a bulk threshold of 1,023, so the 10-bit wait counter stays at its
+largest value in its last lost cycle. ``target_stall_no_fence`` holds the
+target interface with work for its subordinate and a head at its intake for
+about 1.18 million network cycles, more than the 1,048,575 that the 20-bit
+no-progress and intake counters take to saturate. It takes about 500 s under coverage.
 
 The cases ``ni_init_tile_reset_orphan`` and ``ni_targ_fence_clear_wstall``
 reach the orphaned response slots of the reorder buffer and the strobe discard
@@ -977,8 +1063,12 @@ of writes still queued when a fence is cleared, which no other case reached.
 Run time
 ~~~~~~~~
 
-On two cores (``JOBS=2``, one job at a time) on a shared, loaded machine, the
-run took 1189 s with part of the objects in the compiler cache, and takes
+The run of the results above took 5,111 s at ``JOBS=2`` on a machine that
+other builds kept at a load of 25 to 50 on eight cores. Its 2x2 harness job
+took 1,270 s, of which about 500 s is ``target_stall_no_fence``.
+
+Before the two saturation cases, on two cores (``JOBS=2``, one job at a time)
+on a shared, loaded machine, the run took 1189 s with part of the objects in the compiler cache, and takes
 about 27 minutes from an empty cache. The longest jobs are the 2x2 harness
 (184 s, 233 s from an empty cache), the target interface testbench (232 s,
 most of it simulation) and the four mesh variants of the default build (108 to

@@ -133,7 +133,7 @@ These work and are tested in `make test`:
 | Setup path across three links, before the injection-time tier | no negative slack | -372 ps (-539 ps across four) | | `make synth-bypass` |
 | Nodes, synthesized and sized | no negative slack | compute +133 ps; HBM +133 ps with its response buffers in RAM macros (156,284 cells); host +244 ps, peripheral +213 ps with the earlier credit budget (111 ps less at the current one) | | `make synth`, `make synth-node_hbm` |
 | Whole 6x6 mesh, sum of the blocks | | about 17.8 million cells with the current router (`make synth-router`) and the node and register blocks of `make synth` | | `make synth` |
-| RTL line and branch coverage, with the exclusions of `cov/exclusions.tsv` | 90% | 99.6% lines (94.6% without exclusions), 99.4% branch arms (94.5% without), 18 of 18 cover points, measured on the unit, mesh and 2x2 top-level tests before the 6x6 and minimum-build runs were counted | | `make coverage` |
+| RTL line and branch coverage, unit, mesh and 2x2 top-level tests, with the exclusions of `cov/exclusions.tsv` | 90% | 99.6% lines (94.6% without exclusions), 99.7% branch arms (94.9% without), 38 of 38 cover points | | `make coverage` |
 | Per-landing `.ci/run` on 8 cores, clean clone | about 30 minutes | to be measured by the next clean run (47 minutes before coverage was taken from the test runs) | | `.ci/run` |
 | Per-landing `.ci/run` on 2 cores | under 90 minutes | not measured, estimated at 85 to 115 minutes | | processor time of the parts, below |
 
@@ -168,6 +168,7 @@ Each line is a failing test, a missed target or a feature not built yet.
 - One traffic class on its own sends reads of one chunk at one request every second cycle (32 in 62 cycles in the throughput case of `make test-ni_init`), because a chunk walk starts a new read only once its class's chunk queue is empty. The rule keeps the unsent chunks of a class to one read, so the other class can always gather the slots of its largest read. Both classes together send one request per cycle.
 - Mutants: rows 45 and 47 are waived as equivalent without an eqy proof.
 - `make coverage` measures line and branch coverage only. Three implied else arms of saturating counters (the two fence stall counters of the target interface and the router's aging counter) are not reached.
+- The cover points of review findings T1 and T2 rest on their unit and top-level cases alone, without a cover property, because the issue order of same-ID requests and the wait of a request at the intake are internal to the target interface's command queues.
 - The flat latch, loop and net check of `make elab` runs on the 2x2 mesh, which holds every module and node kind. On the 6x6 mesh Yosys reads and elaborates the whole design, but the flat check did not finish within 20 minutes.
 - The head-of-line proof on the 2x2 mesh at hop limit 1 (`hol_mesh2x2_hop1`, 936 s in its last proved run, and one later run stopped at 1,500 s without a verdict) left the per-landing CI to save time and runs in `make formal` only. In its place `make formal-ci` proves no flit at a full buffer on the 2x2 mesh (`buffer_mesh2x2_hop1`, 523 s), beside the head-of-line proof on the 1x4 row (`hol_row1x4_hop1`, 914 s). Per landing, the head-of-line bound on the 2x2 mesh is therefore checked only in simulation.
 - The per-landing CI time has not been measured on 2 cores. The figure in the measured results is an estimate from the processor time of its parts, and a 2-core run may also meet the wall-clock limits of single cases (900 s for a top-level case, 300 s for a unit or mesh case), which were set on 8 cores. The per-landing proofs stop at the limits of the SymbiYosys file (900 s for `buffer_mesh2x2_hop1`, 3,600 s for `hol_row1x4_hop1`), and on a shared machine at a load of 30 to 50 the buffer proof reached its limit while Yosys was still preparing the model. On fewer than four cores they therefore start after the tests.
