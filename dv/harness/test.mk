@@ -2,6 +2,8 @@
 
 HARNESS_SRCS := $(sort $(wildcard dv/harness/*.cpp))
 HARNESS_SVA := $(sort $(wildcard dv/sva/*.sv))
+# Router and node signals that the throughput probe reads
+HARNESS_VLT := dv/harness/wp_probe.vlt
 HARNESS_DEFINES = $(foreach param,$(TOP_PARAMS),-CFLAGS -DWP_$(param))
 # Limited unrolling and no inlining shrink the generated C++ to less than half, and the build time with it
 # The long 6x6 figure runs need the evaluation code optimized, while the code that runs once
@@ -40,7 +42,7 @@ $(BUILD_DIR)/harness/$(1)/wp_harness: FORCE_HARNESS
 	@mkdir -p $(BUILD_DIR)/harness/$(1)
 	@echo "harness: building the $(1) mesh ($(BUILD) build)"
 	$(VERILATOR) $(VERILATOR_TB_FLAGS) $(HARNESS_VFLAGS) --cc --exe --build --top-module wp_noc \
-	  -f $(RTL_F) $(HARNESS_SVA) -GMESH_X=$(2) -GMESH_Y=$(3) $(addprefix -G,$(TOP_PARAMS)) \
+	  $(HARNESS_VLT) -f $(RTL_F) $(HARNESS_SVA) -GMESH_X=$(2) -GMESH_Y=$(3) $(addprefix -G,$(TOP_PARAMS)) \
 	  -CFLAGS -DWP_MESH_X=$(2) -CFLAGS -DWP_MESH_Y=$(3) $(HARNESS_DEFINES) \
 	  -CFLAGS -I$(CURDIR)/dv/harness --Mdir $(BUILD_DIR)/harness/$(1) -o wp_harness \
 	  $(abspath $(HARNESS_SRCS)) > $(BUILD_DIR)/harness/$(1)/build.log 2>&1 \

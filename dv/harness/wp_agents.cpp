@@ -115,6 +115,10 @@ void Manager::sample() {
     return;
   }
   uint32_t bytes = layout.data_bytes;
+  ++port_cycles;
+  ar_stalls += ar_valid_ && !ar_ready;
+  aw_stalls += aw_valid_ && !aw_ready;
+  w_stalls += w_valid_ && !w_ready;
   check_held(h_, r_waiting_, r_valid, r_ready_, layout.get_r(rsp, base + layout.rsp_r),
              [bytes](const RBeat& a, const RBeat& b) {
                return a.id == b.id && a.resp == b.resp && a.last == b.last && std::equal(a.data, a.data + bytes, b.data);

@@ -6,6 +6,7 @@
 #include "Vwp_noc.h"
 #include "verilated.h"
 #include "wp_harness.h"
+#include "wp_probe.h"
 
 #ifndef WP_MESH_X
 #define WP_MESH_X 6
@@ -114,6 +115,7 @@ Harness::Harness(const Options& options, int argc, char** argv) : opt(options) {
 }
 
 Harness::~Harness() {
+  probe.reset();
   top_->final();
   delete top_;
   delete context_;
@@ -131,6 +133,35 @@ void Harness::eval() {
                     std::to_string(noc_cycle));
     context_->gotFinish(false);
   }
+}
+
+// Start counting router and node state from this cycle on
+bool Harness::start_probe() {
+  if (!probe) probe = std::make_unique<Probe>(context_, topo);
+  probe->clear();
+  for (auto& manager : managers) {
+    if (manager) manager->port_cycles = manager->ar_stalls = manager->aw_stalls = manager->w_stalls = 0;
+  }
+  probe_on = probe->ready();
+  return probe_on;
+}
+
+// Stop counting and print what the probe saw, with the stalls at the initiator ports
+void Harness::report_probe() {
+  probe_on = false;
+  if (!probe) return;
+  probe->print();
+  uint64_t cycles = 0, ar = 0, aw = 0, w = 0;
+  for (auto& manager : managers) {
+    if (!manager) continue;
+    cycles += manager->port_cycles;
+    ar += manager->ar_stalls;
+    aw += manager->aw_stalls;
+    w += manager->w_stalls;
+  }
+  double total = cycles ? static_cast<double>(cycles) : 1.0;
+  std::printf("probe: initiator ports, percent of tile cycles held back: AR %.1f%%, AW %.1f%%, W %.1f%%\n",
+              100.0 * ar / total, 100.0 * aw / total, 100.0 * w / total);
 }
 
 bool Harness::level(uint64_t t, uint64_t period, uint64_t offset) const {
@@ -158,6 +189,7 @@ void Harness::step() {
     if (subordinates[node]) subordinates[node]->sample();
   }
   if (noc_rise) apb->sample();
+  if (noc_rise && probe_on) probe->sample();
 
   top_->clk_noc = noc;
   top_->tile_clk = clk_bits;

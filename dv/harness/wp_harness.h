@@ -322,6 +322,7 @@ struct PortRef {
 };
 
 class Harness;
+class Probe;
 
 // AXI manager model at an initiator port
 class Manager {
@@ -338,6 +339,8 @@ class Manager {
   void release_w();
 
   double p_valid = 0.9;
+  uint64_t port_cycles = 0;
+  uint64_t ar_stalls = 0, aw_stalls = 0, w_stalls = 0;
   double p_r_ready = 0.8;
   double p_b_ready = 0.8;
   std::function<void(Manager&)> generator;
@@ -473,11 +476,15 @@ class Harness {
   std::unique_ptr<ApbDriver> apb;
   std::vector<DoneRecord> done_log;
   uint64_t next_uid = 1;
+  std::unique_ptr<Probe> probe;
+  bool probe_on = false;
 
   // Simulation control
   void step();
   void run(uint64_t cycles);
   bool run_until(const std::function<bool()>& done, uint64_t max_cycles, const std::string& what);
+  bool start_probe();
+  void report_probe();
   void set_noc_reset(bool asserted);
   void set_tile_reset(int node, bool asserted);
   bool noc_in_reset() const { return noc_reset_; }

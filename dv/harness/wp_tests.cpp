@@ -7,6 +7,7 @@
 #include <numeric>
 
 #include "wp_harness.h"
+#include "wp_probe.h"
 
 namespace wp {
 namespace {
@@ -944,12 +945,15 @@ void test_figure_uniform(Harness& h) {
   }
   h.run(warmup);
   uint64_t from = h.noc_cycle;
+  bool probing = h.start_probe();
+  h.check(probing, "throughput probe not available: " + h.probe->error());
   for (uint64_t done = 0; done < cycles; done += 500) {
     h.run(500);
     std::printf("figure_uniform: cycle %llu, %zu transactions completed\n",
                 static_cast<unsigned long long>(h.noc_cycle), h.done_log.size());
   }
   uint64_t to = h.noc_cycle;
+  h.report_probe();
   stop_traffic(h);
   h.wait_idle(50000);
   report(h, from, to);
