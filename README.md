@@ -135,7 +135,7 @@ These work and are tested in `make test`:
 Each line is a failing test, a missed target or a feature not built yet.
 
 - The router misses the 450 MHz network clock by 520 ps as synthesized and 358 ps after gate sizing without placement (`make synth-router`). This was the third attempt. Allocation now orders every pair of requests before arbitration and checks its candidates from its own flops, with every grant unchanged, which took the allocation stage from -1,578 ps (-1,033 ps sized) to -463 ps (-282 ps sized). The front condition of a candidate's effects and the stop for passing heads then cost 57 ps (76 ps sized) on the same path. The worst path runs from the grant register through the candidate check, the offered flit, both arbitration stages and the rotation keep logic. The setup-request outputs (885 ps against a 556 ps budget) and the link paths (four-link traversal -657 ps, setup across three links -372 ps, both measured before the injection-time tier with `make synth-bypass`) also miss. The router document (Timing) lists what is left.
-- Uniform random saturation is 0.347 flits per node per cycle against the target of 0.35 (`make test`, test-top, listed in `dv/known_failures.txt`). It was 0.351 before allocation applied the credit, token and output VC effects of a candidate only where the candidate is the front flit of its VC, the change that restores the head-of-line argument (design review, sixth review). Where the lost throughput goes has not been found.
+- Uniform random saturation is 0.347 flits per node per cycle against the target of 0.35 (`make test`, test-top, listed in `dv/known_failures.txt`). It was 0.351 before allocation applied the credit, token and output VC effects of a candidate only where the candidate is the front flit of its VC, the change that restores the head-of-line argument (design review, sixth review). The breakdown that `figure_uniform` prints beside the figure places the loss in the routers, not at the interfaces: node injection waits for a router credit in 36% of node cycles, while ejection is held back by an interface in 0.7%. The east and west links carry 0.36 to 0.37 flits per cycle against 0.41 to 0.43 on north and south. In about 4% of their setup cycles such a link stays idle while an eligible flit for it waits at an input without a candidate: no candidate for the link at all (1.7%), bulk flits kept out by a latency hint (0.8%), a candidate without credit or token (0.8%) and a candidate behind an unqualified one (0.5%). Offering nothing behind a candidate without its resource removed most candidates that fail the front check but gave 0.345 in a scratch build, so those candidates are not the cause. The fix is not found.
 - The router is 100,647 cells against an estimate of about 60,000. Clock-gating every input buffer entry in synthesis took it from 153,532. Most of the rest is the read multiplexers of the input units and the arbiters.
 - `make pnr` is not built, so nothing has been placed or routed, and no hold, gate-level or tile-clock check after layout has been run. Block timing is taken on synthesized netlists, sized without placement.
 - In synthesis the reorder buffer's RAM is replaced by a macro wrapper under `syn/` whose read data is not held while the read enable is low, unlike the behavioural model. The reorder buffer does not depend on it, but the two are not the same.
