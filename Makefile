@@ -140,8 +140,9 @@ test-start:
 	@if [ "$(OBJCACHE)" = ccache ]; then ccache --zero-stats >/dev/null; fi
 	@echo "tests: $(words $(TEST_RUNS)) target runs, seed $(SEED)"
 
-# Give a heavy target two to four threads, and the others two. A run always
-# succeeds here, and the summary reads its status file.
+# Give a heavy target two to four threads, and the others two. A run always succeeds here,
+# and the summary reads its status file. The tests run at a lower priority, so that a proof
+# beside them keeps its core and finishes inside its wall-clock limit.
 HEAVY_THREADS := $(if $(filter 1 2 3,$(JOBS)),2,$(if $(filter 4 5,$(JOBS)),$(JOBS),4))
 
 $(TEST_RUNS): run.%: | test-start
@@ -149,7 +150,8 @@ $(TEST_RUNS): run.%: | test-start
 	threads=$(if $(filter $(TEST_HEAVY:%=run.%.%),$@),$(HEAVY_THREADS),2); \
 	echo "=== $$1 ($$2 build) started"; \
 	start=$$(date +%s); \
-	$(MAKE) --no-print-directory $$1 BUILD=$$2 SEED=$(SEED) JOBS=$$threads >$(TEST_LOGS)/$*.log 2>&1; \
+	nice -n 10 $(MAKE) --no-print-directory $$1 BUILD=$$2 SEED=$(SEED) JOBS=$$threads \
+	  >$(TEST_LOGS)/$*.log 2>&1; \
 	echo $$? >$(TEST_LOGS)/$*.log.status; \
 	echo "=== $$1 ($$2 build) finished after $$(( $$(date +%s) - start )) s"
 
