@@ -143,12 +143,13 @@ to 50, so the wall-clock times of that session are not usable. Coverage
 instrumentation took the router testbench build from 50 to 60 s of processor
 time and its `router_random` case from 1.4 to 2.0 s. The seven unit test runs
 took 409 s together and the 2x2 mesh variant of the minimum build 113 s, all
-instrumented. Yosys took 392 s to prepare the model of a delivery proof at hop limit 1
-before the proof started. The rest of the estimate, mostly the four 6x6 builds,
+instrumented. `buffer_mesh2x2_hop1` passed with 720 s of processor time (1,099 s
+wall-clock time, above its limit of 900 s, with that limit raised for the
+measurement). The rest of the estimate, mostly the four 6x6 builds,
 the 6x6 figure runs, the mutant rows and elaboration, comes from the 8-core run
 before this change, less the separate coverage build (about 54 minutes of
 processor time) and the head-of-line proof on the 2x2 mesh (about 15), plus the
-buffer proof (about 9) and the instrumentation.
+buffer proof (12) and the instrumentation.
 
 ## Known issues
 
@@ -167,6 +168,6 @@ Each line is a failing test, a missed target or a feature not built yet.
 - Mutants: rows 45 and 47 are waived as equivalent without an eqy proof.
 - `make coverage` measures line and branch coverage only. Three implied else arms of saturating counters (the two fence stall counters of the target interface and the router's aging counter) are not reached.
 - The flat latch, loop and net check of `make elab` runs on the 2x2 mesh, which holds every module and node kind. On the 6x6 mesh Yosys reads and elaborates the whole design, but the flat check did not finish within 20 minutes.
-- The head-of-line proof on the 2x2 mesh at hop limit 1 (`hol_mesh2x2_hop1`, 936 s in its last proved run, and one later run stopped at 1,500 s without a verdict) left the per-landing CI to save time and runs in `make formal` only. In its place `make formal-ci` proves no flit at a full buffer on the 2x2 mesh (`buffer_mesh2x2_hop1`, 523 s), beside the head-of-line proof on the 1x4 row (`hol_row1x4_hop1`, 914 s). Per landing, the head-of-line bound on the 2x2 mesh is therefore checked only in simulation.
-- The per-landing CI time has not been measured on 2 cores. The figure in the measured results is an estimate from the processor time of its parts, and a 2-core run may also meet the wall-clock limits of single cases (900 s for a top-level case, 300 s for a unit or mesh case), which were set on 8 cores. The per-landing proofs stop at the limits of the SymbiYosys file (900 s for `buffer_mesh2x2_hop1`, 3,600 s for `hol_row1x4_hop1`), and on a shared machine at a load of 30 to 50 the buffer proof reached its limit while Yosys was still preparing the model. On fewer than four cores they therefore start after the tests.
+- The head-of-line proof on the 2x2 mesh at hop limit 1 (`hol_mesh2x2_hop1`, 936 s in its last proved run, and one later run stopped at 1,500 s without a verdict) left the per-landing CI to save time and runs in `make formal` only. In its place `make formal-ci` proves no flit at a full buffer on the 2x2 mesh (`buffer_mesh2x2_hop1`, proved on the router as it stands with 720 s of processor time), beside the head-of-line proof on the 1x4 row (`hol_row1x4_hop1`, 914 s). Per landing, the head-of-line bound on the 2x2 mesh is therefore checked only in simulation.
+- The per-landing CI time has not been measured on 2 cores. The figure in the measured results is an estimate from the processor time of its parts, and a 2-core run may also meet the wall-clock limits of single cases (900 s for a top-level case, 300 s for a unit or mesh case), which were set on 8 cores. The per-landing proofs stop at the limits of the SymbiYosys file (900 s for `buffer_mesh2x2_hop1`, 3,600 s for `hol_row1x4_hop1`), and on a shared machine at a load of 30 to 50 the buffer proof reached its limit while Yosys was still preparing the model. On fewer than four cores they therefore start after the tests, and on more the tests run beside them at a lower priority.
 - At peripheral nodes the width converter keeps at most four reads and four writes outstanding per direction, and a FIXED read wider than 8 bytes waits until no other read is outstanding.
