@@ -145,7 +145,7 @@ time and its `router_random` case from 1.4 to 2.0 s. The seven unit test runs
 took 409 s together and the 2x2 mesh variant of the minimum build 113 s, all
 instrumented. `buffer_mesh2x2_hop1` passed with 720 s of processor time (1,099 s
 wall-clock time, above its limit of 900 s, with that limit raised for the
-measurement). The rest of the estimate, mostly the four 6x6 builds,
+measurement), and `hol_row1x4_hop1` with 706 s (1,296 s wall-clock time). The rest of the estimate, mostly the four 6x6 builds,
 the 6x6 figure runs, the mutant rows and elaboration, comes from the 8-core run
 before this change, less the separate coverage build (about 54 minutes of
 processor time) and the head-of-line proof on the 2x2 mesh (about 15), plus the
