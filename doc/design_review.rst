@@ -437,3 +437,110 @@ of the router design and the pipeline rules of the Murphi models document.
      - The case watches the head and requires its delivery within
        ``N(0) + 3`` cycles of its credit, with a verdict line.
      - ``hol_pending_candidate`` (formal-sva)
+
+Seventh review
+--------------
+
+The planned pipeline for the network clock (Router design, Pipeline for the
+network clock) was reviewed before its RTL against the requirements and the
+router design, the Murphi models document and the microarchitecture
+specification. The review found the consensus between neighbours with withheld
+requests, the last landing slot, the returns around qualification, the bound
+formulas apart from N1, reset in mid-traffic, the budget sums and the zero-load
+figures sound. The section was corrected and shortened after it. Cases that
+need the new RTL name the step of that section (RTL changes) that adds them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - Row R0 to R3, hop limit 4, east VC 2. Aged head H waits at R1's local
+       input for VC 2, planned to R3, with three credits. R1's west VC 2 holds
+       K0 and K, cut short there earlier. K0 passes R2 on the token and K is
+       sent on K0's straight-back return. H qualifies in the next allocation
+       on the token that K's stop beyond R2 makes due and is sent with
+       ``hops`` of 2. R2's own local flit cuts K short, no token comes back,
+       and H is withheld while eligible and loses its rotation turn. With 19
+       more picks at two cycles each it can lose about ``T(c) + 81`` cycles
+       against the bound of ``T(c) + 43``, and the plan's claim that an aged
+       pick is never withheld was false.
+     - high
+     - An aged winner is sent with its planned ``hops`` only on a token it
+       holds (registered, or arriving and not taken in the view). With only a
+       due token and a held credit it is sent with ``hops`` of 1. Non-aged
+       winners keep the due-token rule. The bound states that an eligible aged
+       pick is not withheld and lists the aged pick that holds nothing as an
+       assumption.
+     - ``pipe_aged_due_token`` (test-mesh) on today's router, which counts
+       the head's lost eligible cycles against ``T(c) + 43``. Step 5 adds the
+       checker assertion that an aged candidate holding a credit or token at
+       qualification is never withheld, and the case then runs the new
+       pipeline.
+   * - N2
+     - Setup requests arrive at about ``260 + 178·d + 50·(d - 1)`` ps (438,
+       666, 894 and 1,122 ps for distances 1 to 4) while the constraints
+       assume 1,000 ps (45 percent) for all. Returns arrive at about 348 ps
+       against 333 ps. The 3x3 mesh of ``make pnr`` has no straight path
+       over two links, so the three- and four-link paths are never timed
+       with real wires.
+     - medium
+     - Input delays per distance on ``link_rtr_ssr`` (488 to 1,172 ps) and on
+       the flit (736 to 1,639 ps), a 170 ps flit feedthrough, and a return
+       budget of 17 percent. Paths over two links are signed off only against
+       these constraints.
+     - Not run yet. Step 2 puts the constraints into the router SDC and runs
+       ``make synth-router`` and ``make synth-bypass`` against them.
+   * - N3
+     - At a merge where a west VC and a local VC of equal class and urgency
+       are eligible in every cycle, the wait class lets them alternate
+       whatever their injection times, where the time tier preferred the
+       older packet. No step measured the hotspot share.
+     - medium
+     - The hotspot share is measured at the priority register step and is
+       listed under the effects. If it falls, the wait tier takes a coarse
+       age carried in the head flit, a 3-bit log2 of the cycles since
+       injection.
+     - ``top_figure_hotspot`` (test-top), rerun by step 3
+   * - N4
+     - The setup endpoints were not budgeted. From a grant at about 1,790 ps,
+       decode, buffering to about 44 selects, the input unit, the front
+       multiplexer and setup time end at about 2,060 ps, not 1,870 ps, and no
+       row held clock skew or uncertainty.
+     - low
+     - The setup table has these rows and every stage a 100 ps uncertainty
+       row. The grant endpoints close at about 2,160 ps.
+     - Not run yet. Step 5 reports the grant endpoints in ``make
+       synth-router``.
+   * - N5
+     - R1 lets X (R0 to R2, VC 1) pass on its last credit in ``s``. X is
+       withheld, and R1 hands the credit back at the end of ``s + 1``. The
+       spend history still shows the spend, so allocation in ``s + 2``
+       counts a return due in ``s + 3`` that never comes, and the next VC 1
+       flit is sent on it and withheld.
+     - low
+     - A handed-back grant clears its history bit.
+     - ``pipe_handback_stream`` (test-mesh) on today's router: a stream
+       started right after a handed-back last credit keeps one flit per
+       cycle and every flit is delivered. Step 5 adds the checker assertion
+       that no return is due for a handed-back grant.
+   * - N6
+     - ``front_q`` and ``next_q`` have 19 bits each and ``prio_q`` 6, so the
+       new registers are 880 flops and about 4,400 cells, not 2,000, and the
+       router about 96,100 cells, not 93,700.
+     - low
+     - Recounted in the cell table.
+     - Cell count of ``make synth-router`` at step 3
+   * - N7
+     - The worked case of the last landing slot blamed R2's aged flit for
+       cutting B short, but B cannot pass R2 in any case, because R2's buffer
+       of VC 3 holds three flits and the bypass rule needs it empty.
+     - low
+     - The case gives the full buffer as the reason.
+     - Documents only. ``corner_cut_last_slot`` (test-mesh) covers the
+       landing on the last slot.

@@ -673,746 +673,363 @@ Pipeline for the network clock
 ------------------------------
 
 This section is the planned pipeline for 2,222 ps at the ASAP7 slow corner. It
-is a design for review and is not yet the RTL, which still works as the
-sections above describe. The plan keeps two cycles per stop, so the zero-load
-figures do not change, and it keeps every rule of allocation, bypass, credits,
-landing slots and aging that verification checks now. What changes is which
-register each decision leaves from. Setup requests leave from a register loaded
-at the end of allocation, the injection-time tier gives way to a priority
-register per VC, and the link drivers are sized for the wire.
+has not been built, and the RTL still works as the sections above describe.
+The plan keeps two cycles per stop and every rule of allocation, bypass,
+credits, landing slots and aging that verification checks now. What changes is
+the register that each decision leaves from. Setup requests leave from a
+register loaded at the end of allocation, the injection-time tier gives way to
+a priority register per VC, and the link drivers are sized for the wire.
 
 Stages
 ~~~~~~
 
-Every router runs three stages in every cycle ``t``. Allocation (A) picks and
-qualifies the candidates of cycle ``t + 1``. Setup (S) sends the setup requests
-of the candidates of cycle ``t``, ranks them at every router on their paths and
-registers the grants. Traversal (T) moves the flits granted in cycle ``t - 1``.
-A flit that lands is allocated in its traversal cycle, as it is now.
+In every cycle ``t`` a router allocates and qualifies the candidates of
+``t + 1`` (A), sends, ranks and grants the setup requests of the candidates of
+``t`` (S), and moves the flits granted in ``t - 1`` (T). A landing flit is
+allocated in its traversal cycle, as now.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 10 45 45
+===== ============================================= ===============================================
+Stage Work                                          Registered at the end of the cycle
+===== ============================================= ===============================================
+A     Offer one flit per input VC, rank by the      ``cand_q``, ``ssr_q``, front bits of each
+      priority registers, pick one VC per input and candidate, rotation pick, arbiter pointers
+      one input per output, qualify the winner
+S     Drive ``rtr_link_ssr`` and ``rtr_link_hint``  Grant register and its copies, selects, bypass
+      from flops, rank by distance, run the grant   decisions, credit and token state, output VC
+      check, grant                                  owners, ``front_q``, ``next_q``, ``prio_q``,
+                                                    wait counters, returns
+T     Read the head register, cross the crossbar    Buffer entries, held plans, fill of every VC
+      and up to ``HOP_LIMIT`` links, write the flit
+      where it stops
+===== ============================================= ===============================================
 
-   * - Stage
-     - Work
-     - Registered at the end of the cycle
-   * - A
-     - Offer one flit per input VC, rank by the priority registers, pick one VC
-       per input and one input per output, qualify the winner against
-       registered credit, token and output VC state
-     - Candidate register (``cand_q``), setup request register (``ssr_q``),
-       front bits of each candidate, rotation pick, arbiter pointers
-   * - S
-     - Drive ``rtr_link_ssr`` and ``rtr_link_hint`` from flops, rank requests
-       by distance at every router, check the local candidate against the
-       registered state and the returns of this cycle, grant
-     - Grant register and its copies, crossbar and bypass selects and their
-       copies, bypass decisions, credit and token counters, output VC owners,
-       front and priority registers of every VC, wait counters, returns
-   * - T
-     - Read the head register, cross the crossbar and up to ``HOP_LIMIT``
-       links, write the flit where it stops
-     - Input buffer entries, held plans, fill of every VC
+============================================ =================================================
+Signal                                       Driven by
+============================================ =================================================
+``rtr_link_ssr``                             ``ssr_q``, ``valid`` gated by the front condition
+``rtr_link_hint``                            ``cand_q``
+VC read, crossbar and bypass selects         ``alloc_input_grant_q``, ``alloc_xbar_select_q``,
+                                             ``expect_pass_q``, one copy per 64-bit slice
+``rtr_link_credit``, ``rtr_link_token``      ``credit_return_q``, ``token_return_q``
+============================================ =================================================
 
-The outputs that cross the router boundary or drive wide multiplexers are
-taken straight from flops:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Signal
-     - Driven by
-     - Loaded in
-   * - ``rtr_link_ssr`` (every field but ``valid``)
-     - ``ssr_q`` of the mesh output
-     - A
-   * - ``rtr_link_ssr.valid``
-     - ``ssr_q.valid`` and the front condition, two gates after flops
-     - A and S
-   * - ``rtr_link_hint``
-     - ``cand_q``
-     - A
-   * - VC read multiplexer selects
-     - ``alloc_input_grant_q``, one copy per 64-bit slice of the flit
-     - S
-   * - Crossbar selects
-     - ``alloc_xbar_select_q``, one copy per 64-bit slice
-     - S
-   * - Bypass multiplexer selects
-     - ``expect_pass_q``, one copy per 64-bit slice
-     - S
-   * - ``rtr_link_credit``, ``rtr_link_token``
-     - ``credit_return_q``, ``token_return_q``
-     - S
-
-The bypass multiplexer is placed at the link driver. It drives only a link
-buffer of the ``wp_link_buf`` wrapper, which has a plain behavioural model and
-an ASAP7 version with one ``BUFx12f_ASAP7_75t_R`` per link bit, in the same way
-as the clock gates of ``wp_reg_array``. The write fan-out of an input link
-gets its own buffer, so the multiplexer input sees one pin.
+The bypass multiplexer is placed at the link driver and drives only the link
+buffer of ``wp_link_buf`` (one ``BUFx12f_ASAP7_75t_R`` per bit in ASAP7). The
+write fan-out of an input link gets its own buffer.
 
 Allocation
 ~~~~~~~~~~
 
-Allocation keeps its order of tiers: resources held or due, the rotation pick,
-the aged bit, traffic class, urgency, then round robin among equals. The
-injection-time tier is replaced by a wait class, and the pairwise compare of
-16-bit injection times leaves the router.
+Allocation keeps its tiers (resources held or due, rotation pick, aged bit,
+traffic class, urgency, round robin), with a wait class in place of the
+injection time.
 
-**Front and priority registers.** At the end of every cycle each input VC
-registers a description of its front flit for the next cycle (``front_q``)
-and of the flit behind it (``next_q``). Each holds the valid, head and tail
-bits, the position and the plan (route, ``hops``, urgency, ``dst_x``,
-``dst_y``). Both are loaded from the head register, the slots, the registered
-bypass decision and the valid bit of the arriving flit. The setup grant of the
-VC selects the copy shifted by one flit, so the grant adds one multiplexer at
-the end of the setup path and none to allocation. A landing flit is described
-by the registered decision, as it is now.
+At the end of every cycle each input VC registers its front flit for the next
+cycle (``front_q``) and the flit behind it (``next_q``), loaded from the head
+register, the slots and the registered bypass decision. The setup grant
+selects the copy shifted by one flit, which adds one multiplexer to the setup
+path and none to allocation. Beside them each VC keeps ``prio_q``:
 
-Beside them every VC keeps a priority register (``prio_q``):
+=========== ==== ===============================================================
+Field       Bits Value
+=========== ==== ===============================================================
+``aged``    1    set after ``T(c) + 1`` lost eligible cycles, cleared by the grant
+``urgency`` 2    from the plan of the front flit (a body flit has its packet's)
+``wait``    3    bit length of the wait counter, capped at 7
+=========== ==== ===============================================================
 
-.. list-table::
-   :header-rows: 1
+The wait class is 0 with no loss, 1 after one, 2 after two or three and so on,
+up to 7 after 64 or more, and is 0 for a new front flit. The key of an offered
+flit is ``{aged, latency class, urgency, wait}``, 7 bits. An aged flit has the
+key ``{1, 0, 0, 0}``, and a flit offered from ``next_q`` or a landing flit
+starts with a wait class of 0. Equal keys go to the arbiter pointers.
 
-   * - Field
-     - Bits
-     - Loaded when the flit becomes the front flit
-     - Updated while it waits
-   * - ``aged``
-     - 1
-     - 0
-     - set after ``T(c) + 1`` lost eligible cycles (Aging), cleared by the
-       grant
-   * - Traffic class
-     - 1
-     - constant, from the VC number, not stored
-     -
-   * - ``urgency``
-     - ``URGENCY_W`` (2)
-     - from the plan of the flit (a body flit has its packet's)
-     - not changed
-   * - ``wait``
-     - 3
-     - 0
-     - the bit length of the wait counter, capped at 7
+A VC offers ``front_q`` or ``next_q`` depending on whether its front flit is
+this cycle's candidate (``own``), and the candidate's effects apply to the
+view only where it passes its output VC check (``applies``). Both bits come
+late, so the requests, ranks, keys and views are formed for both values and
+the bits only select. The rotation keep is decided at the start of the next
+cycle from the registered picks.
 
-A flit becomes the front flit when the grant of the flit ahead of it is
-registered, or when it is written into an empty VC. The wait counter is the
-counter of lost eligible cycles that aging already keeps, so the wait class
-grows only in cycles in which the flit held its resources and lost. The class
-is 0 with no loss, 1 after one, 2 after two or three, 3 after four to seven,
-and so on up to 7 after 64 or more. Each class therefore stands for twice the
-waiting time of the one below it, which is the coarse age that age-weighted
-round robin needs. The wait class is the same for every class threshold and
-needs no divider.
+**Qualification.** The winner of each output is qualified in the same cycle
+and ``ssr_q`` is loaded with its request. A winner qualifies when its output
+VC suits it in the view (free for a head, held by its input for a body flit)
+and it has one of these resources:
 
-The key of an offered flit is ``{aged, latency class, urgency, wait}``, 7 bits.
-As now, an aged flit ranks only by the rotation and round robin, so its key
-is ``{1, 0, 0, 0}``. A flit offered behind its own candidate (``next_q``) and a
-landing flit start with the key ``{0, class, urgency, 0}``. Among flits with
-equal keys the arbiter pointers decide, so two flits in the same wait class
-take turns. The wait counter is kept per VC, not per flit, and is cleared by
-every grant, which is the current rule.
+======== ====================================== ===========================================
+Resource Held                                   Due
+======== ====================================== ===========================================
+Credit   registered count less the view's       the output VC spent a credit at the end of
+         spend, plus a pulse arriving in ``t``, ``t - 2`` and that grant was not handed back
+         is at least one
+Token    registered or arriving in ``t``, and   taken in the view by the candidate of ``t``
+         not taken in the view                  with a stop beyond the next router, so its
+                                                straight-back return is due in ``t + 1``
+======== ====================================== ===========================================
 
-**Side-by-side offers.** Whether a VC offers its front flit or the flit behind
-it depends on whether its front flit is this cycle's candidate. That bit
-(``own``) compares the VC and position of the candidate with ``front_q``, which
-already holds the grant of the cycle before, so it takes about three gates
-after flops and is the latest input of allocation. Whether the candidate
-applies its spend, claim and release to the allocation view (``applies``)
-adds the check of its output VC on the registered owner.
-Allocation therefore forms, for every VC, the request, the resource rank and
-the key for both offers, and for every output VC the credit, token and owner
-view with and without the candidate's effects. The late bits only select. The
-order of every pair of offered flits is formed on the 7-bit keys once the
-``own`` select has been made, and the two upper tiers join it last.
+The request is sent with these ``hops``:
 
-**Rotation keep.** The keep decision of the rotation pick is computed at the
-start of the next cycle from the registered picks (input picks, outputs won
-and the waiting mask), instead of at the end of allocation. The rotation pick
-joins the tiers after the request and rank are formed, so the decision moves
-off the worst path without changing any pick.
+======== ============================================ ===================================================
+Winner   Planned ``hops``                             ``hops`` of 1
+======== ============================================ ===================================================
+Not aged token held or due                            otherwise, with a credit held or due
+Aged     token held, or token due and no credit held  credit held and token not held, or credit due only
+======== ============================================ ===================================================
 
-**Qualification.** The winner of each output is qualified in the same cycle,
-and ``ssr_q`` is loaded with its request. The qualification of every input VC
-is formed beside input arbitration and is selected by the input and output
-picks, so it adds two gates after the output pick. A winner qualifies when its
-output VC suits it in the allocation view (free for a head, held by its own
-input for a body flit) and it holds its resource:
+A winner with no resource is not sent. Returns of cycle ``t`` join after the
+picks and never reach the arbiters.
 
-* a credit, when the registered count less the candidate's spend in the view,
-  plus a credit pulse arriving in this cycle, is at least one, or when a credit
-  return is due (the output VC spent a credit at the end of cycle ``t - 2``,
-  and a spent token brings back no credit),
-* the landing token, when its ``hops`` exceed 1 and the token is registered or
-  arrives in this cycle and the candidate does not take it in the view, or
-  when the candidate takes it with a planned stop beyond the next router, so
-  that its straight-back return is due in cycle ``t + 1``.
-
-A winner with the token, held or due, is sent with the ``hops`` of its plan.
-A winner without a token but with a credit, held or due, is sent with a
-``hops`` of 1. A winner that holds nothing is not sent and its output is left
-to passing requests, as a candidate that fails qualification is now.
-Returns that arrive in cycle ``t`` join the qualification after the picks and
-do not reach the arbiters, so no port input lies in front of arbitration.
-
-**Front condition.** ``ssr_q.valid`` is sent only while the candidate is still
-the front flit of its VC. Each candidate is registered with two bits and one
-mask. ``stored`` marks a flit that is stored or lands by the end of the cycle,
-``behind`` marks a flit that stands behind the previous candidate of its VC,
-and a one-hot mask names the output of that previous candidate. The setup
-stage registers which outputs granted a local flit (``won_q``). The request is
-valid when ``ssr_q.valid`` and ``stored`` are set and either ``behind`` is
-clear or the output of the previous candidate is in ``won_q``. These are flops,
-so ``valid`` leaves two gates after the clock. A candidate that fails this
-condition sends nothing, which is what a candidate that fails the position
-check does now.
+**Front condition.** Each candidate is registered with ``stored`` (the flit is
+stored or lands by the end of the cycle), ``behind`` (it stands behind the
+previous candidate of its VC) and a one-hot mask of that candidate's output.
+Setup registers which outputs granted a local flit (``won_q``). The request is
+valid when ``ssr_q.valid`` and ``stored`` are set and ``behind`` is clear or
+the masked output is in ``won_q``. A candidate that fails sends nothing.
 
 Setup and the grant check
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The distance ranking and the bypass rules do not change. Every router ranks the
-requests of its links as the Bypass control section describes, with the
-local request now taken from ``ssr_q`` and the front condition.
+The distance ranking and the bypass rules are unchanged, with the local
+request taken from ``ssr_q``. The local candidate is granted when it is the
+top request of its outgoing link (always on the local output) and passes the
+grant check, which is today's qualification on the registered state: the front
+condition, a credit or the token as its ``hops`` need (registered or arriving
+now), and its output VC free for a head or held by its input for a body flit.
 
-The local candidate is granted when it is the top request of its outgoing link
-(on the local output it always is) and passes the grant check. The grant check
-is the current qualification on registered state. It needs the front
-condition, a credit (registered count or a pulse arriving now) or the token
-(registered or arriving now) as the request's ``hops`` requires, and the
-output VC free for a head or held by its own input for a body flit. All of
-these are ready by about a quarter of the cycle and meet the ranking result in
-the last gate before the grant register.
+A sent request that fails the grant check is withheld. The router sends no
+flit, reserves nothing and gives its link to no other request, and the routers
+downstream treat it as a granted request whose flit does not come (Murphi
+models document, Bypass rules, rule 9). A withheld candidate costs its VC two
+setup cycles. Every reservation is still made at registration, so the rule
+that no flit arrives at a full buffer rests on the grant check.
 
-A sent request whose candidate fails the grant check is **withheld**. The
-router sends no flit, spends nothing, claims nothing and does not advance the
-buffer. It gives its outgoing link to no other request, because a lower-ranked
-request is never promoted. The routers downstream saw the request and ranked it,
-so for them it is a granted request whose flit does not come, the case that the
-bypass rules already handle. A router that let it pass hands back its credit or
-token and releases a claimed output VC at the end of the traversal cycle
-(Murphi models document, Bypass rules, rule 9), and a router that expected to
-write it writes nothing. A withheld candidate costs its VC two setup cycles,
-like a candidate that is not granted.
+============= ================================================= =========================================
+Resource      Change between qualification and setup            Effect
+============= ================================================= =========================================
+Credit        pulse in ``t + 1``, hand-back at the end of ``t`` counted by the grant check or the next
+                                                                qualification
+Credit, token spend by a passing grant at the end of ``t``      the grant check withholds
+Token         straight-back or refill pulse in ``t + 1``        counted by the grant check, absorbed if
+                                                                the request was withheld
+Output VC     release by a passing tail or a hand-back          used by the next qualification
+Output VC     claim by a passing head                           the grant check withholds
+============= ================================================= =========================================
 
-Every reservation is still made when the setup decision is registered, and
-every spend is checked against the state of its own setup cycle. The rule "no
-flit arrives at a full buffer" therefore rests on the grant check exactly as
-it rests on qualification now. The qualification in allocation only decides
-which requests are sent.
+A withheld request can make the next router send a straight-back token that
+the sender did not lend, but never a second token. The next router lets a
+request pass only when its input VC is empty and has no write registered for
+the cycle (rule 2 of the bypass rules). If the token was taken at the end of
+``t``, the flit that took it either passed the next router, whose return
+arrives in ``t + 1``, or was cut short there, which registers a write on that
+VC and stops the withheld request. A return to a sender that holds the token
+is absorbed. The check for a registered write, which the models document
+calls implied, becomes necessary here, and the Murphi model must show it.
 
-Returns between qualification and setup
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+The spend history behind the due rule is two stages per output VC. A bypass
+grant that is handed back clears its history bit at the end of the traversal
+cycle. For example, R1 lets X (R0 to R2, VC 1) pass on its last credit in
+``s``, X never comes, and R1 hands the credit back at the end of ``s + 1``.
+Allocation in ``s + 2`` then counts no return due in ``s + 3``.
 
-Between the qualification of a candidate in cycle ``t`` and its grant check in
-cycle ``t + 1``, resources can come back or be taken. The table gives the rule
-for each.
+The credit loop stays at three cycles:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 16 28 28 28
+===== ================================================================ ======================================================
+Cycle Router U                                                         Router D
+===== ================================================================ ======================================================
+1     S of flit 1, credit spent (two left)
+2     S of flit 2 (one left), A qualifies flit 3 on the last credit     T of flit 1, allocated as a landing flit
+3     S of flit 3 (none left), A qualifies flit 4 on the due return     S of flit 1, grant registered with its credit return
+4     the pulse arrives, the grant check of flit 4 counts it           T of flit 1, credit pulse on ``rtr_link_credit``
+===== ================================================================ ======================================================
 
-   * - Resource
-     - Counted by qualification in ``t``
-     - Change before the grant check
-     - Rule
-   * - Credit
-     - registered count, less the candidate of ``t`` if it applies, plus a
-       pulse arriving in ``t``, or a return due in ``t + 1``
-     - a pulse arriving in ``t + 1``, a hand-back at the end of ``t``, a spend
-       by a passing grant at the end of ``t``
-     - A pulse or hand-back that the request did not count is counted by the
-       grant check or by the next qualification. A spend by a passing grant is
-       seen by the grant check, which withholds.
-   * - Landing token
-     - registered bit or a pulse arriving in ``t``, unless the candidate of
-       ``t`` takes it, or the straight-back return of that candidate, due in
-       ``t + 1``
-     - a straight-back or refill pulse in ``t + 1``, a hand-back at the end of
-       ``t``, a spend by a passing grant at the end of ``t``
-     - As for credits. A pulse for a request that was withheld is absorbed, as
-       shown below.
-   * - Output VC
-     - registered owner, claimed or released by the candidate of ``t`` if it
-       applies
-     - a release by a passing tail or a hand-back at the end of ``t``, a claim
-       by a passing head at the end of ``t``
-     - A release is used by the next qualification. A claim is seen by the
-       grant check, which withholds.
+One VC therefore streams 1.000 flit per cycle on three credits, and a stream
+that passes the next router runs the same way on straight-back tokens.
 
-The rule is conservative because every spend, claim and buffer advance is made
-only on the registered state of the setup cycle and the returns that arrive in
-it. The request may run ahead of a return that is due, but the spend does
-not, so a credit that comes late is used a cycle later and a credit that is
-missing is never used. A return is counted once, when it is registered. The
-qualification adds the pulse of its own cycle only to its decision to send,
-not to the counter.
-
-A withheld request can make the next router send a straight-back token that the
-sender did not lend. This cannot create a second token. The next router lets a
-request pass only when its own input VC is empty and has no write registered
-for this cycle (rule 2 of the bypass rules). If the sender withholds because
-the token was taken at the end of cycle ``t``, the flit that took it either
-passed the next router, whose straight-back return then arrives in ``t + 1``
-and passes the grant check, or was cut short there, which registers a write on
-the same VC and stops the withheld request at the next router. A withheld
-request with the token present returns a token to a sender that holds it, and
-the return is absorbed. A candidate that fails the front condition sends
-nothing. The check for a registered write in rule 2, which the Murphi models
-document describes as implied by the other rules, becomes necessary with this
-pipeline, and the Murphi model must show it.
-
-The credit loop stays at three cycles. For one VC streaming one flit per cycle
-on three credits from router U to router D:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 45 45
-
-   * - Cycle
-     - Router U
-     - Router D
-   * - 1
-     - S of flit 1, credit spent at the end (two left)
-     -
-   * - 2
-     - S of flit 2 (one left), A qualifies flit 3 on the last credit
-     - T of flit 1, allocated as a landing flit, ``ssr_q`` loaded
-   * - 3
-     - S of flit 3 (none left), A qualifies flit 4 on the return due from the
-       spend of cycle 1
-     - S of flit 1, grant registered with its credit return
-   * - 4
-     - the pulse arrives, the grant check of flit 4 counts it, S of flit 4
-     - T of flit 1, credit pulse on ``rtr_link_credit``
-
-From cycle 4 on every request of U is sent on a due return and granted on the
-pulse of its own setup cycle, so the stream keeps 1.000 flit per cycle. A
-stream that passes the next router with the landing token runs the same way
-on the straight-back return, which is due one cycle after the spend. Toward
-the node the router holds four credits, one more than the loop needs, so an
-ejection stream keeps its rate without a due return when the node pops each
-flit in the cycle after it is written.
-
-Carried-over rules
-~~~~~~~~~~~~~~~~~~
-
-**Agreement between neighbours.** Both ends of a link see the same request
-wires, now from ``ssr_q`` after the front condition, and rank them by the one
-static order. The front condition is applied before the wire, so both ends
-also see the same ``valid``. A withheld request is ranked like any other and
-sends no flit, and the bypass agreement assertion (nothing arrives where
-nothing is expected) still holds.
-
-**Landing slots.** A flit cut short still takes the landing slot of its VC
-when it arrives, on the token spent by the grant of the router that sent it. A
-withheld request never arrives, so it takes no slot. A freed slot still
-refills the landing reserve before it returns a credit, from the registered
-grant.
-
-**Held routes.** A head seen on an input link still sets the held plan of its
-VC, and a withheld head is not seen, so it changes nothing. The registered
-decision still carries the plan of a passing or landing head for ``front_q``
-and ``next_q``.
-
-**Latency hints.** A latency-class candidate still drives ``rtr_link_hint``
-from ``cand_q`` in its setup cycle, whether it is sent, withheld or fails the
-front condition, and the receivers apply it to the allocation of the next
-cycle. Hints stay off the ranking.
-
-**Stop for passing heads.** The mask of output VCs that an aged head waits for
-is formed from ``prio_q.aged`` and ``front_q`` of every VC, which are flops, in
-place of the head registers.
-
-**Reset.** ``front_q``, ``next_q``, ``prio_q``, ``ssr_q``, ``won_q``, the
-candidate front bits and every select copy are control state and reset to
-empty, invalid or 0 with ``rst_noc_n``. The one reset synchronizer of
-``wp_mesh`` releases every router in the same cycle, so no router sees a
-request from a neighbour that is still in reset. The first allocation after
-reset finds empty VCs, and a flit takes part in setup two cycles after it is
-written, as it is now. A reset in mid-traffic loses the flits in flight,
-as the specification states for a network reset, and no router holds a
-request or select from before it.
+Both ends of a link see the same request wires, ``valid`` included, and rank
+them by the one static order. A withheld request never arrives, so it takes no
+landing slot and sets no held plan. Hints still leave ``cand_q`` whether the
+request is sent, withheld or fails the front condition. The stop for passing
+heads reads ``prio_q.aged`` and ``front_q``. The new registers and every select
+copy reset with ``rst_noc_n``, and a flit written in the first cycle after
+reset takes part in setup in the third.
 
 Worked cases
 ~~~~~~~~~~~~
 
-The cases use a row of routers R0 to R4 from west to east, a hop limit of four
-and single-flit packets. Cycle ``t`` is the allocation cycle of the request in
-question, and you can follow each case through the rules above cycle by
-cycle.
-
-**Withheld request and consensus.** R1 qualifies A (VC 2, ``hops`` 3, to R4) in
-``t`` on its landing token for R2. At the end of ``t`` an aged flit P from R0,
-which outranks R1's candidate of that cycle, passes R1 and takes the token. R2
-cuts P short onto its west VC 2. In ``t + 1`` A's request is on the wires. R1's
-grant check finds no token, because none is registered and P sent no
-straight-back return, so R1 withholds A and leaves its east link idle. R2 sees
-A as the top request of its west link, but a write of VC 2 is registered
-there for this cycle, so A cannot pass and R2 expects to write it. R3 sees A
-from distance 2 and may let it pass on its own checks, spending its credit
-toward R4. In ``t + 2`` no flit comes. R2 writes nothing, R3 hands back its
-credit, and R4 writes nothing. Every router ranked the same requests, and no
-token came back to R1 for A.
+The cases use a row R0 to R4 from west to east and a hop limit of four.
 
 **Cut short onto the last landing slot.** R2's west VC 3 holds three flits and
-its landing slot is free, and R1 holds the token. R1 sends B (VC 3, ``hops``
-2) in ``t + 1`` and spends the token when its grant is registered. R2 gives
-its east link to its own aged flit, so B is cut short and lands in the fourth
-slot at the end of ``t + 2``. R1 sends its next VC 3 flit C on the
-straight-back return that B's spend makes due, and withholds it in ``t + 2``
-because no return comes. R2 has B's write registered on VC 3, so C cannot
-pass and nothing arrives, and the full VC receives no flit. The token comes
-back only when R2 frees a VC 3 slot, which refills the landing reserve first.
+its landing slot is free. R1 sends B (VC 3, ``hops`` 2) on the token. R2 cannot
+let B pass, because its buffer of VC 3 is not empty, so B lands in the fourth
+slot. R1's next VC 3 flit C is sent on the straight-back return that B made
+due and is withheld, and R2 stops it too, because B's write is registered.
 
-**Return in the qualification cycle.** Head H at R0 (VC 0, to R1) has no
-credit, and R1 registers a VC 0 grant at the end of ``t - 1``, so the credit
-pulse reaches R0 in ``t``. H is offered at the pending rank, wins its output
-and qualifies on the pulse, so its request is sent in ``t + 1`` and is granted
-on the registered count. If the pulse came in ``t + 1`` instead, H would send
-nothing in ``t + 1`` and would be sent in ``t + 2``. A landing token that R1
-returns straight back in ``t`` is counted the same way.
-
-**Aged head against a stream.** H waits at R1's local input for east VC 2 while
-two-flit packets from R0 to R3 stream past on VC 2. Until H is aged a passing
-head can claim the VC after each tail. Once ``prio_q.aged`` is set, every
-passing head on that VC is cut short at R1 onto its landing slot. The rotation
-pick reaches H within the bound, H is qualified on its credit, which no
-passing flit can now take, and an aged local request at distance 0 wins the
-ranking, so H is granted in the cycle after its allocation.
-
-**Reset in mid-traffic.** ``rst_noc_n`` falls while A is on the wires and a
-flit is crossing three links. Every ``ssr_q``, select copy, decision and
-counter resets at once, so the links go idle and the flit is lost, as the
-specification allows for a network reset. After the synchronized release, every
-router starts with empty VCs, three credits and the token on every mesh output,
-and a flit that the node writes in the first cycle takes part in setup in the
-third.
+**Aged head behind a tail cut short downstream.** Head H (VC 2, to R3) waits
+at R1's local input and is aged. R1 holds three credits and the token, and
+R1's west VC 2 holds K0 and K (to R3), which stopped there earlier. K0 is
+granted in ``t - 1`` and passes R2 on the token. In ``t`` K is granted on
+K0's straight-back return, and H, offered once K releases VC 2 in the view,
+qualifies. The token is only due, and H holds a credit, so H is sent with
+``hops`` of 1. In ``t`` R2's own local flit outranks K, so K is cut short at
+R2 and no token comes back. H passes its grant check on the credit in
+``t + 1``. Sent with ``hops`` of 2 it would be withheld while eligible and
+lose its rotation turn.
 
 Head-of-line bound
 ~~~~~~~~~~~~~~~~~~
 
-The bound of unbroken eligibility stays ``N(c) = T(c) + 44`` with a hop limit
-above one and ``T(c) + 22`` in the minimum build, with eligibility defined in
-the setup cycle as now. Allocation still runs one cycle ahead, a pick still
-stays in use for at most two allocation cycles, and a withheld candidate costs
-the same two cycles as one that is not granted.
+The bound stays ``N(c) = T(c) + 44`` with a hop limit above one and
+``T(c) + 22`` in the minimum build, with eligibility defined in the setup
+cycle as now. A withheld candidate costs the two cycles of one that is not
+granted.
 
-An aged pick is never withheld. It holds its resource in the allocation view,
-so it qualifies. While it is aged no passing head is let through to its output
-VC, and a passing body flit moves only while its own packet holds that VC, so
-no flit of another packet can take its credit, token or output VC at the end
-of the allocation cycle. The local candidate beside it is already in the view.
-It is granted because an aged local request at distance 0 wins every ranking.
-The lower tiers do not enter the argument, so the wait class leaves the bound
-unchanged. The limit of four lost claims after aging holds for the same reason.
+An aged pick that is eligible in its setup cycle is not withheld. It is sent
+on a credit or token it holds whenever it holds one, and no flit of another
+packet can take these between qualification and setup, because no head passes
+to its output VC while it is aged and a passing body flit moves only while its
+own packet holds that VC. The candidate of the allocation cycle is already in
+the view, and an aged local request at distance 0 wins every ranking. An aged
+pick that holds nothing is sent on a due return. If that return does not
+come, the pick is withheld and loses its rotation turn, which costs an
+eligible cycle only when a different return arrives in that setup cycle. This
+case joins the assumptions of the bound and is not proved. The wait class is
+below the tiers that the argument uses, so it leaves the bound unchanged.
 
-Budgets
-~~~~~~~
+Timing
+~~~~~~
 
-The budgets below are estimates, and none comes from a placed netlist. Where a
-part of the current allocation path stays (both arbitration stages and the
-output rank), its delay is the segment of the current worst path in ``make
-synth-router``, as synthesized. New parts are counted in gates with the delays
-of the ASAP7 slow-corner Liberty tables at about 30 ps input slew and 2 fF of
-load, which give about 30 ps for a two-input gate, 45 to 55 ps for an AND-OR
-gate and 100 ps from clock to output for a flop. The link and ranking figures
-are those of ``make synth-bypass``. A wire inside the router is taken as a net
-across half the block (about 95 um) with the signal resistance and capacitance
-of the platform's ``setRC.tcl``, which adds about 45 ps behind a buffer.
+The budgets are estimates, none from a placed netlist. Measured rows are
+segments of ``make synth-router`` and ``make synth-bypass``. New gates take
+the slow-corner Liberty delays at 30 ps slew and 2 fF (30 ps for a two-input
+gate, 50 ps for an AND-OR gate, 100 ps from clock to output), and a net across
+half the router adds 45 ps. Every stage carries 100 ps of clock uncertainty.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 12 12 12
+================================================================== ===== ========== ============
+Allocation, flop to flop                                           Gates Delay (ps) Ends at (ps)
+================================================================== ===== ========== ============
+Front, priority and count registers, clock to output               1     100        100
+Views, route select, request and rank of both offers               8     350        450
+Select by ``own`` and ``applies``, upper tiers                     4     170        620
+Input arbitration, output rank, output arbitration (measured)      22    1,043      1,663
+Winner and qualification select, setup time                        2     115        1,778
+Wire, four nets across half the block                                    180        1,958
+Clock uncertainty                                                        100        2,058
+================================================================== ===== ========== ============
 
-   * - Allocation, flop to flop
-     - Gates
-     - Estimate (ps)
-     - Ends at (ps)
-   * - Front, priority and count registers, clock to output
-     - 1
-     - 100
-     - 100
-   * - Credit, token and owner view, route select, request and rank for both
-       offers
-     - 8
-     - 350
-     - 450
-   * - Select by ``own`` and ``applies``
-     - 1
-     - 50
-     - 500
-   * - Upper tiers joined to the key order
-     - 3
-     - 120
-     - 620
-   * - Input arbitration (measured segment)
-     - 5
-     - 235
-     - 855
-   * - Output rank, pair order selected by the input picks (measured segment)
-     - 11
-     - 460
-     - 1,315
-   * - Output arbitration (measured segment)
-     - 6
-     - 348
-     - 1,663
-   * - Winner and qualification select into ``cand_q`` and ``ssr_q``, setup
-       time
-     - 2
-     - 115
-     - 1,778
-   * - Wire, four nets across half the block
-     -
-     - 180
-     - 1,958
+================================================================== ===== ========== ============
+Setup, four links and the grant endpoints                          Gates Delay (ps) Ends at (ps)
+================================================================== ===== ========== ============
+``ssr_q`` clock to output, front condition, output driver          4     260        260
+Four pitches of wire (178 ps each) and three repeaters             3     862        1,122
+Distance ranking and pass checks to the local grant (measured)     13    668        1,790
+Grant decode to the advance of each VC                             2     100        1,890
+Buffering to about 44 selects                                      1     50         1,940
+Net into the input unit, ``front_q`` multiplexer, setup time       1     120        2,060
+Clock uncertainty                                                        100        2,160
+================================================================== ===== ========== ============
 
-The allocation stage comes to about 1,960 ps against 2,222 ps, with about 9
-percent of it in wire. In the current RTL the same stages take 2,728 ps, of
-which the candidate check and offered flit take 514 ps and the pair order with
-the time compare 757 ps. The returns of the allocation cycle reach the
-qualification select by about 450 ps, well before the picks.
+================================================================== ===== ========== ============
+Traversal, four links                                              Gates Delay (ps) Ends at (ps)
+================================================================== ===== ========== ============
+Select copy and its buffer, VC multiplexer, crossbar               6     385        385
+Bypass multiplexer and link buffer into 74 fF                      2     120        505
+Four link wires (181 ps each) and three feedthroughs               6     1,084      1,589
+Capture and slot write (measured)                                  8     437        2,026
+Clock uncertainty                                                        100        2,126
+================================================================== ===== ========== ============
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 12 12 12
+The grant check is ready at about 525 ps (returns by 378 ps and three gates)
+and does not lengthen the setup path. The decision registers close at about
+1,820 ps, and hints leave ``cand_q`` at about 170 ps. A request arrives from distance ``d`` at about ``260 + 178·d + 50·(d - 1)``
+ps and a flit at about ``505 + 181·d + 120·(d - 1)`` ps. The router
+constraints take these arrivals plus 50 ps:
 
-   * - Setup across four links
-     - Gates
-     - Estimate (ps)
-     - Ends at (ps)
-   * - ``ssr_q`` clock to output, front condition
-     - 3
-     - 190
-     - 190
-   * - Output driver into the first pitch
-     - 1
-     - 70
-     - 260
-   * - Four pitches of wire (178 ps each, measured)
-     -
-     - 712
-     - 972
-   * - Repeaters at the three routers passed
-     - 3
-     - 150
-     - 1,122
-   * - Distance ranking, pass checks, decision register (measured)
-     - about 14
-     - 695
-     - 1,817
+============================== ========== ========== ========== ==========
+Input delay (ps)               Distance 1 Distance 2 Distance 3 Distance 4
+============================== ========== ========== ========== ==========
+``link_rtr_ssr``               488        716        944        1,172
+``link_rtr_flit``              736        1,037      1,338      1,639
+============================== ========== ========== ========== ==========
 
-The setup request leaves at about 260 ps against its budget of 556 ps (now
-1,364 ps), and the path across four links comes to about 1,820 ps, 39 percent
-of it wire. Hints leave ``cand_q`` through the same driver at about 170 ps
-against their 333 ps. The grant check is ready at about 480 ps (returns by
-333 ps and three gates) and does not lengthen the path. The front and priority
-registers take the grant through one more multiplexer and close at about
-1,870 ps.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 12 12 12
-
-   * - Traversal across four links
-     - Gates
-     - Estimate (ps)
-     - Ends at (ps)
-   * - Select copy, clock to output, and its buffer into 64 loads
-     - 2
-     - 155
-     - 155
-   * - VC read multiplexer
-     - 2
-     - 110
-     - 265
-   * - Crossbar
-     - 2
-     - 120
-     - 385
-   * - Bypass multiplexer and link buffer into 74 fF
-     - 2
-     - 120
-     - 505
-   * - Four link wires (181 ps each, measured)
-     -
-     - 724
-     - 1,229
-   * - Three feedthroughs, bypass multiplexer and link buffer each
-     - 6
-     - 360
-     - 1,589
-   * - Capture, slot write (measured, unchanged)
-     - about 8
-     - 437
-     - 2,026
-
-The traversal comes to about 2,030 ps, 36 percent of it wire. The launch ends at
-505 ps against the flit output budget of 667 ps, and a feedthrough takes
-120 ps against its 222 ps. The current launch takes 721 ps and a feedthrough
-332 ps, because the bypass multiplexer drives the 74 fF link itself.
+The flit feedthrough from ``link_rtr_flit`` to ``rtr_link_flit`` gets at most
+170 ps. ``rtr_link_ssr`` leaves by 556 ps (25 percent), hints by 333 ps, and
+credits and tokens arrive by 378 ps (17 percent, up from 15). The 3x3 mesh of
+``make pnr`` has no straight path over two links, so the three- and four-link
+paths are signed off only against these constraints and the row of ``make
+synth-bypass``.
 
 Effects
 ~~~~~~~
 
-**Zero load.** A single-flit packet from (0,0) to (5,5) still makes four
-stops, at (4,0), (5,0), (5,4) and (5,5), and each stop takes a setup and a
-traversal cycle:
+**Zero load.** A flit from (0,0) to (5,5) still stops at (4,0), (5,0), (5,4)
+and (5,5) with two cycles per stop, 8 cycles in all. The minimum build keeps
+allocation in the setup cycle and stays at 20.
 
-.. list-table::
-   :header-rows: 1
+**Saturation.** Uniform saturation is expected to fall slightly, because a
+withheld request idles its link and those granted to it downstream, and a
+return that is not due is used a cycle later. It is 0.347 now against 0.35,
+so it is measured with a counter of withheld requests at the setup step. If
+withheld requests cost too much, ``valid`` of a request sent on a due return
+can be gated by the pulse of its setup cycle, at about 190 ps more on the
+four-link setup path.
 
-   * - Cycle
-     - Event
-   * - 1
-     - S at (0,0), request with ``hops`` 4 from ``ssr_q``
-   * - 2
-     - T to (4,0), where A qualifies the landing flit and loads ``ssr_q``
-   * - 3, 4
-     - S at (4,0) with ``hops`` 1, T to (5,0)
-   * - 5, 6
-     - S at (5,0) with ``hops`` 4, T to (5,4)
-   * - 7, 8
-     - S at (5,4) with ``hops`` 1, T and write at (5,5)
+**Hotspot share.** The wait class counts waiting at one router only. At a
+merge where a west VC and a local VC of equal class and urgency are eligible
+in every cycle, the order alternates whatever their injection times, where the
+time tier favoured the older packet. The hotspot share is measured at the
+priority register step. If it falls, the wait tier takes a coarse age carried
+in the head flit instead, a 3-bit log2 of the cycles since injection.
 
-The default build stays at 8 cycles. The minimum build keeps allocation in the
-setup cycle, with the priority register in place of the time tier, and stays
-at 20 cycles.
+**Cells.** The router now synthesizes to 100,647 cells. Logic is counted at
+four cells per multiplexed bit, the ratio of the input units.
 
-**Credit loop.** A VC streaming one flit per cycle keeps 1.000 flit per cycle
-on three credits, as the credit loop table shows.
+=============================================================================== ======
+Change                                                                          Cells
+=============================================================================== ======
+Injection time out of the buffer entries, held registers and multiplexers       -6,600
+7-bit key order for the 16-bit time compare (190 pairs)                         -3,400
+Fill and read copies of the allocator                                           -300
+``front_q`` and ``next_q`` (19 bits each), ``prio_q`` (6 bits), 880 flops       +4,400
+``ssr_q``, front bits, ``won_q`` and select copies                              +300
+Link buffers, 261 bits per mesh output                                          +1,040
+=============================================================================== ======
 
-**Saturation throughput.** The plan is expected to lower uniform saturation
-slightly. Two effects cost throughput. A withheld request idles its outgoing
-link and the links that routers downstream granted to it, which happens when
-a passing grant takes the candidate's last credit, token or output VC in the
-cycle before its setup, or when a due return is late. A return that is not due
-is used one cycle later than now. The wait class changes only the order
-among flits of equal rank and not how many are granted, so it is neutral to
-first order. None of the changes is expected to raise it. Uniform saturation
-is 0.347 now against the target of 0.35, so the target must be measured at
-the step that brings the new setup, with a counter of withheld requests.
-
-**Cells.** The current router synthesizes to 100,647 cells:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Share
-   * - Input buffer arrays (20 ``wp_reg_array``, 23,200 flops, 80 clock gates)
-     - 23,300
-     - 23%
-   * - Input units, multiplexers and control (five)
-     - 45,793
-     - 45%
-   * - Allocation with its ten arbiters
-     - 19,729
-     - 20%
-   * - Crossbar and bypass multiplexers
-     - 4,639
-     - 5%
-   * - Setup
-     - 3,557
-     - 4%
-   * - Bypass control
-     - 2,746
-     - 3%
-   * - Credits and landing tokens
-     - 882
-     - 1%
-
-The plan removes what the new pipeline does not need and adds its registers.
-Flops are counted from the field widths, and logic at about four cells per
-multiplexed bit, the ratio of the current input units.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Change
-     - Cells (estimate)
-   * - Injection time taken out of the 80 buffer entries, the 20 held
-       registers and the front and behind multiplexers
-     - -6,600
-   * - Pairwise compare of 16-bit times (190 pairs at about 30 cells) replaced
-       by 7-bit key order (about 12 cells a pair)
-     - -3,400
-   * - Fill and read copies of the allocator
-     - -300
-   * - ``front_q``, ``next_q`` and ``prio_q`` with their input multiplexers
-     - +2,000
-   * - ``ssr_q``, front bits, ``won_q`` and select copies
-     - +300
-   * - Link buffers, 261 bits on each mesh output
-     - +1,040
-
-This comes to about 93,700 cells. The head register makes every VC refill it
-from the slots through a 290-bit multiplexer, which is the largest single item
-of the input units. A circular buffer read through a one-hot pointer would
-save about 10,000 more cells at about 60 ps on the traversal. It is left as
-the last step and is taken only if the traversal keeps that margin after
-placement.
+The router comes to about 96,100 cells. A circular input buffer read through a
+one-hot pointer would save about 10,000 more for about 60 ps on the traversal.
 
 RTL changes
 ~~~~~~~~~~~
 
 Each step lands alone with its tests passing and its figures measured.
 
-#. Model. The Murphi bypass model takes the request from the candidate
-   register, adds the grant check, withheld requests and requests sent on a
-   due return, and checks that a straight-back token arrives only for a
-   sender's own grant or while the sender holds the token. Each
-   counterexample becomes a mesh case.
-#. Link drivers (``wp_router_xbar``, ``wp_router``, new ``wp_link_buf``).
-   Bypass multiplexer at the link buffer, select copies per 64-bit slice,
-   buffered write fan-out. No grant changes, so every test passes unchanged.
-   ``make synth-bypass`` measures the traversal.
+#. Model. The Murphi bypass model gains the candidate register, the grant
+   check, withheld requests and both rows of the ``hops`` rule, and checks
+   that a straight-back token comes only for the sender's own grant or while
+   the sender holds it. Each counterexample becomes a mesh case.
+#. Link drivers (``wp_router_xbar``, ``wp_router``, ``wp_link_buf``) and the
+   router constraints above. ``make synth-bypass`` measures the traversal.
 #. Priority register (``wp_router_input``, ``wp_router_setup``,
-   ``wp_router_alloc``, ``wp_pkg``). ``front_q``, ``next_q`` and ``prio_q``,
-   the wait class from the wait counter, the 7-bit key order in place of the
-   time tier, the injection time removed from the entries and from
-   ``rtr_front_t``. The minimum build takes the same key. The router
-   testbench and the head-of-line checkers run unchanged, the proofs of the
-   minimum build are rerun, and the isolation and saturation figures are
+   ``wp_router_alloc``, ``wp_pkg``), also in the minimum build, whose proofs
+   are rerun. The isolation, saturation and hotspot figures and the cells are
    measured.
-#. Side-by-side allocation (``wp_router_alloc``). Offers and views formed for
-   both cases and selected by ``own`` and ``applies``, rotation keep from the
-   registered picks. No grant changes. A lockstep run against the previous
-   RTL compares every candidate, and ``make synth-router`` measures the
-   allocation stage.
+#. Side-by-side allocation (``wp_router_alloc``), compared candidate by
+   candidate with the previous RTL in lockstep. ``make synth-router``
+   measures the allocation stage.
 #. Setup from flops (``wp_router_alloc``, ``wp_router_setup``,
    ``wp_router_credit``, ``wp_router_bypass``, checker). Qualification moves
-   into allocation, ``ssr_q`` drives ``rtr_link_ssr``, the grant check and
-   withheld requests go into setup, and the token due rule into the credit
-   unit. New directed cases cover a credit taken by a passing flit between
-   qualification and setup, a due token whose flit was cut short at the next
-   router, a withheld head that a neighbour let pass, and the stream of one
-   flit per cycle. The checker gains the withheld-request and token
-   assertions.
-#. Circular input buffers (``wp_router_input``), only if the margin allows.
+   into allocation, the grant check and withheld requests into setup, and the
+   due rules with the history clear into the credit unit. The checker asserts
+   that an aged candidate holding a credit or token at qualification is never
+   withheld and that no return is due for a handed-back grant. New mesh cases
+   cover a credit taken between qualification and setup, a due token whose
+   flit was cut short at the next router and a withheld head that a neighbour
+   let pass, and the setup figures count withheld requests. ``make
+   synth-router`` reports the grant endpoints.
+#. Circular input buffers (``wp_router_input``), only if the traversal keeps
+   its margin after placement.
 
-Open questions
-~~~~~~~~~~~~~~
-
-* The withheld rate under uniform traffic is not known, and saturation,
-  already below its target, may fall further.
-* The wait class counts waiting at one router. Whether the isolation figure
-  moves from its 11 cycles is measured in step 3.
-* The minimum build has never been timed. Its allocation stays in the setup
-  cycle, with returns from the ports in front of it.
-* The SDC lets a setup request reach its sink by 45 percent of the cycle.
-  Across four measured pitches it arrives at about 1,120 ps, after that
-  budget but within the cycle. The budget is kept, and both methods pass.
-* The wire figures inside the router are estimates until the router block is
-  placed.
-* If withheld requests on late due returns cost too much throughput, the
-  ``valid`` of a request sent on a due return can be gated by the pulse of its
-  own setup cycle. The request would then leave at about 570 ps, 15 ps past
-  its output budget, and the setup path across four links would grow by about
-  190 ps (estimates from the same gate delays).
+The minimum build has never been timed, and its allocation keeps the returns
+from the ports in front of it.
 
 Timing
 ------

@@ -698,11 +698,32 @@ and random destination bits with a body flit.
        thresholds are drawn from 0 to 8 and 0 to 12. Every packet is
        delivered exactly once and within its bound, and every waiting head
        stays within the starvation limits.
+   * - ``pipe_aged_due_token``
+     - 1x4
+     - Node 1 stops ejecting VC 2 until a flit from router 0 waits at router
+       1, so a two-flit packet K0, K from node 0 to node 3 stops at router 1
+       behind it. Node 1's head H for node 3, written as ejection resumes,
+       loses a cycle to K0 with an aging threshold of 0 and waits, aged, for
+       VC 2. Node 2 sends to node 3 at 30 to 100 percent, so its own flits
+       cut K short at router 2, in some trials after K0 passed it. The
+       testbench counts H's lost eligible cycles from its own credit, token
+       and output VC models, and H loses at most ``T(c) + 43`` in a row.
+   * - ``pipe_handback_stream``
+     - 1x4
+     - Nodes 1 and 3 stop ejecting one VC, so a flit waits at router 1's west
+       input and router 2 keeps one east credit. A flit from node 0 to node
+       3 passes router 2 on that credit and is stopped at router 1, and
+       router 2 hands the credit back. A stream from node 2 to node 3 on the
+       same VC then starts at once and carries 200 flits in 200 cycles after
+       30 cycles of warm-up, and every flit is delivered once. The case runs
+       twice on VC 1 and twice on VC 2.
 
 A directed case also fails when its scenario never occurs, and it prints how
 often it occurred. ``ce_lost_upstream``, ``pipe_credit_taken``,
 ``pipe_forecast_lock`` and ``pipe_body_turn`` fail when they reach their
-scenario fewer than 10 times in a run.
+scenario fewer than 10 times in a run. ``pipe_aged_due_token`` fails with fewer than 4 aged
+waits or without a tail cut short at router 2 after its head passed, and
+``pipe_handback_stream`` with fewer than 4 hand-backs.
 
 Starvation limits
 ~~~~~~~~~~~~~~~~~

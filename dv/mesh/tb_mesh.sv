@@ -1181,6 +1181,7 @@ module tb_mesh;
       detect_scenarios();
       detect_pipeline();
     end
+    watch_review_cases();
     for (int unsigned node = 0; node < NUM_NODES; node++) begin
       for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
         for (int unsigned channel = 0; channel < NUM_VCS; channel++) begin
@@ -2438,6 +2439,242 @@ module tb_mesh;
     report_bypass();
   endtask
 
+  // Watched head of the due-token case and the scenarios of the review cases. Lost eligible
+  // cycles are counted from the testbench's own credit, token and output VC models.
+  int hol_serial = -1;
+  int unsigned hol_node;
+  int unsigned hol_port;
+  int unsigned hol_dir;
+  int hol_blocker;
+  bit hol_eligible_prev;
+  bit hol_aged_wait;
+  int unsigned hol_lost_run;
+  int unsigned hol_lost_total;
+  int unsigned hol_lost_most;
+  int unsigned hol_heads;
+  int unsigned seen_hol_aged_wait;
+  int unsigned seen_hol_tail_cut;
+  int unsigned seen_hol_head_passed;
+  int unsigned seen_handback_last;
+  int unsigned handback_router;
+  int unsigned handback_vc;
+
+  // Start watching a head that is queued at a node but not yet injected
+  function automatic void watch_hol(int unsigned serial, int unsigned node, int unsigned port,
+                                    int unsigned dir);
+    hol_serial = int'(serial);
+    hol_node = node;
+    hol_port = port;
+    hol_dir = dir;
+    hol_blocker = -1;
+    hol_eligible_prev = 1'b0;
+    hol_aged_wait = 1'b0;
+    hol_lost_run = 0;
+    hol_lost_total = 0;
+  endfunction
+
+  // Observe one cycle, after its traversal and with its setup view built
+  function automatic void watch_review_cases();
+    if (hol_serial >= 0) watch_hol_cycle();
+    if (history_valid) detect_handback();
+  endfunction
+
+  function automatic void watch_hol_cycle();
+    flit_rec_t record;
+    int unsigned vc;
+    int next = neighbour(hol_node, hol_dir);
+    bit granted = 1'b0;
+    bit front;
+    bit ready;
+    bit resource;
+    bit vc_free;
+    chain_t chain;
+    if (!outstanding.exists(hol_serial)) return;
+    record = outstanding[hol_serial];
+    vc = record.flit.vc;
+
+    // Close the setup cycle before, whose grant leaves in this traversal
+    foreach (chain_q[index]) begin
+      chain = chain_q[index];
+      if (chain.serial == hol_serial && chain.start == hol_node) granted = 1'b1;
+
+      // Tail of the packet the aged head waited for, cut short at the next router by its own flit
+      if (hol_aged_wait && outstanding[chain.serial].packet == hol_blocker &&
+          outstanding[chain.serial].flit.tail && chain.start == hol_node &&
+          chain.dir == hol_dir && chain.cut && int'(chain.stop) == next &&
+          chain_from(next, hol_dir) >= 0) begin
+        seen_hol_tail_cut++;
+        if (head_passed.exists(hol_blocker) && head_passed[hol_blocker][next]) begin
+          seen_hol_head_passed++;
+        end
+      end
+    end
+    if (hol_eligible_prev && !granted) begin
+      hol_lost_run++;
+      hol_lost_total++;
+      if (hol_lost_run > hol_lost_most) hol_lost_most = hol_lost_run;
+      if (hol_lost_run == window_bound(vc) + 1) begin
+        fail($sformatf("router %0d: head %0d lost %0d eligible cycles in a row, bound %0d with T(c) = %0d",
+                       hol_node, hol_serial, hol_lost_run, window_bound(vc), threshold_of(vc)));
+      end
+    end else begin
+      hol_lost_run = 0;
+    end
+    if (granted) begin
+      hol_heads++;
+      if (trace) begin
+        $display("trace %0d: watched head %0d granted after %0d lost eligible cycles", cycle - 1,
+                 hol_serial, hol_lost_total);
+      end
+      hol_serial = -1;
+      return;
+    end
+
+    // Judge eligibility in this setup cycle
+    front = where_node.exists(hol_serial) && buffer_q[hol_node][hol_port][vc].size() != 0 &&
+        buffer_q[hol_node][hol_port][vc][0] == hol_serial;
+    ready = front && cycle > enter_cycle[hol_serial];
+    resource = credit_used[hol_node][hol_dir][vc] < MESH_SLOTS ||
+        (planned_hops(hol_node, hol_dir, record.dst) > 1 && token_free(hol_node, hol_dir, vc));
+    vc_free = link_open[hol_node][hol_dir][vc] < 0 ||
+        link_open[hol_node][hol_dir][vc] == int'(record.packet);
+    hol_eligible_prev = ready && resource && vc_free;
+
+    // Note an aged head that now waits for a packet holding its output VC
+    if (ready && !vc_free && hol_lost_total > threshold_of(vc) && !hol_aged_wait &&
+        planned_hops(hol_node, hol_dir, record.dst) > 1) begin
+      hol_aged_wait = 1'b1;
+      hol_blocker = link_open[hol_node][hol_dir][vc];
+      seen_hol_aged_wait++;
+    end
+  endfunction
+
+  // A passing grant on the last credit of the watched router and VC whose flit stopped upstream
+  function automatic void detect_handback();
+    top_t top = top_prev[handback_router][PORT_EAST];
+    top_t incoming;
+    int upstream = neighbour(handback_router, PORT_WEST);
+    if (upstream < 0 || !top.valid || top.distance == 0 || top.ssr.vc != handback_vc) return;
+    incoming = top_prev[upstream][PORT_EAST];
+    if (incoming.valid && incoming.source == top.source && link_serial[upstream][PORT_EAST] < 0 &&
+        link_serial[handback_router][PORT_EAST] < 0 &&
+        empty_at_setup[handback_router][PORT_WEST][handback_vc] &&
+        top.ssr.hops == top.distance + 1 &&
+        credit_free_prev[handback_router][PORT_EAST][handback_vc] == 1) begin
+      seen_handback_last++;
+      if (trace) begin
+        $display("trace %0d: router %0d hands back its last east vc%0d credit", cycle,
+                 handback_router, handback_vc);
+      end
+    end
+  endfunction
+
+  // Case: an aged head at router 1 waits for east VC 2, held by a two-flit packet from router 0
+  // that was stopped at router 1 behind a flit for node 1. The head's plan passes router 2, whose
+  // own flits to node 3 can cut the packet's tail short there. The head must keep the
+  // head-of-line bound of the router design in every trial.
+  task automatic run_pipe_aged_due_token();
+    localparam int unsigned OFFSETS = 2;
+    localparam int unsigned ROUNDS = 16;
+    localparam int unsigned MINIMUM = 4;
+    int unsigned vc = VC_BULK_REQ;
+    set_thresholds(NEVER_AGED, 0);
+    stamp_time = 1'b1;
+    hol_lost_most = 0;
+    hol_heads = 0;
+    handback_router = 0;
+    add_feed(2, VC_BULK_RSP, 3, 3, 1);
+    for (int unsigned round = 0; round < ROUNDS; round++) begin
+      send_rate[2] = 30 + 10 * (round % 8);
+      for (int unsigned offset = 0; offset < OFFSETS; offset++) begin
+        hold_ejection(1, vc, DRAIN_LIMIT);
+        for (int unsigned index = 0; index <= EJECT_DEPTH; index++) make_packet(0, vc, 1, 1);
+        make_packet(0, vc, 3, 2);
+        run_feeds_keep(30);
+        eject_hold[1][vc] = 1'b0;
+        run_feeds_keep(offset);
+        watch_hol(serial_count, 1, PORT_LOCAL, PORT_EAST);
+        make_packet(1, vc, 3, 1);
+        run_feeds_keep(60);
+        if (hol_serial >= 0) fail($sformatf("watched head %0d not granted within 60 cycles", hol_serial));
+        hol_serial = -1;
+      end
+      $display("%s: node 2 sends at %0d percent: %0d aged waits, %0d tails cut short at router 2, %0d of them after their head passed",
+               case_name, send_rate[2], seen_hol_aged_wait, seen_hol_tail_cut, seen_hol_head_passed);
+    end
+    feed_q.delete();
+    drain_and_check();
+    $display("%s: %0d heads watched, at most %0d eligible cycles lost in a row (bound %0d)",
+             case_name, hol_heads, hol_lost_most, window_bound(vc));
+    expect_count("aged head waiting for an output VC held by a packet stopped at its router",
+                 seen_hol_aged_wait, MINIMUM);
+    expect_seen("tail of that packet cut short at the next router by its own flit",
+                seen_hol_tail_cut);
+    expect_seen("the same after its head passed the next router", seen_hol_head_passed);
+    probe_bypass(0, MESH_X - 1);
+  endtask
+
+  // Case: router 2 grants a flit from router 0 on its last east credit, router 1 stops the flit
+  // behind a flit for node 1, and router 2 hands the credit back. A stream from node 2 on the
+  // same VC then starts at once and must keep one flit per cycle, and every flit is delivered.
+  task automatic run_pipe_handback_stream();
+    localparam int unsigned WARM_UP = 30;
+    localparam int unsigned WINDOW = 200;
+    localparam int unsigned ROUNDS = 2;
+    vc_t handback_vcs[2] = '{VC_LAT_RSP, VC_BULK_REQ};
+    int unsigned start;
+    int unsigned base;
+    int unsigned flits;
+    int unsigned seen_start;
+    set_thresholds(NEVER_AGED, NEVER_AGED);
+    handback_router = 2;
+    foreach (handback_vcs[vc_index]) begin
+      handback_vc = handback_vcs[vc_index];
+      for (int unsigned round = 0; round < ROUNDS; round++) begin
+
+        // Leave router 2 one east credit and a flit at the front of router 1's west VC
+        hold_ejection(1, handback_vc, DRAIN_LIMIT);
+        hold_ejection(3, handback_vc, DRAIN_LIMIT);
+        for (int unsigned index = 0; index <= EJECT_DEPTH; index++) begin
+          make_packet(0, handback_vc, 1, 1);
+        end
+        for (int unsigned index = 0; index < EJECT_DEPTH + MESH_SLOTS - 1; index++) begin
+          make_packet(2, handback_vc, 3, 1);
+        end
+        repeat (40) tick();
+
+        // Send the flit that router 1 stops, then the stream once the grant is handed back
+        seen_start = seen_handback_last;
+        make_packet(0, handback_vc, 3, 1);
+        start = cycle;
+        while (seen_handback_last == seen_start && cycle < start + 20) tick();
+        if (seen_handback_last == seen_start) begin
+          fail($sformatf("router 2 handed back no east vc%0d credit", handback_vc));
+        end
+        eject_hold[1][handback_vc] = 1'b0;
+        eject_hold[3][handback_vc] = 1'b0;
+        add_feed(2, handback_vc, 3, 3, 1);
+        run_feeds_keep(WARM_UP);
+        base = crossings[2][PORT_EAST][handback_vc];
+        run_feeds(WINDOW);
+        flits = crossings[2][PORT_EAST][handback_vc] - base;
+        drain_and_check();
+        $display("%s: vc%0d round %0d: %0d flits on router 2's east link in %0d cycles after the hand-back (expected %0d)",
+                 case_name, handback_vc, round, flits, WINDOW, WINDOW);
+        if (flits != WINDOW) begin
+          fail($sformatf("vc%0d stream kept %0d of %0d cycles after a handed-back credit",
+                         handback_vc, flits, WINDOW));
+        end
+      end
+    end
+    if (delivered_count != serial_count) begin
+      fail($sformatf("%0d flits made, %0d delivered", serial_count, delivered_count));
+    end
+    expect_count("last east credit of router 2 handed back", seen_handback_last,
+                 ROUNDS * 2);
+    probe_bypass(0, MESH_X - 1);
+  endtask
+
   // Directed bypass cases run only where their routers exist
   function automatic bit needs_row(int unsigned length, int unsigned rows, int unsigned hop_limit);
     if (!BYPASS || MESH_X < length || MESH_Y < rows || HOP_LIMIT < hop_limit) begin
@@ -2485,6 +2722,8 @@ module tb_mesh;
       "mesh_pass_single_starve": run_starve(0, 1, 1, MESH_X - 1, 1);
       "mesh_pass_two_stream_starve": run_starve(0, 2, 2, MESH_X - 1, MAX_DATA_FLITS + 1);
       "mesh_stream_random_bound": run_stream_random_bound();
+      "pipe_aged_due_token": if (needs_row(4, 1, 4)) run_pipe_aged_due_token();
+      "pipe_handback_stream": if (needs_row(4, 1, 4)) run_pipe_handback_stream();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
     if (error_count == 0) begin

@@ -40,7 +40,8 @@ else
   MESH_VARIANTS := row1x4 row1x6_h3 row1x4_h1 mesh2x2 mesh4x2 mesh6x6
   MESH_CASES_row1x4 := row_random chain_stream corner_farther_aged corner_cut_last_slot \
     ce_naive_promotion r2_body_cut pipe_credit_taken pipe_vc_taken pipe_tail_outranked \
-    pipe_landing_missing pipe_forecast_lock $(MESH_STARVE_CASES)
+    pipe_landing_missing pipe_forecast_lock $(MESH_STARVE_CASES) pipe_aged_due_token \
+    pipe_handback_stream
   MESH_CASES_row1x4_h1 := $(MESH_STARVE_CASES)
   MESH_CASES_mesh4x2 := pipe_body_turn
   MESH_CASES_mesh6x6 := mesh_6x6_random zero_load_6x6 corner_unused_grant_turn \
