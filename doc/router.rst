@@ -669,6 +669,368 @@ The checker sees one router, so the conservation of a whole link (sender's
 credits and token, flits in flight and the receiver's buffer) is checked from
 its two ends separately.
 
+Pipeline for the network clock
+------------------------------
+
+This section is the planned pipeline for 2,222 ps at the ASAP7 slow corner. It
+has not been built, and the RTL still works as the sections above describe.
+The plan keeps two cycles per stop and every rule of allocation, bypass,
+credits, landing slots and aging that verification checks now. What changes is
+the register that each decision leaves from. Setup requests leave from a
+register loaded at the end of allocation, the injection-time tier gives way to
+a priority register per VC, and the link drivers are sized for the wire.
+
+Stages
+~~~~~~
+
+In every cycle ``t`` a router allocates and qualifies the candidates of
+``t + 1`` (A), sends, ranks and grants the setup requests of the candidates of
+``t`` (S), and moves the flits granted in ``t - 1`` (T). A landing flit is
+allocated in its traversal cycle, as now.
+
+===== ============================================= ===============================================
+Stage Work                                          Registered at the end of the cycle
+===== ============================================= ===============================================
+A     Offer one flit per input VC, rank by the      ``cand_q``, ``ssr_q``, front bits of each
+      priority registers, pick one VC per input and candidate, rotation pick, arbiter pointers
+      one input per output, qualify the winner
+S     Drive ``rtr_link_ssr`` and ``rtr_link_hint``  Grant register and its copies, selects, bypass
+      from flops, rank by distance, run the grant   decisions, credit and token state, output VC
+      check, grant                                  owners, ``front_q``, ``next_q``, ``prio_q``,
+                                                    wait counters, returns
+T     Read the head register, cross the crossbar    Buffer entries, held plans, fill of every VC
+      and up to ``HOP_LIMIT`` links, write the flit
+      where it stops
+===== ============================================= ===============================================
+
+============================================ =================================================
+Signal                                       Driven by
+============================================ =================================================
+``rtr_link_ssr``                             ``ssr_q``, ``valid`` gated by the front condition
+``rtr_link_hint``                            ``cand_q``
+VC read, crossbar and bypass selects         ``alloc_input_grant_q``, ``alloc_xbar_select_q``,
+                                             ``expect_pass_q``, one copy per 64-bit slice
+``rtr_link_credit``, ``rtr_link_token``      ``credit_return_q``, ``token_return_q``
+============================================ =================================================
+
+The bypass multiplexer is placed at the link driver and drives only the link
+buffer of ``wp_link_buf`` (one ``BUFx12f_ASAP7_75t_R`` per bit in ASAP7). The
+write fan-out of an input link gets its own buffer.
+
+Allocation
+~~~~~~~~~~
+
+Allocation keeps its tiers (resources held or due, rotation pick, aged bit,
+traffic class, urgency, round robin), with a wait class in place of the
+injection time.
+
+At the end of every cycle each input VC registers its front flit for the next
+cycle (``front_q``) and the flit behind it (``next_q``), loaded from the head
+register, the slots and the registered bypass decision. The setup grant
+selects the copy shifted by one flit, which adds one multiplexer to the setup
+path and none to allocation. Beside them each VC keeps ``prio_q``:
+
+=========== ==== ===============================================================
+Field       Bits Value
+=========== ==== ===============================================================
+``aged``    1    set after ``T(c) + 1`` lost eligible cycles, cleared by the grant
+``urgency`` 2    from the plan of the front flit (a body flit has its packet's)
+``wait``    3    bit length of the wait counter, capped at 7
+=========== ==== ===============================================================
+
+The wait class is 0 with no loss, 1 after one, 2 after two or three and so on,
+up to 7 after 64 or more, and is 0 for a new front flit. The key of an offered
+flit is ``{aged, latency class, urgency, wait}``, 7 bits. An aged flit has the
+key ``{1, 0, 0, 0}``, and a flit offered from ``next_q`` or a landing flit
+starts with a wait class of 0. Equal keys go to the arbiter pointers.
+
+A VC offers ``front_q`` or ``next_q`` depending on whether its front flit is
+this cycle's candidate (``own``), and the candidate's effects apply to the
+view only where it passes its output VC check (``applies``). Both bits come
+late, so the requests, ranks, keys and views are formed for both values and
+the bits only select. The rotation keep is decided at the start of the next
+cycle from the registered picks.
+
+**Qualification.** The winner of each output is qualified in the same cycle
+and ``ssr_q`` is loaded with its request. A winner qualifies when its output
+VC suits it in the view (free for a head, held by its input for a body flit)
+and it has one of these resources:
+
+======== ====================================== ===========================================
+Resource Held                                   Due
+======== ====================================== ===========================================
+Credit   registered count less the view's       the output VC spent a credit at the end of
+         spend, plus a pulse arriving in ``t``, ``t - 2`` and that grant was not handed back
+         is at least one
+Token    registered or arriving in ``t``, and   taken in the view by the candidate of ``t``
+         not taken in the view                  with a stop beyond the next router, so its
+                                                straight-back return is due in ``t + 1``
+======== ====================================== ===========================================
+
+The request is sent with these ``hops``:
+
+======== ============================================ ===================================================
+Winner   Planned ``hops``                             ``hops`` of 1
+======== ============================================ ===================================================
+Not aged token held or due                            otherwise, with a credit held or due
+Aged     token held, or token due and no credit held  credit held and token not held, or credit due only
+======== ============================================ ===================================================
+
+A winner with no resource is not sent. Returns of cycle ``t`` join after the
+picks and never reach the arbiters.
+
+**Front condition.** Each candidate is registered with ``stored`` (the flit is
+stored or lands by the end of the cycle), ``behind`` (it stands behind the
+previous candidate of its VC) and a one-hot mask of that candidate's output.
+Setup registers which outputs granted a local flit (``won_q``). The request is
+valid when ``ssr_q.valid`` and ``stored`` are set and ``behind`` is clear or
+the masked output is in ``won_q``. A candidate that fails sends nothing.
+
+Setup and the grant check
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The distance ranking and the bypass rules are unchanged, with the local
+request taken from ``ssr_q``. The local candidate is granted when it is the
+top request of its outgoing link (always on the local output) and passes the
+grant check, which is today's qualification on the registered state: the front
+condition, a credit or the token as its ``hops`` need (registered or arriving
+now), and its output VC free for a head or held by its input for a body flit.
+
+A sent request that fails the grant check is withheld. The router sends no
+flit, reserves nothing and gives its link to no other request, and the routers
+downstream treat it as a granted request whose flit does not come (Murphi
+models document, Bypass rules, rule 9). A withheld candidate costs its VC two
+setup cycles. Every reservation is still made at registration, so the rule
+that no flit arrives at a full buffer rests on the grant check.
+
+============= ================================================= =========================================
+Resource      Change between qualification and setup            Effect
+============= ================================================= =========================================
+Credit        pulse in ``t + 1``, hand-back at the end of ``t`` counted by the grant check or the next
+                                                                qualification
+Credit, token spend by a passing grant at the end of ``t``      the grant check withholds
+Token         straight-back or refill pulse in ``t + 1``        counted by the grant check, absorbed if
+                                                                the request was withheld
+Output VC     release by a passing tail or a hand-back          used by the next qualification
+Output VC     claim by a passing head                           the grant check withholds
+============= ================================================= =========================================
+
+A withheld request can make the next router send a straight-back token that
+the sender did not lend, but never a second token. The next router lets a
+request pass only when its input VC is empty and has no write registered for
+the cycle (rule 2 of the bypass rules). If the token was taken at the end of
+``t``, the flit that took it either passed the next router, whose return
+arrives in ``t + 1``, or was cut short there, which registers a write on that
+VC and stops the withheld request. A return to a sender that holds the token
+is absorbed. The check for a registered write, which the models document
+calls implied, becomes necessary here, and the Murphi model must show it.
+
+The spend history behind the due rule is two stages per output VC. A bypass
+grant that is handed back clears its history bit at the end of the traversal
+cycle. For example, R1 lets X (R0 to R2, VC 1) pass on its last credit in
+``s``, X never comes, and R1 hands the credit back at the end of ``s + 1``.
+Allocation in ``s + 2`` then counts no return due in ``s + 3``.
+
+The credit loop stays at three cycles:
+
+===== ================================================================ ======================================================
+Cycle Router U                                                         Router D
+===== ================================================================ ======================================================
+1     S of flit 1, credit spent (two left)
+2     S of flit 2 (one left), A qualifies flit 3 on the last credit     T of flit 1, allocated as a landing flit
+3     S of flit 3 (none left), A qualifies flit 4 on the due return     S of flit 1, grant registered with its credit return
+4     the pulse arrives, the grant check of flit 4 counts it           T of flit 1, credit pulse on ``rtr_link_credit``
+===== ================================================================ ======================================================
+
+One VC therefore streams 1.000 flit per cycle on three credits, and a stream
+that passes the next router runs the same way on straight-back tokens.
+
+Both ends of a link see the same request wires, ``valid`` included, and rank
+them by the one static order. A withheld request never arrives, so it takes no
+landing slot and sets no held plan. Hints still leave ``cand_q`` whether the
+request is sent, withheld or fails the front condition. The stop for passing
+heads reads ``prio_q.aged`` and ``front_q``. The new registers and every select
+copy reset with ``rst_noc_n``, and a flit written in the first cycle after
+reset takes part in setup in the third.
+
+Worked cases
+~~~~~~~~~~~~
+
+The cases use a row R0 to R4 from west to east and a hop limit of four.
+
+**Cut short onto the last landing slot.** R2's west VC 3 holds three flits and
+its landing slot is free. R1 sends B (VC 3, ``hops`` 2) on the token. R2 cannot
+let B pass, because its buffer of VC 3 is not empty, so B lands in the fourth
+slot. R1's next VC 3 flit C is sent on the straight-back return that B made
+due and is withheld, and R2 stops it too, because B's write is registered.
+
+**Aged head behind a tail cut short downstream.** Head H (VC 2, to R3) waits
+at R1's local input and is aged. R1 holds three credits and the token, and
+R1's west VC 2 holds K0 and K (to R3), which stopped there earlier. K0 is
+granted in ``t - 1`` and passes R2 on the token. In ``t`` K is granted on
+K0's straight-back return, and H, offered once K releases VC 2 in the view,
+qualifies. The token is only due, and H holds a credit, so H is sent with
+``hops`` of 1. In ``t`` R2's own local flit outranks K, so K is cut short at
+R2 and no token comes back. H passes its grant check on the credit in
+``t + 1``. Sent with ``hops`` of 2 it would be withheld while eligible and
+lose its rotation turn.
+
+Head-of-line bound
+~~~~~~~~~~~~~~~~~~
+
+The bound stays ``N(c) = T(c) + 44`` with a hop limit above one and
+``T(c) + 22`` in the minimum build, with eligibility defined in the setup
+cycle as now. A withheld candidate costs the two cycles of one that is not
+granted.
+
+An aged pick that is eligible in its setup cycle is not withheld. It is sent
+on a credit or token it holds whenever it holds one, and no flit of another
+packet can take these between qualification and setup, because no head passes
+to its output VC while it is aged and a passing body flit moves only while its
+own packet holds that VC. The candidate of the allocation cycle is already in
+the view, and an aged local request at distance 0 wins every ranking. An aged
+pick that holds nothing is sent on a due return. If that return does not
+come, the pick is withheld and loses its rotation turn, which costs an
+eligible cycle only when a different return arrives in that setup cycle. This
+case joins the assumptions of the bound and is not proved. The wait class is
+below the tiers that the argument uses, so it leaves the bound unchanged.
+
+Timing
+~~~~~~
+
+The budgets are estimates, none from a placed netlist. Measured rows are
+segments of ``make synth-router`` and ``make synth-bypass``. New gates take
+the slow-corner Liberty delays at 30 ps slew and 2 fF (30 ps for a two-input
+gate, 50 ps for an AND-OR gate, 100 ps from clock to output), and a net across
+half the router adds 45 ps. Every stage carries 100 ps of clock uncertainty.
+
+================================================================== ===== ========== ============
+Allocation, flop to flop                                           Gates Delay (ps) Ends at (ps)
+================================================================== ===== ========== ============
+Front, priority and count registers, clock to output               1     100        100
+Views, route select, request and rank of both offers               8     350        450
+Select by ``own`` and ``applies``, upper tiers                     4     170        620
+Input arbitration, output rank, output arbitration (measured)      22    1,043      1,663
+Winner and qualification select, setup time                        2     115        1,778
+Wire, four nets across half the block                                    180        1,958
+Clock uncertainty                                                        100        2,058
+================================================================== ===== ========== ============
+
+================================================================== ===== ========== ============
+Setup, four links and the grant endpoints                          Gates Delay (ps) Ends at (ps)
+================================================================== ===== ========== ============
+``ssr_q`` clock to output, front condition, output driver          4     260        260
+Four pitches of wire (178 ps each) and three repeaters             3     862        1,122
+Distance ranking and pass checks to the local grant (measured)     13    668        1,790
+Grant decode to the advance of each VC                             2     100        1,890
+Buffering to about 44 selects                                      1     50         1,940
+Net into the input unit, ``front_q`` multiplexer, setup time       1     120        2,060
+Clock uncertainty                                                        100        2,160
+================================================================== ===== ========== ============
+
+================================================================== ===== ========== ============
+Traversal, four links                                              Gates Delay (ps) Ends at (ps)
+================================================================== ===== ========== ============
+Select copy and its buffer, VC multiplexer, crossbar               6     385        385
+Bypass multiplexer and link buffer into 74 fF                      2     120        505
+Four link wires (181 ps each) and three feedthroughs               6     1,084      1,589
+Capture and slot write (measured)                                  8     437        2,026
+Clock uncertainty                                                        100        2,126
+================================================================== ===== ========== ============
+
+The grant check is ready at about 525 ps (returns by 378 ps and three gates)
+and does not lengthen the setup path. The decision registers close at about
+1,820 ps, and hints leave ``cand_q`` at about 170 ps. A request arrives from distance ``d`` at about ``260 + 178·d + 50·(d - 1)``
+ps and a flit at about ``505 + 181·d + 120·(d - 1)`` ps. The router
+constraints take these arrivals plus 50 ps:
+
+============================== ========== ========== ========== ==========
+Input delay (ps)               Distance 1 Distance 2 Distance 3 Distance 4
+============================== ========== ========== ========== ==========
+``link_rtr_ssr``               488        716        944        1,172
+``link_rtr_flit``              736        1,037      1,338      1,639
+============================== ========== ========== ========== ==========
+
+The flit feedthrough from ``link_rtr_flit`` to ``rtr_link_flit`` gets at most
+170 ps. ``rtr_link_ssr`` leaves by 556 ps (25 percent), hints by 333 ps, and
+credits and tokens arrive by 378 ps (17 percent, up from 15). The 3x3 mesh of
+``make pnr`` has no straight path over two links, so the three- and four-link
+paths are signed off only against these constraints and the row of ``make
+synth-bypass``.
+
+Effects
+~~~~~~~
+
+**Zero load.** A flit from (0,0) to (5,5) still stops at (4,0), (5,0), (5,4)
+and (5,5) with two cycles per stop, 8 cycles in all. The minimum build keeps
+allocation in the setup cycle and stays at 20.
+
+**Saturation.** Uniform saturation is expected to fall slightly, because a
+withheld request idles its link and those granted to it downstream, and a
+return that is not due is used a cycle later. It is 0.347 now against 0.35,
+so it is measured with a counter of withheld requests at the setup step. If
+withheld requests cost too much, ``valid`` of a request sent on a due return
+can be gated by the pulse of its setup cycle, at about 190 ps more on the
+four-link setup path.
+
+**Hotspot share.** The wait class counts waiting at one router only. At a
+merge where a west VC and a local VC of equal class and urgency are eligible
+in every cycle, the order alternates whatever their injection times, where the
+time tier favoured the older packet. The hotspot share is measured at the
+priority register step. If it falls, the wait tier takes a coarse age carried
+in the head flit instead, a 3-bit log2 of the cycles since injection.
+
+**Cells.** The router now synthesizes to 100,647 cells. Logic is counted at
+four cells per multiplexed bit, the ratio of the input units.
+
+=============================================================================== ======
+Change                                                                          Cells
+=============================================================================== ======
+Injection time out of the buffer entries, held registers and multiplexers       -6,600
+7-bit key order for the 16-bit time compare (190 pairs)                         -3,400
+Fill and read copies of the allocator                                           -300
+``front_q`` and ``next_q`` (19 bits each), ``prio_q`` (6 bits), 880 flops       +4,400
+``ssr_q``, front bits, ``won_q`` and select copies                              +300
+Link buffers, 261 bits per mesh output                                          +1,040
+=============================================================================== ======
+
+The router comes to about 96,100 cells. A circular input buffer read through a
+one-hot pointer would save about 10,000 more for about 60 ps on the traversal.
+
+RTL changes
+~~~~~~~~~~~
+
+Each step lands alone with its tests passing and its figures measured.
+
+#. Model. The Murphi bypass model gains the candidate register, the grant
+   check, withheld requests and both rows of the ``hops`` rule, and checks
+   that a straight-back token comes only for the sender's own grant or while
+   the sender holds it. Each counterexample becomes a mesh case.
+#. Link drivers (``wp_router_xbar``, ``wp_router``, ``wp_link_buf``) and the
+   router constraints above. ``make synth-bypass`` measures the traversal.
+#. Priority register (``wp_router_input``, ``wp_router_setup``,
+   ``wp_router_alloc``, ``wp_pkg``), also in the minimum build, whose proofs
+   are rerun. The isolation, saturation and hotspot figures and the cells are
+   measured.
+#. Side-by-side allocation (``wp_router_alloc``), compared candidate by
+   candidate with the previous RTL in lockstep. ``make synth-router``
+   measures the allocation stage.
+#. Setup from flops (``wp_router_alloc``, ``wp_router_setup``,
+   ``wp_router_credit``, ``wp_router_bypass``, checker). Qualification moves
+   into allocation, the grant check and withheld requests into setup, and the
+   due rules with the history clear into the credit unit. The checker asserts
+   that an aged candidate holding a credit or token at qualification is never
+   withheld and that no return is due for a handed-back grant. New mesh cases
+   cover a credit taken between qualification and setup, a due token whose
+   flit was cut short at the next router and a withheld head that a neighbour
+   let pass, and the setup figures count withheld requests. ``make
+   synth-router`` reports the grant endpoints.
+#. Circular input buffers (``wp_router_input``), only if the traversal keeps
+   its margin after placement.
+
+The minimum build has never been timed, and its allocation keeps the returns
+from the ports in front of it.
+
 Timing
 ------
 
