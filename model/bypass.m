@@ -7,6 +7,7 @@ const
   DEPTH: 2;
   LOCAL_DEPTH: 2;
   PACKETS: 3;
+  FLITS: 4;
   MAX_LEN: 2;
   WAIT_CHOICES: 4;
 
@@ -17,6 +18,7 @@ type
   vc_t: 0..VCS-1;
   packet_t: 0..PACKETS-1;
   packet_count_t: 0..PACKETS;
+  flit_count_t: 0..FLITS;
   index_t: 0..MAX_LEN-1;
   length_t: 1..MAX_LEN;
   delivered_t: 0..MAX_LEN;
@@ -112,6 +114,7 @@ type
 var
   phase: phase_t;
   next_packet: packet_count_t;
+  flits_left: flit_count_t;
   packets: array [packet_t] of packet_info_t;
   buffers: array [router_t] of array [port_t] of array [vc_t] of fifo_t;
   credit: array [sender_t] of array [vc_t] of credit_t;
@@ -130,6 +133,12 @@ var
   local_choice: array [router_t] of candidate_t;
   aged: array [router_t] of boolean;
   aged_wait: array [router_t] of array [vc_t] of boolean;
+
+-- Another packet can still be injected
+function can_inject(): boolean;
+begin
+  return next_packet < PACKETS & flits_left > 0;
+end;
 
 -- Planned stop: destination (turn), hop limit or row end
 function plan_from(k: router_t; dest: router_t): router_t;
@@ -257,14 +266,15 @@ begin
 end;
 
 -- Output VC owner after this cycle's candidate, as if it were granted. A
--- candidate that finds the registered owner wrong is ignored, because assuming
--- its claim or release can hide the real owner from its body flits for good.
+-- candidate that is not the front flit of its VC, or that finds the registered
+-- owner wrong, cannot qualify and is ignored, because assuming its claim or
+-- release can hide the real owner from its body flits for good.
 function forecast_owner(k: sender_t; vc: vc_t): owner_t;
 var c: candidate_t;
 var fits: boolean;
 begin
   c := east_candidate[k];
-  if c.valid & c.vc = vc then
+  if c.valid & c.vc = vc & c.offset = 0 & buffers[k][c.port][vc].count > 0 then
     if c.head then
       fits := owner[k][vc] = OWNER_FREE;
     else
@@ -282,6 +292,26 @@ begin
     end;
   end;
   return owner[k][vc];
+end;
+
+-- A candidate whose claim or release the front condition keeps out of the forecast
+function front_ignored(k: router_t): boolean;
+var c: candidate_t;
+begin
+  if k = ROUTERS - 1 then
+    return false;
+  end;
+  c := east_candidate[k];
+  if !c.valid | c.head = c.tail then
+    return false;
+  end;
+  if c.offset = 0 & buffers[k][c.port][c.vc].count > 0 then
+    return false;
+  end;
+  if c.head then
+    return owner[k][c.vc] = OWNER_FREE;
+  end;
+  return owner[k][c.vc] = owner_of(c.port);
 end;
 
 -- Credits and tokens are not checked: a flit that lacks only those is offered
@@ -478,15 +508,24 @@ begin
   return true;
 end;
 
--- The aged bit only matters when another request is on the row
+-- The aged bit only matters when another request wants one of the same links
 function may_age(k: router_t): boolean;
+var own: request_t;
+var other: request_t;
 begin
-  if !sends(k) then
+  if k = ROUTERS - 1 then
     return false;
   end;
-  for j: router_t do
-    if j != k & sends(j) then
-      return true;
+  own := qualify(k);
+  if !own.valid then
+    return false;
+  end;
+  for j: sender_t do
+    if j != k then
+      other := qualify(j);
+      if other.valid & ((j < k & other.stop > k) | (j > k & own.stop > j)) then
+        return true;
+      end;
     end;
   end;
   return false;
@@ -569,6 +608,16 @@ begin
     end;
   end;
   packets[p].delivered := packets[p].delivered + 1;
+
+  -- Forget a delivered packet, so that states differing only in its history merge. No
+  -- check reads a delivered packet other than through its count.
+  if packets[p].delivered = packets[p].length then
+    packets[p].source := 0;
+    packets[p].dest := 0;
+    packets[p].vc := 0;
+    packets[p].length := 1;
+    packets[p].delivered := 1;
+  end;
 end;
 
 -- Write an arriving flit into the west buffer of router k
@@ -925,6 +974,7 @@ procedure allocate(k: router_t; to_east: boolean; port: port_t; vc: vc_t; age: b
 var v: view_t;
 var found: boolean;
 begin
+  cover "forecast ignores a candidate behind the front of its VC" front_ignored(k);
   east_choice[k] := no_candidate();
   local_choice[k] := no_candidate();
   if to_east then
@@ -988,7 +1038,7 @@ begin
       done := true;
 
       -- Go on into the next cycle when nothing can be injected, up to its last router
-      if next_packet = PACKETS then
+      if !can_inject() then
         phase := 1;
         done := false;
         closed := true;
@@ -1021,6 +1071,7 @@ startstate
 begin
   phase := 0;
   next_packet := 0;
+  flits_left := FLITS;
   for p: packet_t do
     undefine packets[p];
   end;
@@ -1063,7 +1114,7 @@ end;
 -- Inject one packet at a local input
 ruleset source: sender_t; dest: receiver_t; vc: vc_t; length: length_t do
   rule "inject"
-    phase = 0 & next_packet < PACKETS & dest > source
+    phase = 0 & next_packet < PACKETS & length <= flits_left & dest > source
     & buffers[source][LOCAL][vc].count + length <= LOCAL_DEPTH
   ==>
   var f: flit_t;
@@ -1083,6 +1134,12 @@ ruleset source: sender_t; dest: receiver_t; vc: vc_t; length: length_t do
       end;
     end;
     next_packet := next_packet + 1;
+
+    -- Clear the flit budget once the last packet is in, so the budget never splits states
+    flits_left := flits_left - length;
+    if next_packet = PACKETS then
+      flits_left := 0;
+    end;
     phase := 1;
     settle();
   end;
@@ -1155,4 +1212,4 @@ invariant "every injected flit is in exactly one place"
   end;
 
 liveness "every packet can be delivered"
-  next_packet = PACKETS & forall p: packet_t do packets[p].delivered = packets[p].length end;
+  !can_inject() & forall p: packet_t do p < next_packet -> packets[p].delivered = packets[p].length end;
