@@ -361,6 +361,34 @@ and the delivery group now asserts the bypass rules as invariants. With them
 as it stands and ``buffer_mesh2x2_hop1`` on its hop-limit-1 logic. The other
 buffer and delivery rows were run before these two additions.
 
+These rows have not been run on the router as it stands. They must be rerun
+before their results can be taken for it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tasks
+     - Last run on
+     - Holds for the router as it stands
+   * - ``buffer_row1x4_hop3``, ``delivery_row1x4_hop3``,
+       ``bypass_row1x4_hop3``, ``bypass_mesh2x2_hop3``,
+       ``order_row1x4_hop3``, ``order_mesh2x2_hop3``
+     - register-array router
+     - not known, because the stop for passing heads and the front condition
+       change the logic at a hop limit of 3
+   * - ``hol_row1x4_hop3``, ``hol_mesh2x2_hop3``
+     - router before the front condition
+     - not known, and their induction step has no invariants for allocation
+       one cycle ahead (Not proved)
+   * - ``buffer_row1x4_hop1``, ``delivery_row1x4_hop1``,
+       ``delivery_mesh2x2_hop1``, ``order_row1x4_hop1``,
+       ``order_mesh2x2_hop1``, ``hol_mesh2x2_hop1``
+     - register-array router
+     - yes, by the equivalence argument above, but not by a run
+   * - ``claim_row1x4_hop1``
+     - an earlier router, bounded at 5
+     - not known
+
 .. list-table::
    :header-rows: 1
 
