@@ -15,8 +15,9 @@ The model is a row of routers numbered from west to east. Traffic flows east
 only. A flit leaves the row at its destination router through the local output,
 which stands for a turn or for ejection, so the planned stop of a flit is the
 nearest of its destination and the hop limit. Routers 0 to 2 inject packets of
-one or two flits on two VCs into their local inputs. Every router except the
-last has an east link, and every router except the first has a west input.
+one or two flits on two VCs into their local inputs, at most four flits in a
+run. Every router except the last has an east link, and every router except
+the first has a west input.
 
 Local allocation runs one cycle ahead of setup, as it does in the router at a
 hop limit above one. Every router holds a registered candidate for its east
@@ -37,12 +38,15 @@ resource-pending rank, and the ranking among offered flits decides performance,
 not safety. The local output takes the lowest VC whose front flit is routed to
 it. A west input may hold a candidate for each of its two outputs in the same
 cycle, which the router does not allow. This only adds behavior. The aged bit
-of a candidate is chosen freely in its setup cycle whenever another router
-also sends a request. A router with a west input also chooses freely, for
+of a candidate is chosen freely in its setup cycle whenever another request
+wants one of the links that its request wants, because only there can the bit
+change a ranking. A router with a west input also chooses freely, for
 every VC whose local front flit is a head, whether that head is aged and stops
 passing heads of its VC, whenever a router upstream sends a request. A flit in
 the west buffer stops them anyway, so only the local input needs the choice.
-The state holds these tables:
+A packet that has been delivered is cleared to fixed values, so that states
+that differ only in the history of delivered packets are one state. The state
+holds these tables:
 
 .. list-table::
    :header-rows: 1
@@ -113,9 +117,12 @@ and of the bypass additions to ``wp_router_credit``.
    of the VC for a body flit.
 #. Allocation sees the output VC owner as registered, changed by the current
    candidate (a head claims it, a tail releases it) only if that candidate
-   names the front flit of its VC and finds the registered owner as
-   qualification requires. A head is offered when the output VC is then free,
-   a body flit when its own input holds it.
+   is the front flit of its VC and finds the registered owner as
+   qualification requires. The candidate is the front flit when it names
+   position 0 and its VC holds a flit, so a candidate behind one that was not
+   granted, and a landing flit that did not arrive, change nothing. A head is
+   offered when the output VC is then free, a body flit when its own input
+   holds it.
 #. In the setup cycle a candidate qualifies when the position it names is the
    front of its VC and holds a flit, it holds a credit (it stops at the next
    router) or the landing token (it passes the next router), and its output VC
@@ -288,11 +295,11 @@ What the models leave out
      - Left out
    * - Bypass
      - Westward and Y traffic (a turn is an exit to the local output); packets
-       longer than two flits; buffers of four slots (runs use two and three);
-       ejection backpressure; latency hints, traffic classes, urgency, round
-       robin and the resource-pending rank (any east candidate whose output VC
-       suits it, the lowest VC on the local output, and any aged bit); the
-       one-candidate limit per input; reset; the minimum build and its
+       longer than two flits; more than four flits in a run; buffers of four
+       slots (runs use two and three); ejection backpressure; latency hints,
+       traffic classes, urgency, round robin and the resource-pending rank
+       (any east candidate whose output VC suits it, the lowest VC on the
+       local output, and any aged bit); the one-candidate limit per input; reset; the minimum build and its
        allocation in the setup cycle; the head-of-line bound (liveness only
        asks that the row can drain)
    * - Reorder buffer
@@ -325,36 +332,40 @@ Runs
      - States
      - Time
    * - ``bypass``
-     - 4 routers, hop limit 3, 2 slots per VC (1 credit), 3 packets
-     - 723,577
-     - 265 s (2 threads)
+     - 4 routers, hop limit 3, 2 slots per VC (1 credit), 3 packets, 4
+       flits
+     - 67,013
+     - 94 s (2 threads)
    * - ``bypass_three_slots``
      - as above with 3 slots per VC (2 credits)
-     - 386,249
-     - 128 s (2 threads)
+     - 40,497
+     - 62 s (2 threads)
    * - ``bypass_row_of_five``
      - 5 routers, hop limit 4, 2 slots per VC, 2 packets
-     - 29,621
-     - 9 s (2 threads)
+     - 16,614
+     - 23 s (2 threads)
    * - ``reorder``
      - 3 entries, 4 slots, 2 classes, 2 IDs, 3 reads, 1 refused chunk, 1
        class hold
      - 471,523
-     - 47 s (1 thread)
+     - 146 s (1 thread)
    * - ``reorder_tile_reset``
      - as above with 1 tile reset
      - 601,117
-     - 70 s (1 thread)
+     - 188 s (1 thread)
    * - ``reorder_two_entries``
      - as ``reorder`` with 2 entries
      - 97,123
-     - 8 s (1 thread)
+     - 32 s (1 thread)
 
-Times were measured on a shared, heavily loaded machine and vary with its
-load. The free aged-wait choice took the four-router run from about 145 s to
-265 s, close to the five-minute limit. The bypass runs keep the
-sizes they had before allocation moved ahead of setup. The liveness proof after the search runs on one thread and takes a
-third to a half of the time of the four-router runs. Deadlock detection is
+Times were measured with ``make model`` on a shared machine at a load of 25 to
+40 on eight cores, and they vary with its load. With three packets of up to
+two flits each, six flits in all, the four-router run took 265 s without the
+front condition of rule 5 and ran past five minutes with it. The runs
+therefore inject at most four flits, which is enough for every counterexample
+below, and they clear delivered packets and choose the aged bit only where it
+can change a ranking. The liveness proof after the search runs on one thread
+and takes about half of the time of the bypass runs. Deadlock detection is
 limited to states with no enabled rule, because a drained row repeats its own
 state. Liveness still fails a row that stops moving.
 
@@ -371,8 +382,9 @@ under Counterexamples, the cover points show a candidate dropped behind a
 candidate that a passing request outranked, a head candidate that finds its
 output VC taken by a passing head, a passing head cut short by an aged head,
 a landing flit allocated in its traversal cycle for either output, a landing
-flit that does not arrive with its candidate dropped, and a planned stop cut
-to one hop at qualification.
+flit that does not arrive with its candidate dropped, a planned stop cut
+to one hop at qualification, and a candidate behind the front of its VC whose
+claim or release the output VC forecast leaves out.
 
 Counterexamples
 ---------------
@@ -443,16 +455,16 @@ case as ``pipe_forecast_lock``. The reorder-buffer case is covered by
      - Fill all 64 slots with younger reads queued behind an older same-ID
        read that still needs slots.
 
-Rule 5 is the model's condition on the output VC forecast of the
-architecture (Router pipeline), which applies the current candidate's claim or
-release in every case. The mesh testbench runs the forecast case as
-``pipe_forecast_lock``. The model checks rule 5 without its front condition,
-so a candidate behind another flit of its VC still claims or releases in the
-forecast, and the model has not been run with the condition. The model also
-does not check credits at allocation and leaves out the head-of-line bound, so
-neither rule 5 nor B12 covers the front condition. The directed case
-``hol_pending_candidate`` of the formal testbench covers it (Router design,
-Head-of-line bound).
+Rule 5 is the model's form of the output VC forecast of the microarchitecture
+specification (Router pipeline), with the front condition of the router design
+(Allocation). A cover point confirms that the forecast leaves out the claim or
+release of a candidate behind the front of its VC. The model does not check
+credits at allocation, so it holds only the output VC part of the condition,
+and it leaves out the head-of-line bound that the condition exists for. The
+runs show that every rule and property still holds and every row still drains
+with the condition, not that the bound holds. The directed case
+``hol_pending_candidate`` of the formal testbench checks the bound (Router
+design, Head-of-line bound).
 
 The architecture states that a router letting a flit pass returns the landing
 token from its own registered decision. Taken literally, the token is returned
@@ -468,7 +480,8 @@ Planted faults
 
 Each fault was applied by hand to a copy of a model and run once. The table
 gives the property that stopped it. B1 to B9 were run before allocation moved
-one cycle ahead of setup, and B10 to B12 on the model described here. O1 to
+one cycle ahead of setup, B10 and B11 before the front condition of rule 5 and
+the limit of four flits, and B12 and B13 on the model described here. O1 to
 O8 were run on the reorder model described here with its cover points
 removed, because a cover point that is not reached stops a run before the
 liveness check. O7 was run with one tile reset.
@@ -520,7 +533,17 @@ liveness check. O7 was run with one tile reset.
    * - B12
      - Apply the current candidate's claim or release to the output VC
        forecast even when it finds the owner wrong
-     - liveness (the forecast case under Counterexamples)
+     - not caught. Before the front condition it failed liveness (the
+       forecast case under Counterexamples). With the condition the tail
+       candidate behind its own head changes nothing, so every other
+       allocation sees the real owner and offers the cut-short tail. The owner
+       check is kept because a front head that finds its output VC owned by
+       another input would otherwise take the credit in the allocation view
+       (Design review, Sixth review).
+   * - B13
+     - B12 without the front condition of rule 5
+     - liveness (the forecast case under Counterexamples), which shows that
+       four flits still reach it
    * - O1
      - Start a new read while the chunk queue of its class holds chunks
      - a class holds slots for the unsent chunks of one read at most. With
