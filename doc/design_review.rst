@@ -5,21 +5,24 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second review of the plan found six more cases.
 Each row gives the failing case, its severity, the fix now in the design or the
-reason for none, and the test or run that covers it. A row whose test has not
-landed yet says so.
+reason for none, the test or run that covers it, and its result on the RTL of
+commit 9b59e0f. The tests ran at seed 1 on the default build. A run that was
+not made on that RTL is named as such, and a finding without a test that runs
+is named as a gap.
 
 First review
 ------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 35 8 30 22
+   :widths: 5 30 7 25 18 15
 
    * - ID
      - Failing case
      - Severity
      - Fix
      - Covered by
+     - Result
    * - R1
      - A router with one credit left grants flit A in one setup cycle and, since
        the credit was spent only on arrival, flit B in the next, which lands in
@@ -32,6 +35,8 @@ First review
      - ``router_last_credit`` (test-router); the no-full-buffer assertions of
        the router checker and of ``make formal``; the Murphi bypass model
        (``make model``)
+     - pass: router_last_credit and the other nine router cases with the
+       checker, and make model. The buffer proofs were not rerun.
    * - R2
      - A body flit is cut short at a router that its head bypassed. That router
        holds no route for the packet, so the flit leaves on a stale route or
@@ -40,6 +45,7 @@ First review
      - A router that lets a head pass records the straight-through output as
        the held route of that input VC. The tail clears it.
      - ``r2_body_cut`` (test-mesh), the Murphi bypass model (``make model``)
+     - r2_body_cut not run in this pass. make model passes.
    * - R3
      - Three credits and a four-cycle credit loop cap one VC at 0.75 flits per
        cycle, below an HBM port's read rate.
@@ -49,6 +55,7 @@ First review
        slots.
      - ``chain_stream`` (test-mesh): 1.000 flit per cycle through a row of
        four routers
+     - chain_stream not run in this pass.
    * - R4
      - Bulk flits that win locally on every router of a latency flit's path cut
        it short at each one, and bulk flits waiting for credits age and outrank
@@ -61,6 +68,9 @@ First review
        Hints: the mesh random cases with the router checker, and the aggressor
        figures ``figure_aggressor`` and ``figure_aggressor_regulated``
        (test-top). See also T4.
+     - pass: the router cases with the checker. Mesh random cases not run in
+       this pass. The hol proof and the aggressor figures were not run in this
+       pass.
    * - R5
      - A tile reset leaves a request without a table entry alive, so a stale
        read or write is issued after reset and the tile's first new request
@@ -71,6 +81,7 @@ First review
        not ready until the flush and the synchronized release are done.
      - ``ni_init_tile_reset`` (test-ni_init) and ``top_reset_tile_initiator``
        (test-top)
+     - pass: ni_init_tile_reset. top_reset_tile_initiator not run in this pass.
    * - R6
      - A request accepted before a region change is checked only at
        acceptance, so a tenant that stalls W or its token bucket writes or reads
@@ -81,6 +92,8 @@ First review
      - ``ni_init_fw_write`` and ``ni_init_fw_read_held`` (test-ni_init),
        ``top_firewall_write_midburst``, ``top_firewall_write_wstall`` and
        ``top_firewall_read_held`` (test-top)
+     - pass: ni_init_fw_write, ni_init_fw_read_held. The three top_firewall
+       cases not run in this pass.
    * - R7
      - A network reset alone clears only the network half of a clock-crossing
        FIFO, so the tile half replays old entries.
@@ -90,6 +103,8 @@ First review
        second review).
      - The reset cases of test-cdc, and ``top_reset_noc_idle`` and
        ``top_reset_noc_tiles_traffic`` (test-top)
+     - pass: the 21 test-cdc cases. top_reset_noc_idle and
+       top_reset_noc_tiles_traffic not run in this pass.
    * - R8
      - The reorder buffer counted packets, so reads split into two chunks
        allowed only 32 outstanding reads.
@@ -98,15 +113,19 @@ First review
        AR acceptance order, and a 32-entry write table.
      - ``ni_init_tables_full`` and ``ni_init_write_table_full``
        (test-ni_init), ``top_outstanding_limits`` (test-top)
+     - pass: ni_init_tables_full, ni_init_write_table_full.
+       top_outstanding_limits not run in this pass.
    * - R9
      - The four-link traversal path and the setup path are near or over the
        2,222 ps cycle and were never timed with wires.
      - high
      - Head-flit registers, a buffered bypass write fan-out, a feedthrough
        budget in the SDC, and a routers-only 1x5 row in the layout runs.
-     - Partly run. ``make synth-router`` times the router alone after
-       synthesis and floorplan, without wires, at the slow corner with no
-       negative slack. The bypass path and the layout runs have not landed.
+     - ``make synth-router`` (the router alone at the slow corner, without
+       wires) and ``make synth-bypass`` (four-link traversal and setup paths
+       with link wires). The layout runs are not built.
+     - not run in this pass. The last router synthesis misses the clock by 520
+       ps (known issues).
    * - R10
      - A router is about 60,000 cells and the 6x6 routers about 2.1 million, too
        many for flat synthesis, and a router block needs about 18 GB to lay
@@ -114,20 +133,23 @@ First review
      - medium
      - Each distinct module is synthesized once and the 6x6 top assembled from
        them. Blocks are laid out one at a time.
-     - Not run yet: ``make synth`` and ``make pnr`` have not landed.
+     - ``make synth`` (every distinct block of the 6x6 design) and
+       ``make pnr``, which is not built
+     - not run in this pass. make pnr is not built, a gap.
 
 Second review
 -------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 35 8 30 22
+   :widths: 5 30 7 25 18 15
 
    * - ID
      - Failing case
      - Severity
      - Fix
      - Covered by
+     - Result
    * - S1
      - Routers R0 to R3 in a row. R0's aged flit A plans to stop at R3. R1 must
        stop A for a reason only R1 can see (its buffer for A's VC is not empty,
@@ -143,6 +165,8 @@ Second review
      - ``s1_top_stopped_local`` and ``corner_unused_grant_turn`` (test-mesh)
        with the port-level agreement check of the mesh testbench, the bypass
        agreement assertion of the router checker, and the Murphi bypass model
+     - s1_top_stopped_local and corner_unused_grant_turn not run in this pass
+       (6x6 mesh build). make model passes.
    * - S2
      - A network reset alone clears the network-side pointers of an idle FIFO at
        once. If the cleared pointer reaches the tile clock before the reset
@@ -154,6 +178,8 @@ Second review
        cleared only after both sides have blocked.
      - ``fifo_stale_pointer_push_reset`` and ``fifo_stale_pointer_pop_reset``
        (test-cdc), and the other reset cases of test-cdc and test-top
+     - pass: fifo_stale_pointer_push_reset, fifo_stale_pointer_pop_reset and
+       the other test-cdc cases
    * - S3
      - A tenant whose target tile holds AWREADY low fills every buffer of one
        VC on the path with its own writes, and another tenant's requests on the
@@ -164,6 +190,7 @@ Second review
        logged and cleared by software.
      - ``ni_targ_fence`` (test-ni_targ) and ``top_target_fence`` (test-top).
        A subordinate that makes some progress is covered by T2.
+     - pass: ni_targ_fence. top_target_fence not run in this pass.
    * - S4
      - After a network reset alone the firewall came back disabled, so every
        tenant could read every other tenant's memory until software
@@ -173,6 +200,7 @@ Second review
        is refused until software has programmed it.
      - ``regs_reset_values`` and ``regs_reset_values_after_reset``
        (test-regs)
+     - pass: regs_reset_values, regs_reset_values_after_reset
    * - S5
      - Bulk reads queued at an HBM port ahead of a victim's latency-class read
        add six network cycles each, and bulk responses blocked in the mesh stall
@@ -183,15 +211,17 @@ Second review
        bit 3 for a subordinate that serves higher AxQOS first.
      - ``ni_targ_isolation`` (test-ni_targ) and the aggressor figure of
        test-top
+     - pass: ni_targ_isolation. The aggressor figure not run in this pass.
    * - S6
      - The four-link traversal path has no margin and is never timed at its real
        length, because the 1x5 row holds only routers and the 3x3 mesh has at
        most two links in line.
      - high
-     - Open. The bypass and the layout runs have not landed. The layout plan
-       must place the 1x5 row at the full node pitch. The router alone meets
-       the clock after synthesis without wires.
-     - Not run yet
+     - Open. The layout runs are not built. The layout plan must place the
+       1x5 row at the full node pitch.
+     - ``make synth-bypass`` with link wires, and ``make pnr``, which is not
+       built
+     - open. No layout run exists, a gap.
 
 Third review
 ------------
@@ -203,13 +233,14 @@ specification sections that describe them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 35 8 30 22
+   :widths: 5 30 7 25 18 15
 
    * - ID
      - Failing case
      - Severity
      - Fix
      - Covered by
+     - Result
    * - T1
      - Two writes with AWID 3 to one address wait at a stalled HBM target. The
        younger one arrived with higher urgency because its initiator's bucket
@@ -221,6 +252,7 @@ specification sections that describe them.
      - ``ni_targ_urgency`` (test-ni_targ), the issue-order assertion of the
        target checker in every test that binds it, ``top_regulator_same_id_order``
        (test-top)
+     - pass: ni_targ_urgency. top_regulator_same_id_order not run in this pass.
    * - T2
      - The fence measured a request's age from its injection. Reads to a fast
        target queue behind a slow target's requests on a shared VC and arrive
@@ -230,6 +262,8 @@ specification sections that describe them.
        without being taken. Time spent in the mesh never counts.
      - ``ni_targ_fence_age`` and ``ni_targ_fence_age_limit`` (test-ni_targ),
        ``top_slow_target`` (test-top)
+     - pass: ni_targ_fence_age, ni_targ_fence_age_limit. top_slow_target not
+       run in this pass.
    * - T3
      - A fence fired while the subordinate had taken an AW and two of its four
        W beats. The rest were dropped, so the subordinate took the first beats
@@ -238,6 +272,7 @@ specification sections that describe them.
      - A raised AxVALID stays high until its handshake and every issued AW gets
        all its W beats, with zero strobes for beats offered after the fence.
      - ``ni_targ_fence_wstall`` (test-ni_targ)
+     - pass: ni_targ_fence_wstall
    * - T4
      - Hints kept bulk flits out of allocation at routers where the latency
        flit turned or had no credit, and the masked cycles did not count toward
@@ -251,6 +286,8 @@ specification sections that describe them.
      - Head-of-line assertion of the router checker in the mesh random cases
        (test-mesh), the head-of-line check of ``make formal``, and the setup
        path timing of the synthesis document
+     - Mesh random cases not run in this pass. The hol proof and the setup path
+       timing not run in this pass.
    * - T5
      - With unequal rates, small-rate initiators waited longer on their own
        buckets, escalated and outranked the large-rate ones, which then fell
@@ -260,6 +297,8 @@ specification sections that describe them.
        the mesh did not take it.
      - ``qos_escalate`` (test-qos), ``ni_init_reg_escalate`` (test-ni_init),
        ``top_figure_hotspot`` (test-top)
+     - pass: qos_escalate, ni_init_reg_escalate. top_figure_hotspot not run in
+       this pass.
 
 Fourth review
 -------------
@@ -271,13 +310,14 @@ specification.
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 35 8 30 22
+   :widths: 5 30 7 25 18 15
 
    * - ID
      - Failing case
      - Severity
      - Fix
      - Covered by
+     - Result
    * - P1
      - With returns arriving at 20 percent of the cycle and qualification after
        them, a setup request from four links upstream reached the distance
@@ -288,6 +328,8 @@ specification.
        percent, and the route and planned stop of a landing head are computed
        for every distance beside the ranking.
      - Setup path of ``make synth-bypass`` (synthesis document, Four-link traversal and setup paths)
+     - not run in this pass. The last make synth-bypass gives -372 ps on the
+       setup path (known issues).
    * - P2
      - Allocation counted the returns of its own cycle, which put a port input
        in front of the whole allocation, and hints waited for qualification.
@@ -295,6 +337,8 @@ specification.
      - Allocation reads only registered counters less the candidate's own
        spend. Hints leave from the candidate register.
      - Flop-to-flop path of ``make synth-router``, ``pipe_credit_taken`` and ``pipe_vc_taken`` (test-mesh)
+     - pipe_credit_taken and pipe_vc_taken not run in this pass. Router
+       synthesis not run in this pass.
    * - P3
      - A head passed a router and took the last credit there, and its body flit
        was cut short at that router. The body flit had a held route but no
@@ -303,6 +347,7 @@ specification.
      - A passing head registers its planned stop and urgency at every router
        it passes, and body flits take them from the held values.
      - ``pipe_body_turn`` (test-mesh, 4x2 mesh)
+     - pipe_body_turn not run in this pass.
    * - P4
      - A latency VC streaming on three credits is always at zero credits when
        allocation runs, so a rank below every credit holder let a bulk flit
@@ -312,6 +357,7 @@ specification.
        spent two cycles earlier, so its return is due, and below every other
        flit otherwise.
      - ``pipe_class_pending`` (test-mesh)
+     - pipe_class_pending not run in this pass.
    * - P5
      - The rotation pick named an aged head that the allocation could not offer
        because the candidate beside it was assumed to claim the same output VC,
@@ -321,6 +367,7 @@ specification.
        head-of-line bound counts the allocation cycle and the two cycles of a
        candidate that is not granted.
      - ``router_head_bound`` (test-router) and the head-of-line assertion of the router checker
+     - pass: router_head_bound with the checker
 
 The Murphi model of the new pipeline then found a deadlock that the review had
 not: a candidate that can never qualify kept the forecast of its output VC
@@ -350,13 +397,14 @@ Murphi models document.
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 35 8 30 22
+   :widths: 5 30 7 25 18 15
 
    * - ID
      - Failing case
      - Severity
      - Fix
      - Covered by
+     - Result
    * - A1
      - The bypass rules, which specify ``wp_router_bypass``, still let a single
        flit from router 0 to router 3 of a row pass router 1 while an aged head
@@ -369,6 +417,8 @@ Murphi models document.
      - ``make model-bypass``; ``router_claim_stream``,
        ``router_single_flit_pass`` (test-router); ``mesh_pass_stream_starve``,
        ``mesh_pass_single_starve``, ``mesh_pass_two_stream_starve`` (test-mesh)
+     - pass: make model-bypass (cover point reached), router_claim_stream,
+       router_single_flit_pass. The three mesh_pass cases not run in this pass.
    * - A2
      - The mask read the front flit of the input unit, which follows the grant
        multiplexer at the start of the worst allocation path.
@@ -378,6 +428,8 @@ Murphi models document.
        checker asserts that no VC is aged while its grant is in traversal.
      - Router checker assertions (every router and mesh case);
        ``make synth-router``
+     - pass: the checker in every router case. Router synthesis not run in this
+       pass.
 
 Sixth review
 ------------
@@ -396,13 +448,14 @@ of the router design and the pipeline rules of the Murphi models document.
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 35 8 30 22
+   :widths: 5 30 7 25 18 15
 
    * - ID
      - Failing case
      - Severity
      - Fix
      - Covered by
+     - Result
    * - H1
      - Gating the effects with the front check of the allocator puts the grant
        register, the check and a select in front of the credit and output VC
@@ -415,6 +468,8 @@ of the router design and the pipeline rules of the Murphi models document.
      - ``make synth-router``; a simulation observer compared the registered
        front with the allocator's front check over 603,705 candidates of the
        formal simulations without a mismatch (not part of the testbench)
+     - Router synthesis not run in this pass. No testbench check compares the
+       registered front with the front check, a gap.
    * - H2
      - A front head that finds its output VC owned by another input still
        spent the credit in the view, which cost the owner's tail one more
@@ -423,13 +478,15 @@ of the router design and the pipeline rules of the Murphi models document.
      - The credit, token and output VC effects all need the candidate to find
        its output VC as qualification needs.
      - ``formal_sva_row1x4_hop3``, ``formal_sva_mesh2x2_hop3`` (formal-sva)
+     - formal_sva_row1x4_hop3 not run in this pass. formal_sva_mesh2x2_hop3 not
+       run in this pass.
    * - H3
      - The microarchitecture specification and the Murphi model rule still
        stated the spend without the front condition.
      - medium
-     - Both state it. The bypass model checks its forecast rule without the
-       front condition, and the models document says so.
-     - Documents only
+     - Both state it, and the bypass model checks its forecast rule with it.
+     - ``make model``
+     - pass: the six runs of make model with the front condition
    * - H4
      - The directed case only printed a trace and relied on the router's
        assertion.
@@ -437,3 +494,4 @@ of the router design and the pipeline rules of the Murphi models document.
      - The case watches the head and requires its delivery within
        ``N(0) + 3`` cycles of its credit, with a verdict line.
      - ``hol_pending_candidate`` (formal-sva)
+     - hol_pending_candidate not run in this pass.
