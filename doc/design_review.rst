@@ -45,7 +45,7 @@ First review
      - A router that lets a head pass records the straight-through output as
        the held route of that input VC. The tail clears it.
      - ``r2_body_cut`` (test-mesh), the Murphi bypass model (``make model``)
-     - r2_body_cut not run in this pass. make model passes.
+     - r2_body_cut pass. make model passes.
    * - R3
      - Three credits and a four-cycle credit loop cap one VC at 0.75 flits per
        cycle, below an HBM port's read rate.
@@ -55,7 +55,7 @@ First review
        slots.
      - ``chain_stream`` (test-mesh): 1.000 flit per cycle through a row of
        four routers
-     - chain_stream not run in this pass.
+     - chain_stream pass (1.000 flit per cycle).
    * - R4
      - Bulk flits that win locally on every router of a latency flit's path cut
        it short at each one, and bulk flits waiting for credits age and outrank
@@ -68,9 +68,10 @@ First review
        Hints: the mesh random cases with the router checker, and the aggressor
        figures ``figure_aggressor`` and ``figure_aggressor_regulated``
        (test-top). See also T4.
-     - pass: the router cases with the checker. Mesh random cases not run in
-       this pass. The hol proof and the aggressor figures were not run in this
-       pass.
+     - pass: the router cases with the checker. Mesh random cases pass
+       (row_random, mesh_2x2_random and mesh_2x2_reset; the 6x6 and 1x6 cases
+       not run in this pass). The hol proof and the aggressor figures were not
+       run in this pass.
    * - R5
      - A tile reset leaves a request without a table entry alive, so a stale
        read or write is issued after reset and the tile's first new request
@@ -286,8 +287,9 @@ specification sections that describe them.
      - Head-of-line assertion of the router checker in the mesh random cases
        (test-mesh), the head-of-line check of ``make formal``, and the setup
        path timing of the synthesis document
-     - Mesh random cases not run in this pass. The hol proof and the setup path
-       timing not run in this pass.
+     - Mesh random cases pass (row_random, mesh_2x2_random and mesh_2x2_reset;
+       the 6x6 and 1x6 cases not run in this pass). The hol proof and the setup
+       path timing not run in this pass.
    * - T5
      - With unequal rates, small-rate initiators waited longer on their own
        buckets, escalated and outranked the large-rate ones, which then fell
@@ -337,8 +339,8 @@ specification.
      - Allocation reads only registered counters less the candidate's own
        spend. Hints leave from the candidate register.
      - Flop-to-flop path of ``make synth-router``, ``pipe_credit_taken`` and ``pipe_vc_taken`` (test-mesh)
-     - pipe_credit_taken and pipe_vc_taken not run in this pass. Router
-       synthesis not run in this pass.
+     - pipe_credit_taken and pipe_vc_taken pass. Router synthesis not run in
+       this pass.
    * - P3
      - A head passed a router and took the last credit there, and its body flit
        was cut short at that router. The body flit had a held route but no
@@ -347,7 +349,7 @@ specification.
      - A passing head registers its planned stop and urgency at every router
        it passes, and body flits take them from the held values.
      - ``pipe_body_turn`` (test-mesh, 4x2 mesh)
-     - pipe_body_turn not run in this pass.
+     - pipe_body_turn pass.
    * - P4
      - A latency VC streaming on three credits is always at zero credits when
        allocation runs, so a rank below every credit holder let a bulk flit
@@ -357,7 +359,7 @@ specification.
        spent two cycles earlier, so its return is due, and below every other
        flit otherwise.
      - ``pipe_class_pending`` (test-mesh)
-     - pipe_class_pending not run in this pass.
+     - pipe_class_pending pass.
    * - P5
      - The rotation pick named an aged head that the allocation could not offer
        because the candidate beside it was assumed to claim the same output VC,
@@ -418,7 +420,9 @@ Murphi models document.
        ``router_single_flit_pass`` (test-router); ``mesh_pass_stream_starve``,
        ``mesh_pass_single_starve``, ``mesh_pass_two_stream_starve`` (test-mesh)
      - pass: make model-bypass (cover point reached), router_claim_stream,
-       router_single_flit_pass. The three mesh_pass cases not run in this pass.
+       router_single_flit_pass. The three mesh_pass cases pass on the 1x4 row
+       at the default hop limit (the 1x6 and hop-limit-1 rows not run in this
+       pass).
    * - A2
      - The mask read the front flit of the input unit, which follows the grant
        multiplexer at the start of the worst allocation path.
@@ -478,8 +482,9 @@ of the router design and the pipeline rules of the Murphi models document.
      - The credit, token and output VC effects all need the candidate to find
        its output VC as qualification needs.
      - ``formal_sva_row1x4_hop3``, ``formal_sva_mesh2x2_hop3`` (formal-sva)
-     - formal_sva_row1x4_hop3 not run in this pass. formal_sva_mesh2x2_hop3 not
-       run in this pass.
+     - formal_sva_row1x4_hop3 pass (192 of 200 watched packets delivered,
+       20,783 flits passed in bypass). formal_sva_mesh2x2_hop3 not run in this
+       pass.
    * - H3
      - The microarchitecture specification and the Murphi model rule still
        stated the spend without the front condition.
@@ -494,4 +499,5 @@ of the router design and the pipeline rules of the Murphi models document.
      - The case watches the head and requires its delivery within
        ``N(0) + 3`` cycles of its credit, with a verdict line.
      - ``hol_pending_candidate`` (formal-sva)
-     - hol_pending_candidate not run in this pass.
+     - hol_pending_candidate pass (H delivered 7 cycles after its credit, limit
+       49).
