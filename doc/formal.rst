@@ -590,7 +590,9 @@ own ``PASS`` or ``FAIL`` line after those of the four random cases.
 Each run also counts the flits that pass a router in bypass and fails when
 none does with a hop limit above 1 on the row. A 2x2 mesh has no straight path
 past a router, so there every setup request stops at the next router and the
-bypass checks see only that. The last run, at seed 1, gave these results:
+bypass checks see only that. The last run, at seed 1, gave these results. The
+1x4 row at hop limit 3 and its directed case were run on the RTL of commit
+9b59e0f, and the other three cases were not rerun on it.
 
 .. list-table::
    :header-rows: 1
@@ -605,7 +607,7 @@ bypass checks see only that. The last run, at seed 1, gave these results:
      - pass
    * - ``formal_sva_row1x4_hop3``
      - 192 of 200
-     - 20,794
+     - 20,783
      - pass
    * - ``formal_sva_mesh2x2_hop1``
      - 195 of 200
