@@ -82,7 +82,7 @@ First review
        not ready until the flush and the synchronized release are done.
      - ``ni_init_tile_reset`` (test-ni_init) and ``top_reset_tile_initiator``
        (test-top)
-     - pass: ni_init_tile_reset. top_reset_tile_initiator not run in this pass.
+     - pass: ni_init_tile_reset, top_reset_tile_initiator
    * - R6
      - A request accepted before a region change is checked only at
        acceptance, so a tenant that stalls W or its token bucket writes or reads
@@ -93,8 +93,8 @@ First review
      - ``ni_init_fw_write`` and ``ni_init_fw_read_held`` (test-ni_init),
        ``top_firewall_write_midburst``, ``top_firewall_write_wstall`` and
        ``top_firewall_read_held`` (test-top)
-     - pass: ni_init_fw_write, ni_init_fw_read_held. The three top_firewall
-       cases not run in this pass.
+     - pass: ni_init_fw_write, ni_init_fw_read_held and the three top_firewall
+       cases
    * - R7
      - A network reset alone clears only the network half of a clock-crossing
        FIFO, so the tile half replays old entries.
@@ -104,8 +104,8 @@ First review
        second review).
      - The reset cases of test-cdc, and ``top_reset_noc_idle`` and
        ``top_reset_noc_tiles_traffic`` (test-top)
-     - pass: the 21 test-cdc cases. top_reset_noc_idle and
-       top_reset_noc_tiles_traffic not run in this pass.
+     - pass: the 21 test-cdc cases, top_reset_noc_idle,
+       top_reset_noc_tiles_traffic
    * - R8
      - The reorder buffer counted packets, so reads split into two chunks
        allowed only 32 outstanding reads.
@@ -114,8 +114,8 @@ First review
        AR acceptance order, and a 32-entry write table.
      - ``ni_init_tables_full`` and ``ni_init_write_table_full``
        (test-ni_init), ``top_outstanding_limits`` (test-top)
-     - pass: ni_init_tables_full, ni_init_write_table_full.
-       top_outstanding_limits not run in this pass.
+     - pass: ni_init_tables_full, ni_init_write_table_full,
+       top_outstanding_limits
    * - R9
      - The four-link traversal path and the setup path are near or over the
        2,222 ps cycle and were never timed with wires.
@@ -191,7 +191,7 @@ Second review
        logged and cleared by software.
      - ``ni_targ_fence`` (test-ni_targ) and ``top_target_fence`` (test-top).
        A subordinate that makes some progress is covered by T2.
-     - pass: ni_targ_fence. top_target_fence not run in this pass.
+     - pass: ni_targ_fence, top_target_fence
    * - S4
      - After a network reset alone the firewall came back disabled, so every
        tenant could read every other tenant's memory until software
@@ -253,7 +253,7 @@ specification sections that describe them.
      - ``ni_targ_urgency`` (test-ni_targ), the issue-order assertion of the
        target checker in every test that binds it, ``top_regulator_same_id_order``
        (test-top)
-     - pass: ni_targ_urgency. top_regulator_same_id_order not run in this pass.
+     - pass: ni_targ_urgency, top_regulator_same_id_order
    * - T2
      - The fence measured a request's age from its injection. Reads to a fast
        target queue behind a slow target's requests on a shared VC and arrive
