@@ -361,6 +361,34 @@ and the delivery group now asserts the bypass rules as invariants. With them
 as it stands and ``buffer_mesh2x2_hop1`` on its hop-limit-1 logic. The other
 buffer and delivery rows were run before these two additions.
 
+These rows have not been run on the router as it stands. They must be rerun
+before their results can be taken for it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tasks
+     - Last run on
+     - Holds for the router as it stands
+   * - ``buffer_row1x4_hop3``, ``delivery_row1x4_hop3``,
+       ``bypass_row1x4_hop3``, ``bypass_mesh2x2_hop3``,
+       ``order_row1x4_hop3``, ``order_mesh2x2_hop3``
+     - register-array router
+     - not known, because the stop for passing heads and the front condition
+       change the logic at a hop limit of 3
+   * - ``hol_row1x4_hop3``, ``hol_mesh2x2_hop3``
+     - router before the front condition
+     - not known, and their induction step has no invariants for allocation
+       one cycle ahead (Not proved)
+   * - ``buffer_row1x4_hop1``, ``delivery_row1x4_hop1``,
+       ``delivery_mesh2x2_hop1``, ``order_row1x4_hop1``,
+       ``order_mesh2x2_hop1``, ``hol_mesh2x2_hop1``
+     - register-array router
+     - yes, by the equivalence argument above, but not by a run
+   * - ``claim_row1x4_hop1``
+     - an earlier router, bounded at 5
+     - not known
+
 .. list-table::
    :header-rows: 1
 
@@ -562,7 +590,9 @@ own ``PASS`` or ``FAIL`` line after those of the four random cases.
 Each run also counts the flits that pass a router in bypass and fails when
 none does with a hop limit above 1 on the row. A 2x2 mesh has no straight path
 past a router, so there every setup request stops at the next router and the
-bypass checks see only that. The last run, at seed 1, gave these results:
+bypass checks see only that. The last run, at seed 1, gave these results. The
+1x4 row at hop limit 3 and its directed case were run on the RTL of commit
+9b59e0f, and the other three cases were not rerun on it.
 
 .. list-table::
    :header-rows: 1
@@ -577,7 +607,7 @@ bypass checks see only that. The last run, at seed 1, gave these results:
      - pass
    * - ``formal_sva_row1x4_hop3``
      - 192 of 200
-     - 20,794
+     - 20,783
      - pass
    * - ``formal_sva_mesh2x2_hop1``
      - 195 of 200
