@@ -626,7 +626,8 @@ Results
 The figures are from the routed database with extracted parasitics and
 propagated clocks. Slack is given in ps as the worst setup and hold slack of
 ``clk_noc`` at the WC and BC corners. Run time is the sum of the flow steps on
-3 cores of a shared machine.
+3 cores of a machine shared with other jobs (load average 30 to 60 on 8
+cores), so it is longer than on an idle machine.
 
 .. list-table::
    :header-rows: 1
@@ -648,7 +649,15 @@ propagated clocks. Slack is given in ps as the worst setup and hold slack of
      - 5.2 min, 1.5 GB
      - ``pnr-router_credit``
 
-Only the blocks in the table were laid out. The first layout of ``rob_ram``, at
+The hold slack of zero in ``router_credit`` is the path from
+``alloc_input_grant_q`` to ``rtr_link_credit``, a wire through the unit whose
+minimum input and output delays cancel. ``make gate`` passes on the routed
+credit unit. Every output is unknown before the reset and known in the last
+reset cycle and in the ten cycles after it.
+
+Only the blocks in the table were laid out. The second layout of
+``router_setup``, at 15 percent, was stopped in global placement to give the
+machine to ``rob_ram`` and has no result. The first layout of ``rob_ram``, at
 a core utilization of 40 percent, stopped in the detailed placement of clock
 tree synthesis (``DPL-0036``) because a clock buffer found no legal site
 between the macros, and the block now starts at 25 percent. The second stopped
