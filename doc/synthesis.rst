@@ -666,7 +666,11 @@ data and address for 50 ps, and the write data arrive from the block inputs
 with a minimum delay of 20 ps, so 273 macro pins failed hold by up to 98 ps and
 needed more buffers than the stock limit of 20 percent of the cells
 (``RSZ-0060``). ``syn/pnr/repair.tcl`` now raises the limit to 100 percent for
-the timing repair after clock tree synthesis and after global route.
+the timing repair after clock tree synthesis and after global route. With it
+the third layout repaired hold with 953 buffers and met setup after clock tree
+synthesis (582 ps) and after global route. Its detailed route was still
+running, in its second iteration with 618 violations, when these results were
+taken, so it has no final figures.
 
 What was not run
 ~~~~~~~~~~~~~~~~
