@@ -805,7 +805,8 @@ Results
 The figures are from the routed database with extracted parasitics and
 propagated clocks. Slack is given in ps as the worst setup and hold slack of
 ``clk_noc`` at the WC and BC corners. Run time is the sum of the flow steps on
-3 cores of a shared machine.
+3 cores of a machine shared with other jobs (load average 30 to 60 on 8
+cores), so it is longer than on an idle machine.
 
 .. list-table::
    :header-rows: 1
@@ -827,7 +828,15 @@ propagated clocks. Slack is given in ps as the worst setup and hold slack of
      - 5.2 min, 1.5 GB
      - ``pnr-router_credit``
 
-Only the blocks in the table were laid out. The first layout of ``rob_ram``, at
+The hold slack of zero in ``router_credit`` is the path from
+``alloc_input_grant_q`` to ``rtr_link_credit``, a wire through the unit whose
+minimum input and output delays cancel. ``make gate`` passes on the routed
+credit unit. Every output is unknown before the reset and known in the last
+reset cycle and in the ten cycles after it.
+
+Only the blocks in the table were laid out. The second layout of
+``router_setup``, at 15 percent, was stopped in global placement to give the
+machine to ``rob_ram`` and has no result. The first layout of ``rob_ram``, at
 a core utilization of 40 percent, stopped in the detailed placement of clock
 tree synthesis (``DPL-0036``) because a clock buffer found no legal site
 between the macros, and the block now starts at 25 percent. The second stopped
@@ -836,7 +845,11 @@ data and address for 50 ps, and the write data arrive from the block inputs
 with a minimum delay of 20 ps, so 273 macro pins failed hold by up to 98 ps and
 needed more buffers than the stock limit of 20 percent of the cells
 (``RSZ-0060``). ``syn/pnr/repair.tcl`` now raises the limit to 100 percent for
-the timing repair after clock tree synthesis and after global route.
+the timing repair after clock tree synthesis and after global route. With it
+the third layout repaired hold with 953 buffers and met setup after clock tree
+synthesis (582 ps) and after global route. Its detailed route was still
+running, in its second iteration with 618 violations, when these results were
+taken, so it has no final figures.
 
 What was not run
 ~~~~~~~~~~~~~~~~
