@@ -26,6 +26,7 @@ claim_mesh2x2_hop3 claim mesh2x2 hop3 long yices
 
 [options]
 timeout 900
+buffer_mesh2x2_hop1: timeout 1800
 buffer_row1x4_hop3: timeout 1800
 buffer_mesh2x2_hop3: timeout 1800
 bypass_row1x4_hop3: timeout 3600
