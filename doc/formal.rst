@@ -20,13 +20,17 @@ folder you name in ``FORMAL_BUILD``, with one work folder per task
 (``proof_<task>``).
 
 ``make formal-ci`` is the per-landing subset. It runs the four simulations and
-the proof tasks listed in ``FORMAL_CI_TASKS``, four at a time
+the proof tasks listed in ``FORMAL_CI_TASKS``, two at a time
 (``FORMAL_CI_JOBS``), and prints the same lines. A listed task that has no
-verdict after 2,400 s (``FORMAL_CI_TIMEOUT``) is killed and fails. The list
-holds ``hol_row1x4_hop1`` and ``hol_mesh2x2_hop1``, which take 13 to 15 minutes
-of processor time each. Beside the coverage run on a loaded machine the 2x2
-task once took more than 1,500 s, the earlier limit, so the limit leaves room
-for load. Every other task runs only in ``make formal``.
+verdict after 2,400 s (``FORMAL_CI_TIMEOUT``) is killed and fails, and each task
+also stops at its own limit in the SymbiYosys file (3,600 s for the hol tasks,
+1,800 s for ``buffer_mesh2x2_hop1``). The list holds ``hol_row1x4_hop1``, the
+head-of-line bound on the 1x4 row, and ``buffer_mesh2x2_hop1``, no flit at a
+full buffer on the 2x2 mesh, both at a hop limit of 1 and both proved on the
+router as it stands. The head-of-line proof on the 2x2 mesh
+(``hol_mesh2x2_hop1``) runs in ``make formal`` only, because its last run
+stopped at 1,500 s without a verdict. Every task other than the two listed runs
+only in ``make formal``.
 
 Proof environment
 -----------------
@@ -411,7 +415,9 @@ before their results can be taken for it:
      - 1
      - k-induction
      - 1
-     - proved, with the crossbar select invariant
+     - proved, with the crossbar select invariant. Proved again in one later
+       run on the router as it stands with 720 s of processor time (1,099 s
+       wall-clock time)
      - 523 s
    * - ``buffer_row1x4_hop3``
      - 1x4
