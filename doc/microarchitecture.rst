@@ -51,9 +51,14 @@ Units
      - Gray-code FIFO, two-flop synchronizer wrapper, reset synchronizer
      - any
    * - ``wp_ram_1r1w``
-     - One-read one-write RAM wrapper (reorder buffer data array, target
-       response assembly buffers)
+     - One-read one-write RAM wrapper (reorder buffer data array, read chunk
+       requests and write buffer data of the initiator, target response
+       assembly buffers)
      - network
+   * - ``wp_ram_1p``
+     - Single-port RAM wrapper, tested with ``make test-ram`` but not used by
+       any unit
+     - any
    * - ``wp_reg_array``
      - Register array wrapper with one write enable per entry (router input
        buffers), clock-gated per entry in ASAP7 synthesis
