@@ -66,9 +66,11 @@ the behavioural models and tile the array onto the platform macros, as
 described in RAM wrappers below. ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``
 list every macro that the wrappers can choose, and a block holds only those
 that its shapes select. The read chunk requests of the initiator interface
-(64 x 81 bits) are still flops, so the compute, host and peripheral nodes pass
-the check only with ``SYNTH_MEMORY_MAX_BITS=8192`` on the command line. The
-HBM node passes at the default.
+(64 x 81 bits) are also in ``wp_ram_1r1w`` now, so no flop array of a node is
+above the limit. The compute, host and peripheral nodes have not been
+synthesized since, and their rows in Results were measured with
+``SYNTH_MEMORY_MAX_BITS=8192`` on the command line, while the requests were
+flops.
 
 The router input buffers are register arrays (``wp_reg_array``) of four
 entries per VC, 20 arrays per router. An entry holds a flit without its VC
@@ -129,7 +131,9 @@ Arrays of a node
 The table lists every array of a node of more than 1,000 bits. Accesses are
 per network cycle, and a read counts every port that can select a different
 entry in the same cycle. Entries marked flops are below the size limit or
-need more reads per cycle than a macro has ports.
+need more reads per cycle than a macro has ports. The macros of the RAM rows
+are those that the ASAP7 wrapper selects for the shape. Only the reorder
+buffer and the HBM response buffers have been synthesized in them.
 
 .. list-table::
    :header-rows: 1
@@ -157,8 +161,8 @@ need more reads per cycle than a macro has ports.
    * - Read chunk requests
      - ``wp_ni_rob_rd_chunk``
      - 64 x 81 (5,184)
-     - 1 write, 2 reads (one chunk walk per class)
-     - flops, over the limit (a known issue)
+     - 1 write, 1 read shared by the two chunk walks
+     - 4 ``fakeregfile_32x46`` (11 bits of padding)
    * - Reorder slot descriptors
      - ``wp_ni_rob_slots``
      - 64 x 64 (4,096)
@@ -189,11 +193,11 @@ need more reads per cycle than a macro has ports.
      - 64 x 36 (2,304)
      - 1 write, 1 read
      - flops
-   * - Write buffer data and strobes
+   * - Write buffer data
      - ``wp_ni_init_wbuf``
-     - 2 x 1,024 and 2 x 128 (2,304)
-     - 1 write (W beat), 1 read (whole chunk)
-     - flops
+     - 8 x 256 (2,048)
+     - 1 write (flit), 1 read (flit)
+     - 6 ``fakeregfile_32x46`` (20 bits of padding)
    * - Response codes, HBM node
      - ``wp_ni_targ_rdata``
      - 32 x 64 (2,048); 8 x 64 elsewhere (512)
@@ -588,13 +592,17 @@ The setup request leaves qualification at 1,364 ps against its budget of
 What was not run
 ----------------
 
-* The compute, host and peripheral nodes with the response assembly buffers
-  in RAM macros. Only the HBM node was synthesized after the move.
-* Floorplan, placement and wires inside a block. Every block figure is taken
-  on the synthesized netlist, before or after sizing, and only the bypass
-  paths include link wires.
-* Hold timing. Each report lists the worst hold path, but hold is not
-  meaningful before the clock tree exists.
+* The compute, host and peripheral nodes with their arrays in RAM macros (the
+  response assembly buffers, the read chunk requests and the write buffer
+  data). Only the HBM node was synthesized after its buffers moved.
+* Wires inside a block for the figures of this section. Every block figure
+  here is taken on the synthesized netlist, before or after sizing, and only
+  the bypass paths include link wires. Only ``router_credit`` has been
+  placed and routed to the end, and the layout of ``rob_ram`` has not
+  finished (Layout below).
+* Hold timing of the synthesized blocks. Each report lists the worst hold
+  path, but hold is not meaningful before the clock tree exists. Hold after
+  layout is measured only for the routed ``router_credit``.
 * Recovery and removal of the resets, and the paths between the network clock
   and a tile clock, which the clock crossing handles by design.
 * The top level itself. ``wp_noc`` and ``wp_mesh`` add only wiring, tie offs
@@ -735,8 +743,9 @@ HBM node hold 32 buffers of 1,024 bits, about eight times the limit, so
 ``tgt_rdata`` is built with 4 buffers and 16 entries. The read chunk unit and
 the slot unit of the reorder buffer have no size parameter and are laid out
 whole, although their counts in the hierarchical synthesis are just above the
-limit. ``make pnr`` reports the synthesized count of each block and fails a
-block above 40,000 cells.
+limit. The read chunk unit was counted while its requests were flops, and it
+now holds four register file macros in their place. ``make pnr`` reports the
+synthesized count of each block and fails a block above 40,000 cells.
 
 The logic in the unit tops (``wp_router``, ``wp_ni_init``, ``wp_ni_targ``,
 ``wp_node``, ``wp_mesh`` and ``wp_noc``) holds wiring, tie-offs and a few
