@@ -438,23 +438,25 @@ Cover points
 
 ``make coverage`` checks every row of the table below. A row is reached when
 each SVA ``cover`` property that stands for it was hit and each case named for
-it passed, both in the coverage run. An unreached row fails the target. The
-properties are bound into the initiator and target interfaces, the regulators,
-the register block, the router and the clock-crossing FIFOs, so the unit and
-mesh testbenches count as well as the harness. They observe the AXI ports of
-both interfaces (burst kind, size, alignment, length, strobes, response codes,
-AxQOS), the error events, the drain status, the fence state, the regulator
-settings while a packet is offered, the error log, the interrupt, the FIFO
-resets and pointers, and the setup requests, landings, credits, hints and
-candidates of every router. ``cov/cover_points.tsv`` maps each row to its
-properties and cases.
+it passed, both in the runs of ``make test`` that ``make coverage`` reads. An
+unreached row fails the target. The properties are bound into the initiator
+and target interfaces, the regulators, the register block, the router and the
+clock-crossing FIFOs, so the unit and mesh testbenches count as well as the
+harness. They observe the AXI ports of both interfaces (burst kind, size,
+alignment, length, strobes, response codes, AxQOS), the error events, the
+drain status, the fence state, the regulator settings while a packet is
+offered, the error log, the interrupt, the FIFO resets and pointers, and the
+setup requests, landings, credits, hints and candidates of every router.
+``cov/cover_points.tsv`` maps each row to its properties and cases.
 
 Where the ports or the router show only part of a row (same-ID order, which
 write chunk the firewall stopped, a failed exclusive write, the issue order of
-same-ID requests), the row also needs its case. The 6x6 cases do not run under
-coverage, so the reverse-order row is carried by the initiator unit case
-``ni_init_same_id_reverse``, the intake-fence row by its cover property alone,
-and the unused grant at a turn by ``corner_unused_grant_cut`` on the 4x2 mesh.
+same-ID requests), the row also needs its case. The reverse-order row is
+checked with the initiator unit case ``ni_init_same_id_reverse``. The 6x6 case
+``same_id_reverse_hbm`` now runs instrumented as well and is its evidence at
+the top level, although ``cov/cover_points.tsv`` names only the unit case. The
+intake-fence row needs its cover property alone, and the unused grant at a
+turn is checked with ``corner_unused_grant_cut`` on the 4x2 mesh.
 
 Every corner case of the requirements and every high-severity finding of the
 design review document has a row. The timing findings R9, S6 and P1 share one
@@ -565,6 +567,98 @@ coverage matter.
    * - The router's wait counter and both fence counters of the target
        interface held at their largest value
      - ``router_aged_saturate``, ``target_stall_no_fence``
+
+Unit testbenches
+----------------
+
+The network interfaces, the regulator, the width converter, the clock
+crossings, the register block and the RAM wrappers have testbenches of their
+own, run by ``make test`` on the default build (the register block on both).
+Each case prints ``PASS`` or ``FAIL`` with its name, behind the prefix of its
+target where the table gives one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cases
+     - Described in
+   * - ``test-ni_init`` (``ni_init_``)
+     - ``random``, ``same_id_reverse``, ``tables_full``, ``throughput``,
+       ``write_table_full``, ``bursts``, ``decode_err``, ``fw_write``,
+       ``fw_read_held``, ``tile_reset``, ``tile_reset_orphan``, ``reg_limit``,
+       ``reg_soft``, ``reg_rate_zero``, ``reg_large``, ``reg_settings``,
+       ``reg_tile_reset``, ``reg_escalate``
+     - Initiator network interface, Testbench
+   * - ``test-ni_targ`` (``ni_targ_``)
+     - ``random``, ``exclusive``, ``fence``, ``tile_reset``, ``first_cycle``,
+       ``stream``, ``isolation``, ``fence_stall``, ``fence_age``,
+       ``fence_age_limit``, ``fence_clear``, ``fence_wstall``,
+       ``fence_clear_wstall``, ``urgency``
+     - Target network interface, Unit testbench
+   * - ``test-qos`` (``qos_``)
+     - ``rate_zero``, ``rate_max``, ``depth_zero``, ``depth_max``,
+       ``big_packet``, ``rewrite``, ``enable``, ``escalate``, ``classes``,
+       ``reset``, ``first_cycle``, ``random``
+     - the table below
+   * - ``test-dwc``
+     - ``dwc_up_write``, ``dwc_up_read``, ``dwc_down_write``,
+       ``dwc_down_read``, ``dwc_reset_midtraffic``
+     - the paragraph below
+   * - ``test-ram``
+     - ``ram_behavioural``, ``ram_asap7``
+     - Synthesis and timing, RAM wrappers
+   * - ``test-cdc``
+     - the sequences of the FIFO and port crossing testbenches, among them
+       ``fifo_stale_pointer_push_reset`` and ``fifo_stale_pointer_pop_reset``
+     - Clock crossing and reset handshake
+   * - ``test-regs``
+     - the sequence of the register block testbench, among them
+       ``regs_reset_values``
+     - \-
+
+The regulator testbench drives the regulators of one initiator
+(``wp_qos_reg``) with offered packets and register settings, and compares the
+pass and urgency of both classes with a cycle model of the buckets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+   * - ``rate_zero``
+     - both buckets drained at RATE 0 with a random DEPTH
+   * - ``rate_max``
+     - the largest RATE, with DEPTH 0 and with random depths
+   * - ``depth_zero``
+     - DEPTH 0 keeps the configured rate
+   * - ``depth_max``
+     - the deepest bucket drained through DEPTH/2
+   * - ``big_packet``
+     - packets larger than DEPTH
+   * - ``rewrite``
+     - settings and mode rewritten in mid-traffic
+   * - ``enable``
+     - ENABLE toggled in mid-traffic
+   * - ``escalate``
+     - urgency escalation while the mesh holds packets back
+   * - ``classes``
+     - one class's settings change often while the other runs steady
+   * - ``reset``
+     - resets in mid-traffic
+   * - ``first_cycle``
+     - a held bucket is full again in the first cycle after a reset
+   * - ``random``
+     - 80,000 cycles of random settings, enables, dropped packets and resets
+
+The width converter testbench runs one sequence of rounds in both directions.
+The upsizing path takes random bursts of up to 16 beats of at most 8 bytes
+from a 64-bit manager to a 256-bit subordinate model, and the downsizing path
+takes random chunks of at most 128 bytes, as the target interface issues them,
+to a 64-bit subordinate model. Rounds alternate full throughput with heavy
+backpressure, and the memories are compared after every round. The round
+before the last is cut short by a reset, and the last must run clean. Each of
+the five cases is the verdict of one part of that sequence.
 
 Router and mesh testbenches
 ---------------------------
@@ -869,17 +963,36 @@ that one head saw and the number of starved trials as figures.
 Mutants
 -------
 
-``dv/mutants.tsv`` holds 30 one-line RTL faults, half in control logic, drawn
+``dv/mutants.tsv`` holds one-line RTL faults, half in control logic, drawn
 with ``shuf`` at a fixed seed by ``scripts/mutants.sh draw``. These are
 deliberate test bugs, applied only to copies and never to the design. Each row
 names the unit, the line, the old and new text, and the test that should catch
-it. ``scripts/mutants.sh run [ROW...]`` copies the repository into
-``build/mutants/<row>``, applies the row and runs its test, several rows at a
-time (``MUTANT_JOBS``). A row whose line has moved is applied at the one line
-with the same text nearest to its recorded number. A ``FAIL`` line, an
-assertion stop or a testbench watchdog is a kill. A wall-clock time-out is not
-a kill, and a copy whose Verilator build fails removes its row. Later draws
-only add rows.
+it. Thirty rows remain of the first draw. Rows 54 to 63 come from a later draw
+at the same seed, restricted with ``MUTANT_FILES`` to the router files (8
+rows) and then to the regulator (2 rows), because the first draw held none of
+their lines. Later draws only add rows, and a row leaves the table only if it
+does not build or its line is gone.
+
+Every row is a make target of its own. ``make mutant-<row>`` copies the
+repository into ``build/mutants/<row>``, applies the row, runs its test and
+prints whether the row was killed, survived or did not build. The test log is
+kept as ``build/mutants/<row>.log`` beside the verdict, and the copy is
+deleted unless ``MUTANT_KEEP=1`` is given. A row whose line has moved is
+applied at the one line with the same text nearest to its recorded number. A
+``FAIL`` line, an assertion stop or a testbench watchdog is a kill, and the
+test is stopped at its first failure. A wall-clock time-out
+(``MUTANT_TIMEOUT``, 900 s by default) is not a kill.
+
+``make mutants`` runs every row as make jobs, ``MUTANT_JOBS`` at a time (half
+the cores by default). It then prints ``PASS mutant_<row>`` for a row that is
+killed or waived, ``FAIL mutant_<row>`` for one that survives and
+``NOTBUILT mutant_<row>`` for one that does not build, with a count, and fails
+on any ``FAIL`` or ``NOTBUILT``. ``make test`` runs ``test-mutants`` in the
+same way for the rows of every unit whose own tests pass (clock crossing,
+width converter, both network interfaces with the regulator, register block,
+router and top level), which at present is every row. Those rows run as make
+jobs of the test run after the unit tests, whose builds fill the compiler
+cache that the mutant builds reuse.
 
 A row's test column is a make target followed by any make arguments it needs
 (``test-top BUILD=min HARNESS_SIZES=2x2``), placed after the script's own
@@ -888,40 +1001,164 @@ the 2x2 harness cases. A row can also name ``equiv-node``, which proves the
 mutated ``wp_node`` of one node kind equivalent to the unmutated one with eqy
 on both builds, and a proof counts as a pass.
 
-``make test`` runs ``test-mutants``, the rows of every unit (clock crossing,
-width converter, both network interfaces, the register block and the top
-level), and prints ``PASS mutant_<row>`` for a row that is killed or waived and
-``FAIL mutant_<row>`` for one that survives. ``make mutants`` runs every row.
+The verdicts of the last run of every row, with the check that stopped its
+test:
 
 .. list-table::
    :header-rows: 1
 
-   * - Rows
-     - Result
-   * - 1, 2, 13 to 15, 25, 31, 33 to 39, 41, 42, 44, 46, 48 to 53
-     - killed by the test the row names, in every ``make test``
-   * - 45
-     - survived, waived as equivalent. It leaves the orphan bit of a write
-       entry set when the entry is freed. The bit is read only together with
-       the entry's valid bit and is cleared when the entry is allocated again,
-       so no output can differ. No eqy proof was run.
-   * - 47
-     - survived, waived as equivalent. It adds a loop pass that reads the
-       error grant one bit beyond its width, which reads as 0 and selects no
-       event. An eqy run on the initiator interface did not finish its
-       partitioning in 10 minutes and was stopped.
-   * - 18, 32, 40
-     - killed by the 2x2 harness cases. Row 18 ties the drain status of a node
-       without an initiator to busy and is caught by ``drain_status``, row 32
-       breaks the minimum build's direct W connection, row 40 inverts the
-       generate condition of the narrow target ports.
+   * - Row
+     - Test
+     - Verdict
+   * - 1
+     - ``test-cdc``
+     - killed, ``push_not_overfilled`` assertion in ``fifo_ratio_450_300``
+   * - 2
+     - ``test-ni_init``
+     - killed, ``ni_init_fw_write``
+   * - 13
+     - ``test-dwc``
+     - killed, scoreboard errors in the random bursts of ``test-dwc``
+   * - 14
+     - ``test-ni_init``
+     - killed, initiator checker stop in ``ni_init_random``
+   * - 15
+     - ``test-dwc``
+     - killed, scoreboard errors in the random bursts of ``test-dwc``
+   * - 18
+     - ``test-top HARNESS_SIZES=2x2``
+     - killed, ``top_drain_status``
+   * - 25
+     - ``test-ni_init``
+     - killed, ``ni_init_fw_write``
    * - 30
-     - proved equivalent by eqy (``equiv-node NODE_KIND=KIND_NONE``). Its line
-       lies in a branch that only a node without a target interface elaborates,
-       and the proof covers the whole node of that kind on both builds.
+     - ``equiv-node NODE_KIND=KIND_NONE``
+     - proved equivalent by eqy on both builds
+   * - 31
+     - ``test-ni_init``
+     - killed, ``ni_init_random``
+   * - 32
+     - ``test-top BUILD=min HARNESS_SIZES=2x2``
+     - killed, ``top_random_traffic`` and every other 2x2 case but the firewall
+       cases
+   * - 33
+     - ``test-ni_targ``
+     - killed, ``ni_targ_random``
+   * - 34
+     - ``test-ni_targ``
+     - killed, ``ni_targ_fence_age_limit``
+   * - 35
+     - ``test-ni_init``
+     - killed, ``ni_init_random``
+   * - 36
+     - ``test-ni_init``
+     - killed, initiator checker stop in ``ni_init_random``
+   * - 37
+     - ``test-ni_targ``
+     - killed, scoreboard error in ``ni_targ_random``
+   * - 38
+     - ``test-dwc``
+     - killed, ``dwc_up_write`` and every other width converter case
+   * - 39
+     - ``test-cdc``
+     - killed, ``axi_cdc_manager_reset``
+   * - 40
+     - ``test-top HARNESS_SIZES=2x2``
+     - killed, ``top_random_traffic`` and seven other 2x2 cases
+   * - 41
+     - ``test-regs``
+     - killed, ``fence_clear_after_write`` assertion in ``regs_reset_values``
+   * - 42
+     - ``test-dwc``
+     - killed, write phase timeout and scoreboard error in the random bursts of
+       ``test-dwc``
+   * - 44
+     - ``test-ni_targ``
+     - killed, scoreboard error in ``ni_targ_random`` (run again with a
+       30-minute limit after the first run stopped at its wall-clock limit
+       while building)
+   * - 45
+     - ``test-ni_init``
+     - survived, waived as equivalent
+   * - 46
+     - ``test-ni_init``
+     - killed, ``ni_init_random`` (run again with a 30-minute limit after the
+       first run stopped at its wall-clock limit while building)
+   * - 47
+     - ``test-ni_init``
+     - survived, waived as equivalent
+   * - 48
+     - ``test-ni_targ``
+     - killed, ``ni_targ_random``
+   * - 49
+     - ``test-ni_targ``
+     - killed, no response within 20,000 cycles in ``ni_targ_fence``
+   * - 50
+     - ``test-ni_init``
+     - killed, ``ni_init_random``
+   * - 51
+     - ``test-ni_init``
+     - killed, ``ni_init_fw_write``
+   * - 52
+     - ``test-regs``
+     - killed, ``regs_reset_values``
+   * - 53
+     - ``test-ni_init``
+     - killed, scoreboard error in ``ni_init_random``
+   * - 54
+     - ``test-router``
+     - killed, router checker (front flit marked as its candidate wrongly) in
+       ``router_random``
+   * - 55
+     - ``test-router``
+     - killed, router checker (candidate qualified away from the front of its
+       VC) in ``router_random``
+   * - 56
+     - ``test-router``
+     - killed, router checker (front flit marked as its candidate wrongly) in
+       ``router_random``
+   * - 57
+     - ``test-router``
+     - killed, router checker (front flit marked as its candidate wrongly) in
+       ``router_random``
+   * - 58
+     - ``test-router``
+     - killed, router checker (front flit marked as its candidate wrongly) in
+       ``router_random``
+   * - 59
+     - ``test-router``
+     - killed, ``router_aged_clear``
+   * - 60
+     - ``test-router``
+     - killed, router checker (front flit marked as its candidate wrongly) in
+       ``router_random``
+   * - 61
+     - ``test-router``
+     - killed, router checker (flit received that the input did not expect) in
+       ``router_random``
+   * - 62
+     - ``test-qos``
+     - killed, ``qos_rate_zero``
+   * - 63
+     - ``test-qos``
+     - killed, ``disabled_urgency`` assertion in ``qos_rate_zero``
 
-The two waivers are written in the table as ``# waived`` lines with their
-reasons, and ``scripts/mutants.sh`` reads them from there.
+Row 45 leaves the orphan bit of a write entry set when the entry is freed. The
+bit is read only together with the entry's valid bit and is cleared when the
+entry is allocated again, so no output can differ. No eqy proof was run. Row
+47 adds a loop pass that reads the error grant one bit beyond its width, which
+reads as 0 and selects no event. An eqy run on the initiator interface did not
+finish its partitioning in 10 minutes and was stopped. The two waivers are
+written in the table as ``# waived`` lines with their reasons, and
+``scripts/mutants.sh`` reads them from there.
+
+Row 30's line is elaborated only for a node without a target interface, which
+no shipped mesh or test mesh contains, so its test is the eqy proof of
+``wp_node`` of that kind (``equiv-node NODE_KIND=KIND_NONE``). Rows 18 and 40
+run only the 2x2 harness cases, which reach their lines, and row 32 runs them
+on the minimum build, the only build that elaborates its line. Rows 62 and 63
+keep the unit that the script gives the regulator's folder and name
+``test-qos``, the regulator's own test.
 
 Not yet covered
 ---------------
@@ -943,34 +1180,24 @@ not show. It is measured by the mesh testbench, not here.
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of the RTL and checks the
-cover points above. It prints the per-unit table, one ``FIGURE
-coverage_lines`` and one ``FIGURE coverage_branches`` line, the state of every
-cover point, the run time and a final ``PASS coverage`` or ``FAIL coverage``.
-It exits non-zero when lines or branch arms after exclusions are below 90%, a
-cover point is missed, an exclusion no longer matches the RTL, or a case fails
-that ``dv/known_failures.txt`` does not list.
+Every test build of ``make test`` is instrumented with ``--coverage-line
+--coverage-user``, and every simulation writes its own data file into
+``build/cov/data``. ``make coverage`` runs ``make test`` and then only merges
+those files with ``verilator_coverage`` and reports, with no build or run of
+its own. The data therefore come from every target of ``make test`` on both
+builds: the unit testbenches, every mesh variant including the 6x6 mesh, the
+2x2 and 6x6 harness cases and the minimum build. The formal simulations and
+the mutant copies are left out. ``COVERAGE=0`` builds the tests without
+instrumentation for a quick local run, and ``make coverage`` then fails
+because it finds no data.
 
-The target rebuilds, with the testbench flags plus ``--coverage-line
---coverage-user``, what the per-landing tests run on the default build, apart
-from the 6x6 builds:
-
-* every unit testbench: router, initiator and target interfaces, register
-  block, regulator, width converter and clock crossings;
-* the mesh testbench variants of the default build (1x4 row, 2x2 and 4x2 mesh
-  at hop limit 4, 1x6 row at hop limit 3) and of the minimum build (1x4 row and
-  2x2 mesh at hop limit 1), with their cases;
-* the 2x2 harness of the default build, with every 2x2 case.
-
-Every simulation runs at seed 1 with ``+verilator+rand+reset+2`` and writes its
-own data file, and ``verilator_coverage`` merges them. The 6x6 mesh and
-harness builds are left out because their compile alone takes longer than the
-whole coverage run, so the figure cases, ``slow_target``,
-``same_id_reverse_hbm`` and the 6x6 mesh cases do not contribute. Each job
-builds with two threads, and ``JOBS`` sets how many jobs run side by side
-(``JOBS / 2``). Its build folders, logs, merged data and the list of unhit
-lines (``holes.txt``) are in ``build/cov``. ``COV_RUN=0`` prints the report
-again from the data in place.
+The target prints the per-unit table, one ``FIGURE coverage_lines`` and one
+``FIGURE coverage_branches`` line, the state of every cover point and a final
+``PASS coverage`` or ``FAIL coverage``. It exits non-zero when lines or branch
+arms after exclusions are below 90%, a cover point is missed, an exclusion no
+longer matches the RTL, or a case fails that ``dv/known_failures.txt`` does
+not list. The merged data, the per-unit figures and the list of unhit lines
+(``holes.txt``) are in ``build/cov``.
 
 Only sources under ``rtl/`` are counted. The testbenches, the checkers in
 ``dv/sva`` and the cover point modules are left out. Verilator places a line
@@ -1007,7 +1234,11 @@ figures are printed with and without the exclusions. The entries are:
 Results
 ~~~~~~~
 
-Results of ``make coverage`` (``JOBS=2``) at seed 1 on the default build:
+The figures below were taken at seed 1 by the earlier form of the target,
+which rebuilt the unit tests, the mesh variants other than the 6x6 mesh and the
+2x2 harness cases of the default build with instrumentation. The 6x6 cases and
+the minimum build did not contribute to them. ``make coverage`` has not been
+reported in its present form, which reads every run of ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -1080,20 +1311,3 @@ no-progress and intake counters take to saturate. It takes about 500 s under cov
 The cases ``ni_init_tile_reset_orphan`` and ``ni_targ_fence_clear_wstall``
 reach the orphaned response slots of the reorder buffer and the strobe discard
 of writes still queued when a fence is cleared, which no other case reached.
-
-Run time
-~~~~~~~~
-
-The run of the results above took 5,111 s at ``JOBS=2`` on a machine that
-other builds kept at a load of 25 to 50 on eight cores. Its 2x2 harness job
-took 1,270 s, of which about 500 s is ``target_stall_no_fence``.
-
-Before the two saturation cases, on two cores (``JOBS=2``, one job at a time)
-on a shared, loaded machine, the run took 1189 s with part of the objects in the compiler cache, and takes
-about 27 minutes from an empty cache. The longest jobs are the 2x2 harness
-(184 s, 233 s from an empty cache), the target interface testbench (232 s,
-most of it simulation) and the four mesh variants of the default build (108 to
-176 s each). On eight cores, with four jobs side by side and nothing else
-running, the run is expected to take 7 to 8 minutes, because the jobs add up
-to about 27 minutes of two-core time and the longest of them takes about 4. On
-eight cores in a clean clone it took 626 s beside ``make formal-ci``.
