@@ -144,8 +144,8 @@ instrumentation took the router testbench build from 50 to 60 s of processor
 time and its `router_random` case from 1.4 to 2.0 s. The seven unit test runs
 took 409 s together and the 2x2 mesh variant of the minimum build 113 s, all
 instrumented. `buffer_mesh2x2_hop1` passed with 720 s of processor time (1,099 s
-wall-clock time, above its limit of 900 s, with that limit raised for the
-measurement), and `hol_row1x4_hop1` with 706 s (1,296 s wall-clock time). The rest of the estimate, mostly the four 6x6 builds,
+wall-clock time, above the limit of 900 s that it had then, with that limit
+raised for the measurement), and `hol_row1x4_hop1` with 706 s (1,296 s wall-clock time). The rest of the estimate, mostly the four 6x6 builds,
 the 6x6 figure runs, the mutant rows and elaboration, comes from the 8-core run
 before this change, less the separate coverage build (about 54 minutes of
 processor time) and the head-of-line proof on the 2x2 mesh (about 15), plus the
@@ -158,9 +158,9 @@ Each line is a failing test, a missed target or a feature not built yet.
 - The router misses the 450 MHz network clock by 520 ps as synthesized and 358 ps after gate sizing without placement (`make synth-router`). This was the third attempt. Allocation now orders every pair of requests before arbitration and checks its candidates from its own flops, with every grant unchanged, which took the allocation stage from -1,578 ps (-1,033 ps sized) to -463 ps (-282 ps sized). The front condition of a candidate's effects and the stop for passing heads then cost 57 ps (76 ps sized) on the same path. The worst path runs from the grant register through the candidate check, the offered flit, both arbitration stages and the rotation keep logic. The setup-request outputs (885 ps against a 556 ps budget) and the link paths (four-link traversal -657 ps, setup across three links -372 ps, both measured before the injection-time tier with `make synth-bypass`) also miss. The router document (Timing) lists what is left.
 - Uniform random saturation is 0.347 flits per node per cycle against the target of 0.35 (`make test`, test-top, listed in `dv/known_failures.txt`). It was 0.351 before allocation applied the credit, token and output VC effects of a candidate only where the candidate is the front flit of its VC, the change that restores the head-of-line argument (design review, sixth review). The breakdown that `figure_uniform` prints beside the figure places the loss in the routers, not at the interfaces: node injection waits for a router credit in 36% of node cycles, while ejection is held back by an interface in 0.7%. The east and west links carry 0.36 to 0.37 flits per cycle against 0.41 to 0.43 on north and south. In about 4% of their setup cycles such a link stays idle while an eligible flit for it waits at an input without a candidate: no candidate for the link at all (1.7%), bulk flits kept out by a latency hint (0.8%), a candidate without credit or token (0.8%) and a candidate behind an unqualified one (0.5%). Offering nothing behind a candidate without its resource removed most candidates that fail the front check but gave 0.345 in a scratch build, so those candidates are not the cause. The fix is not found.
 - The router is 100,647 cells against an estimate of about 60,000. Clock-gating every input buffer entry in synthesis took it from 153,532. Most of the rest is the read multiplexers of the input units and the arbiters.
-- `make pnr` is not built, so nothing has been placed or routed, and no hold, gate-level or tile-clock check after layout has been run. Block timing is taken on synthesized netlists, sized without placement.
+- Of the `make pnr` blocks only `router_credit` has been placed and routed, with `make gate` passing on its netlist. The layout of `rob_ram` has not finished, and no other block has been laid out, so the mesh has no layout figures and no tile-clock check after layout has been run (synthesis document, Layout). Block timing of `make synth` is taken on synthesized netlists, sized without placement.
 - The first phase of the target testbench case `fence_age_limit` (300 requests taken at once must not fence at a stall limit of 100) fails at seeds 2, 7 and 9 of seeds 1 to 11 (`make test-ni_targ SEED=2`, listed in `dv/known_failures.txt`), where a request waits 102 cycles at its stream. Seed 7 failed before the response buffers moved to RAM. Seeds 2 and 9 fail since the two class sequencers share one buffer read port, which gives the target one response flit per cycle, the rate of the node's injection, while the testbench accepts up to 0.8 flits per cycle on each class stream. The case leaves the stall limit too little margin over the queueing of its own traffic.
-- The read chunk requests of the initiator interface (64 x 81 bits) are still a flop array above the flow's limit of 4,096 bits, so the synthesis of the compute, host and peripheral nodes stops at the memory check unless `SYNTH_MEMORY_MAX_BITS=8192` is given on the command line. Their rows in the synthesis document were measured while the limit was raised.
+- The compute, host and peripheral nodes have not been synthesized since their arrays moved into RAM wrappers (the response assembly buffers, the read chunk requests and the write buffer data). Their rows in the synthesis document were measured with the read chunk requests (64 x 81 bits) in flops and `SYNTH_MEMORY_MAX_BITS=8192`.
 - Formal (`make formal`): no flit at a full buffer, exactly-once delivery (counted per VC) and the order of a watched packet are proved by k-induction on the 1x4 row and the 2x2 mesh at hop limits 1 and 3, bypass agreement on both at hop limit 3, and the head-of-line bound at hop limit 1. Most rows at hop limit 3 ran on the router before the stop for passing heads at an aged head and the front condition of allocation, and only `buffer_mesh2x2_hop3` and `delivery_mesh2x2_hop3` were rerun after both (formal document, Results). The head-of-line bound at hop limit 3 is not proved, and the claim checks are bounded far short of their depth.
 - With a hop limit above 1 the head-of-line bound (T(c) + 43 lost cycles, router document) is argued and checked in simulation (`hol_pending_candidate` of `make formal-ci` and the random runs), not proved. The hol tasks at hop limit 3 have no invariants for allocation one cycle ahead and fail their induction step. Before allocation applied only the effects of candidates at the front of their VC, that directed case broke the bound.
 - An aged head loses no output VC claim to passing packets (router document, Lost claims). The limit of four claims that it can lose to the heads of other inputs of its own router is tested in the router and mesh cases at every hop limit, not proved. The claim tasks of `make formal` run BMC and stop far short of their depth of 48 cycles.
@@ -168,9 +168,9 @@ Each line is a failing test, a missed target or a feature not built yet.
 - A held regulator class can still stall the other class through the port's shared W order and tables, as the interface specification states.
 - One traffic class on its own sends reads of one chunk at one request every second cycle (32 in 62 cycles in the throughput case of `make test-ni_init`), because a chunk walk starts a new read only once its class's chunk queue is empty. The rule keeps the unsent chunks of a class to one read, so the other class can always gather the slots of its largest read. Both classes together send one request per cycle.
 - Mutants: rows 45 and 47 are waived as equivalent without an eqy proof.
-- `make coverage` measures line and branch coverage only. Three implied else arms of saturating counters (the two fence stall counters of the target interface and the router's aging counter) are not reached.
+- `make coverage` measures line and branch coverage only.
 - The cover points of review findings T1 and T2 rest on their unit and top-level cases alone, without a cover property, because the issue order of same-ID requests and the wait of a request at the intake are internal to the target interface's command queues.
 - The flat latch, loop and net check of `make elab` runs on the 2x2 mesh, which holds every module and node kind. On the 6x6 mesh Yosys reads and elaborates the whole design, but the flat check did not finish within 20 minutes.
 - The head-of-line proof on the 2x2 mesh at hop limit 1 (`hol_mesh2x2_hop1`, 936 s in its last proved run, and one later run stopped at 1,500 s without a verdict) left the per-landing CI to save time and runs in `make formal` only. In its place `make formal-ci` proves no flit at a full buffer on the 2x2 mesh (`buffer_mesh2x2_hop1`, proved on the router as it stands with 720 s of processor time), beside the head-of-line proof on the 1x4 row (`hol_row1x4_hop1`, 914 s). Per landing, the head-of-line bound on the 2x2 mesh is therefore checked only in simulation.
-- The per-landing CI time has not been measured on 2 cores. The figure in the measured results is an estimate from the processor time of its parts, and a 2-core run may also meet the wall-clock limits of single cases (900 s for a top-level case, 300 s for a unit or mesh case), which were set on 8 cores. The per-landing proofs stop at the limits of the SymbiYosys file (900 s for `buffer_mesh2x2_hop1`, 3,600 s for `hol_row1x4_hop1`), and on a shared machine at a load of 30 to 50 the buffer proof reached its limit while Yosys was still preparing the model. On fewer than four cores they therefore start after the tests, and on more the tests run beside them at a lower priority.
+- The per-landing CI time has not been measured on 2 cores. The figure in the measured results is an estimate from the processor time of its parts, and a 2-core run may also meet the wall-clock limits of single cases (900 s for a top-level case, 300 s for a unit or mesh case), which were set on 8 cores. The per-landing proofs stop at the limits of the SymbiYosys file (1,800 s for `buffer_mesh2x2_hop1`, 3,600 s for `hol_row1x4_hop1`), and on a shared machine at a load of 30 to 50 the buffer proof reached its limit while Yosys was still preparing the model. On fewer than four cores they therefore start after the tests, and on more the tests run beside them at a lower priority.
 - At peripheral nodes the width converter keeps at most four reads and four writes outstanding per direction, and a FIXED read wider than 8 bytes waits until no other read is outstanding.
