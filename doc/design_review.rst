@@ -437,3 +437,56 @@ of the router design and the pipeline rules of the Murphi models document.
      - The case watches the head and requires its delivery within
        ``N(0) + 3`` cycles of its credit, with a verdict line.
      - ``hol_pending_candidate`` (formal-sva)
+
+Seventh review
+--------------
+
+The request array and the write buffer data of the initiator interface moved
+into ``wp_ram_1r1w``, whose read data is registered and defined only in the
+cycle after the read enable. The Pipeline, Memories and Tile reset sections of
+the initiator interface document were reviewed against the requirements
+without the RTL. Every case below was checked against the RTL, which already
+handled it. The faults were in the document, which now states each rule, and
+new checker assertions hold the RTL to them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - A bulk write chunk in one buffer and a latency write chunk in the other
+       make both injection stages read the single RAM read port in one cycle,
+       so one loads undefined data.
+     - high
+     - None needed. Only the head chunk is offered, and it stays at the head
+       until its tail flit is loaded, so one stage reads at a time. The
+       document says so.
+     - ``wbuf_one_reader`` in every ``test-ni_init`` case
+   * - M2
+     - A tile reset leaves accepted reads in the per-class queues, the ready
+       queues or the walks. A new read takes a freed entry that a stale queue
+       place still names, and the entry is walked twice.
+     - high
+     - None needed. The flush clears those queues, the walks, a request RAM
+       read in flight and the R sequencer. The document lists them.
+     - ``reg_tile_reset`` (eight held reads, reuse of the freed entries);
+       ``flush_clears_reads``
+   * - M3
+     - A read of the request RAM is in flight when a new request of the same
+       class bypasses into a ready queue with one free place.
+     - medium
+     - None needed. The room check counts the read in flight, and the bypass
+       needs no read of the class in flight. The document says so.
+     - ``ready_push_room`` in every ``test-ni_init`` case
+   * - M4
+     - With RREADY low, a beat is read from the data RAM while the R queue
+       holds three beats, and the next beat is read before the first lands.
+     - medium
+     - None needed. A beat is issued only while the queue occupancy plus the
+       beat in flight is below 4. The document says so.
+     - ``r_push_room`` in every ``test-ni_init`` case

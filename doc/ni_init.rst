@@ -119,7 +119,8 @@ used, and never of an address that is being written.
      - 8 x 256
      - 1 write, 1 read
      - when the last beat of a flit is in
-     - in the cycle before the injection stage loads a data flit
+     - by the injection stage of the head chunk's class, in the cycle before
+       it loads a data flit
 
 The remaining arrays are kept in flops, because none is larger than 4,096
 bits. The largest are the slot response codes (64 x 64 bits), the queue of
@@ -141,12 +142,14 @@ Reads pass through these stages:
 2. At the queue head the start address is decoded, AxQOS is compared with the
    class threshold, and a free entry and the youngest live entry of the same
    ID are found. The entry is written and the request is queued for chunking.
-3. The request is written into the request RAM. A class with no request
-   waiting for the RAM passes it straight into its 3-entry ready queue.
+3. The request is written into the request RAM. It passes straight into
+   the 3-entry ready queue of its class when that class has no entry queued
+   for the RAM, no RAM read in flight and a free place in the ready queue.
    Otherwise its entry is queued, and the oldest queued entry of a class is
-   read from the RAM as soon as its ready queue has room, one read per cycle,
-   alternating between the classes. Its data enters the ready queue in the
-   next cycle.
+   read from the RAM while the ready queue's occupancy plus the class's read
+   in flight is below 3, one read per cycle, alternating between the
+   classes. Its data enters the ready queue in the next cycle, so a read in
+   flight always has its place.
 4. Each class has its own chunk walk over the oldest request of its ready
    queue. One walk per cycle takes a chunk, alternating when both are ready.
    It allocates the lowest free slot, records the chunk's beat plan in the
@@ -158,7 +161,11 @@ Reads pass through these stages:
 6. Response data flits are written into the slot's RAM words. The slot is
    filled when the tail flit is written.
 7. The R sequencer walks the slots of a selected read, one beat per cycle,
-   reads the RAM and places the beat on its lanes in the next cycle.
+   reads the RAM and places the beat on its lanes in the next cycle. A beat
+   is issued only while the 4-entry R queue's occupancy plus the beat in
+   flight from the RAM is below 4. Beats leaving the queue in the same cycle
+   are not counted, which costs no rate because RREADY high keeps the queue
+   near empty.
 
 Writes use the same first two stages. The W beats of the oldest write are
 placed by address into a 256-bit assembly register, and each flit is written
@@ -166,10 +173,16 @@ into the free chunk buffer of the write buffer RAM with its last beat. The
 macros have no byte mask, so a WRAP chunk, whose beats come back to its start
 flit at the end, keeps that flit in a hold register until then. A complete
 chunk is offered to the injection stage of its class. Head, then data flits,
-leave one per cycle. The injection stage reads data flit 0 in every cycle in
-which a write chunk waits, and during a body it reads the flit that its next
-load takes (the next flit when the node takes the current one, the same flit
-again otherwise).
+leave one per cycle.
+
+The two chunk buffers drain in AW order. Only the chunk at the head is
+offered, and it stays at the head until its tail flit is loaded or it is
+dropped, so only one injection stage uses the RAM read port at a time.
+That stage reads data flit 0 in every cycle in which the chunk waits, and
+during its body it reads the flit that its next load takes (the next flit
+when the node takes the current one, the same flit again otherwise). Note
+that a held write therefore also holds a write of the other class
+behind it, as the Regulator section states.
 
 Throughput
 ----------
@@ -268,12 +281,23 @@ Tile reset
 When ``tile_rst_sync_n`` falls, every AXI ready and valid drops and every
 stage stops. Packets already offered on a stream, and the data flits of a
 write whose head has been offered, are sent. Then a one-cycle flush clears the
-AR and AW queues, the chunk queues, the write buffer and the R queue, frees
-every read entry and every slot not in flight, marks the slots in flight as
-orphaned and marks every live write entry as orphaned with its count of chunks
-in flight. Responses to orphaned slots and entries are discarded and free
-them. The ports open in the first cycle in which ``tile_rst_sync_n`` is high
-after the flush. A network reset clears everything.
+following read and write state:
+
+* the AR and AW queues, and the queue of accepted writes
+* the per-class queues of reads waiting for the request RAM, the ready
+  queues and the chunk walks
+* the chunk queues and the write buffer
+* the R sequencer, its beat in flight and the R queue
+
+No request RAM read is started in the flush cycle, and the data of a read
+started in the cycle before is discarded with the ready queues. A freed read
+entry is therefore named by no queue, and a new read can take it at once.
+The flush frees every read entry and every slot not in flight, marks the
+slots in flight as orphaned and marks every live write entry as orphaned
+with its count of chunks in flight. Responses to orphaned slots and entries
+are discarded and free them. The ports open in the first cycle in which
+``tile_rst_sync_n`` is high after the flush. A network reset clears
+everything.
 
 Regulator
 ---------
@@ -374,10 +398,17 @@ Checkers
        urgency known after reset, the head carries the urgency of its
        loading cycle, and urgency 0 without regulators
    * - ``ram_no_read_of_write``, ``req_read_live``,
-       ``wbuf_read_only_full``
+       ``wbuf_read_only_full``, ``wbuf_one_reader``
      - no RAM reads an address written in the same cycle, the request RAM
        is read only for a live read entry, and the write buffer RAM only
-       from a complete chunk
+       from a complete chunk and by one injection stage at a time
+   * - ``ready_push_room``, ``r_push_room``
+     - the data of a request RAM read always finds a place in its ready
+       queue, and a beat read from the data RAM a place in the R queue
+   * - ``flush_clears_reads``
+     - after a tile reset flush no read is queued for the request RAM,
+       waits in a ready queue, is walked, is read from the request RAM or is
+       sequenced toward R
    * - ``in_flight_not_free``, ``no_rsp_to_free_slot``,
        ``no_codes_to_free_slot``, ``alloc_only_free``, ``read_only_filled``,
        ``rd_alloc_only_free``, ``wr_alloc_only_free``,
@@ -476,9 +507,12 @@ a negative balance and that each head carries the urgency of its balance. Run it
      - random traffic while both buckets are rewritten 24 times (RATE, DEPTH
        smaller and larger, mode, ENABLE, ESCALATE)
    * - ``reg_tile_reset``
-     - tile reset with a read and a write held at RATE 0. They never reach
-       the node, the balance is not refilled, and an access in the first
-       cycle after the release goes through
+     - tile reset with a backlog of eight bulk reads and a write held at
+       RATE 0. They never reach the node, the balance is not refilled, and
+       an access in the first cycle after the release goes through. Eight
+       latency reads then take the freed entries while the bulk class stays
+       at RATE 0. Once the rate is raised, only the four new bulk packets
+       leave
    * - ``reg_escalate``
      - packets held by their own bucket never escalate, and a packet held
        behind a blocked stream with the pass reaches urgency 3

@@ -1502,6 +1502,7 @@ module tb_ni_init;
   // Tile reset with packets held by the regulator: they are dropped and spend nothing
   task automatic case_reg_tile_reset();
     int heads;
+    int latency_done;
     ini_ax_t rd;
     ini_ax_t wr;
     req_pct   = 100;
@@ -1518,12 +1519,12 @@ module tb_ni_init;
     tile_rst_sync_n = 1'b0;
     forget_traffic();
     repeat (100) @(negedge clk);
-    // Access in the first cycle after the release, with a small rate so the balance shows
+    // Access in the first cycle after the release, with the bulk class still at RATE 0
     ar_pct = 100;
     aw_pct = 100;
-    w_pct  = 100;
-    set_bucket(1, 1'b1, REG_MODE_LIMIT, 8, 200);
-    rd = simple_ax(0, 'h7_0000, 4, 0);
+    w_pct = 100;
+    latency_done = done_by_class[0];
+    rd = simple_ax(9, 'h40_0000_3000, 4, 14);
     wr = simple_ax(4, 'h8_0000, 4, 0);
     ar_queue.push_back(rd);
     issue_write(wr);
@@ -1535,8 +1536,23 @@ module tb_ni_init;
       fail("AR not accepted in the first cycle after reset");
     if (!(axi_rsp.aw_ready && axi_req.aw_valid))
       fail("AW not accepted in the first cycle after reset");
+
+    // Reuse the entries the dropped bulk backlog held
+    $display("reg_tile_reset: latency reads on the freed entries");
+    for (int n = 1; n < 8; n++) ar_queue.push_back(simple_ax(9, 'h40_0000_3000 + n * 128, 4, 14));
+    wait_class_done(0, latency_done + 8, 5000);
+    if (done_by_class[0] != latency_done + 8)
+      fail($sformatf("%0d of 8 latency reads done", done_by_class[0] - latency_done));
+    if (heads_by_class[1] != heads) fail("bulk packets left at RATE 0 after the reset");
+
+    // Release the bulk class with new reads on entries the old backlog named
+    $display("reg_tile_reset: bulk class released");
+    for (int n = 0; n < 3; n++) ar_queue.push_back(simple_ax(n % 2, 'h7_1000 + n * 128, 4, 0));
+    repeat (50) @(negedge clk);
+    set_bucket(1, 1'b1, REG_MODE_LIMIT, 8, 200);
     wait_idle(20000);
-    if (heads_by_class[1] != heads + 2) fail("dropped bulk packets reached the node");
+    if (heads_by_class[1] != heads + 4)
+      fail($sformatf("%0d bulk packets after the reset, expected 4", heads_by_class[1] - heads));
     if (axi_active_in_reset != 0)
       fail($sformatf("AXI ready or valid high in %0d reset cycles", axi_active_in_reset));
     check_memory();

@@ -48,6 +48,27 @@ bind wp_ni_init wp_ni_init_checker #(
     }),
     .req_read_entry_live(rd_table_i.valid_q[rd_chunk_i.req_read_entry]),
     .wbuf_read_full   (wbuf_i.buf_full_q[wbuf_i.drain_sel_q]),
+    .wbuf_readers     (inj_wr_data_read),
+    .ready_push_valid ({
+      rd_chunk_i.g_class[1].direct || rd_chunk_i.g_class[1].read_in_flight,
+      rd_chunk_i.g_class[0].direct || rd_chunk_i.g_class[0].read_in_flight
+    }),
+    .ready_push_ready ({
+      rd_chunk_i.g_class[1].unused_ready_push_ready,
+      rd_chunk_i.g_class[0].unused_ready_push_ready
+    }),
+    .r_push_valid     (rpath_i.queue_push),
+    .r_push_ready     (rpath_i.unused_push_ready),
+    .flush            (flush),
+    .read_backlog     ({
+      rd_chunk_i.pending_valid,
+      rd_chunk_i.g_class[1].ready_valid,
+      rd_chunk_i.g_class[0].ready_valid,
+      rd_chunk_i.walk_active_q,
+      rd_chunk_i.read_valid_q,
+      rpath_i.state_q != 2'd0,
+      rpath_i.read_valid_q
+    }),
     .regs_ni_cfg      (regs_ni_cfg),
     .reg_pass         (reg_pass),
     .reg_urgency      (reg_urgency),

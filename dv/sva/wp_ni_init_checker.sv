@@ -44,6 +44,13 @@ module wp_ni_init_checker
     input logic [NUM_RAMS-1:0][RAM_ADDR_W-1:0] ram_read_addr,
     input logic req_read_entry_live,
     input logic wbuf_read_full,
+    input logic [NUM_CLASSES-1:0] wbuf_readers,
+    input logic [NUM_CLASSES-1:0] ready_push_valid,
+    input logic [NUM_CLASSES-1:0] ready_push_ready,
+    input logic r_push_valid,
+    input logic r_push_ready,
+    input logic flush,
+    input logic [3*NUM_CLASSES+2:0] read_backlog,
     input ini_cfg_t regs_ni_cfg,
     input logic [NUM_CLASSES-1:0] reg_pass,
     input logic [NUM_CLASSES-1:0][URGENCY_W-1:0] reg_urgency,
@@ -201,6 +208,23 @@ module wp_ni_init_checker
   wbuf_read_only_full :
   assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
     ram_read_enable[2] |-> wbuf_read_full);
+
+  // The write buffer RAM has one read port, and only the stream of the head chunk uses it
+  wbuf_one_reader :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n) $onehot0(wbuf_readers));
+
+  // Queues fed one cycle after a RAM read count that read as taken
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_ready
+    ready_push_room :
+    assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+      ready_push_valid[c] |-> ready_push_ready[c]);
+  end
+  r_push_room :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n) r_push_valid |-> r_push_ready);
+
+  // Tile reset leaves no queued, walked or sequenced read behind
+  flush_clears_reads :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n) flush |=> read_backlog == '0);
 
   // RLAST on exactly the (len+1)-th beat, and no interleaving on R
   logic [7:0] ar_len_q[256][$];
