@@ -437,3 +437,53 @@ of the router design and the pipeline rules of the Murphi models document.
      - The case watches the head and requires its delivery within
        ``N(0) + 3`` cycles of its credit, with a verdict line.
      - ``hol_pending_candidate`` (formal-sva)
+
+Seventh review
+--------------
+
+The response assembly buffers of the target interface moved into one
+``wp_ram_1r1w`` shared by the two class sequencers through a fetch register and
+a two-flit output queue. The target interface specification of the move was
+reviewed against the requirements without the RTL. Two of its faults were
+faults of the document only, because the fence logic, which predates the move,
+already behaved as the fix asked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - J1
+     - Stall limit 300. A read of ID {3,5} is answered by the fence, and the
+       document released its entry and buffer when its last flit was fetched.
+       After the clear a younger read of ID {3,5} is marked oldest and takes
+       the late beats of the answered read, which also address a buffer that
+       another read may own.
+     - high
+     - The RTL keeps an answered entry in its chain until its late last beat
+       or B and drops every beat matched to an answered entry before the RAM
+       and the codes. Only the buffer is released at the fetch. The document
+       now says so.
+     - ``fence_late`` (test-ni_targ)
+   * - J2
+     - A last R beat is taken at the port, and in the cycle of its match the
+       fence is set or the tile reset begins, so the entry could be answered
+       with SLVERR and completed by the match as well.
+     - medium
+     - The answer takes only entries still in a chain, and the match of the
+       last beat wins over it. The rule is stated at the port: a last beat or
+       B taken while the target is not fenced completes with the subordinate's
+       response.
+     - ``tile_reset_last``; the testbench checks the rule in every fence and
+       reset case (test-ni_targ)
+   * - J3
+     - The synthesis document still showed the read chunk requests of the
+       initiator as flops over the memory limit, a wrong size for the reorder
+       slot codes and no macro count per node.
+     - medium
+     - Documents corrected, with the macros of every node kind.
+     - Documents only

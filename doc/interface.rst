@@ -282,7 +282,10 @@ as for a tile in reset, so the mesh drains and other tenants keep their
 bandwidth. The fenced status bit is set and ``irq_error`` is raised if enabled.
 Writing 1 to the bit ends the fence. A stall limit of 0 disables both
 conditions. Responses that the subordinate returns later for transactions
-already answered are dropped, also after the fence has been cleared.
+already answered are dropped, also after the fence has been cleared. A
+transaction whose last R beat or B the target interface has taken before the
+fence is set, or before its tile enters reset, completes with the
+subordinate's response. Either way every request gets exactly one response.
 
 The fence never abandons a transfer already started at the subordinate port.
 An AxVALID that is high stays high until its handshake, and every AW that was

@@ -51,8 +51,8 @@ Units
      - Gray-code FIFO, two-flop synchronizer wrapper, reset synchronizer
      - any
    * - ``wp_ram_1r1w``
-     - One-read one-write RAM wrapper (reorder buffer data array, target
-       response assembly buffers)
+     - One-read one-write RAM wrapper (reorder buffer data, read chunk requests
+       of the initiator, target response assembly buffers)
      - network
    * - ``wp_reg_array``
      - Register array wrapper with one write enable per entry (router input

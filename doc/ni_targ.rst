@@ -99,10 +99,11 @@ with the same AXI ID. A new entry is linked behind the youngest live entry of
 its ID. A response beat is matched by comparing its ID with every entry that
 is in the chain and marked oldest, which finds at most one entry. When the last
 beat or the B response of an entry arrives, the entry leaves the chain and its
-successor becomes the oldest. The entry is freed after its response packet has
-left. The bulk class takes an entry only while more than the reserve are free.
-The free count is registered, so it lags one allocation, and one allocation is
-subtracted to make up for it.
+successor becomes the oldest. An entry is freed only when its response packet
+has been fetched and it has left its chain, so an answered entry can outlive
+its packet (Fence and reset). The bulk class takes an entry only while more
+than the reserve are free. The free count is registered, so it lags one
+allocation, and one allocation is subtracted to make up for it.
 
 Responses
 ---------
@@ -164,9 +165,10 @@ flits. It sends a flit only when the queue has room for it after the flit in
 the fetch register, counting a flit that leaves the queue in the same cycle,
 so each class can send one flit per cycle and a fetched flit is never dropped.
 The node injects at most one flit per cycle across its four streams, so the
-shared read port does not limit the response rate. The table entry and the
-buffer are released when the last flit enters the fetch register, after its
-read has been issued.
+shared read port does not limit the response rate. The buffer is released, and
+the entry's response marked sent, when the last flit enters the fetch register,
+after its read has been issued. The entry itself stays allocated until it has
+also left its chain.
 
 Read throughput
 ---------------
@@ -215,15 +217,29 @@ low:
 
 An entry answered during a fence stays in its ID chain until the subordinate
 responds, and that response is dropped, so a late response never lands on a
-younger transaction of the same ID. A tile reset also removes the waiting
-entries from their chains, because the subordinate has forgotten them. While
-``tile_rst_sync_n`` is low, no AXI valid or ready is driven, and the W job
-queue and the issued write slots are flushed. Bursts already presented on AR,
-AW or W stay valid through a fence, as AXI requires. Every issued AW still gets
-all its W beats. A beat loaded after the fence was set carries no strobes,
-because its write has been answered with SLVERR and must not change memory.
-The beat on the W channel when the fence is set keeps its strobes, because it
-must stay stable until accepted.
+younger transaction of the same ID. Every beat matched to an answered entry is
+dropped at the match and writes neither the buffer RAM nor the codes. Its
+buffer can be given to another read once the answer's last flit is fetched,
+while the entry holds its place in the chain until the late last beat or B
+arrives.
+
+The answer takes only the entries still in a chain, and the match of a last
+beat or B takes its entry out of the chain in the cycle after the handshake.
+If both act on one entry in the same cycle, the match wins. A last R beat or a
+B accepted in a cycle in which ``ni_regs_fenced`` is low therefore completes
+its transaction with the subordinate's response, even when the fence is set
+or ``tile_rst_sync_n`` falls in the next cycle. One accepted while
+``ni_regs_fenced`` is high belongs to an entry that has been answered, and it
+is dropped. Either way each request gets exactly one response packet.
+
+A tile reset also removes the waiting entries from their chains, because the
+subordinate has forgotten them. While ``tile_rst_sync_n`` is low, no AXI valid
+or ready is driven, and the W job queue and the issued write slots are flushed.
+Bursts already presented on AR, AW or W stay valid through a fence, as AXI
+requires. Every issued AW still gets all its W beats. A beat loaded after the
+fence was set carries no strobes, because its write has been answered with
+SLVERR and must not change memory. The beat on the W channel when the fence is
+set keeps its strobes, because it must stay stable until accepted.
 
 After a network reset the tables are empty, so every R or B beat that arrives
 matches no entry and is dropped. The request streams are held not ready during
@@ -254,7 +270,9 @@ responses across IDs, in-order responses within an ID and an exclusive monitor.
 Every AR and AW is checked against the request packet, every W beat's data and
 strobes against the write, and every response packet, with its urgency,
 against the data and codes that the subordinate returned, merged by a
-reference written from the packet format. A reference of the fence counts the
+reference written from the packet format. A request whose last R beat or B
+was taken while the target was neither fenced nor in tile reset must get the
+subordinate's response, never SLVERR. A reference of the fence counts the
 cycles each head waits at its stream and expects the fence within four
 cycles of a wait longer than the stall limit.
 
@@ -305,6 +323,16 @@ cycles of a wait longer than the stall limit.
      - WREADY stopped after two beats of a four-beat write until fenced: the
        held beat keeps its strobes, the last beat has none, and a read-back
        after a second write matches the bytes written
+   * - ``fence_late``
+     - stall limit 300, a read of ID {3,5} held by the subordinate for 1,000
+       cycles is answered by the fence. After the clear a read of another ID
+       takes the freed buffer and is held at its response stream, and a second
+       read of ID {3,5} is issued. The late beats must change neither read
+   * - ``tile_reset_last``
+     - 32 rounds of six reads or six writes, with the tile reset starting 0 to 3
+       cycles after the first last R beat or B is taken. That transaction must
+       complete with the subordinate's response and every other one exactly
+       once
    * - ``urgency``
      - 150 rounds of four reads and two writes per class behind blocked AR and
        AW channels, random urgency on four IDs per class: AR and AW order

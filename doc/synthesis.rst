@@ -65,10 +65,7 @@ and one write port) or ``wp_ram_1p`` (one port). In synthesis
 the behavioural models and tile the array onto the platform macros, as
 described in RAM wrappers below. ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``
 list every macro that the wrappers can choose, and a block holds only those
-that its shapes select. The read chunk requests of the initiator interface
-(64 x 81 bits) are still flops, so the compute, host and peripheral nodes pass
-the check only with ``SYNTH_MEMORY_MAX_BITS=8192`` on the command line. The
-HBM node passes at the default.
+that its shapes select. Every node passes the check at the default limit.
 
 The router input buffers are register arrays (``wp_reg_array``) of four
 entries per VC, 20 arrays per router. An entry holds a flit without its VC
@@ -157,12 +154,17 @@ need more reads per cycle than a macro has ports.
    * - Read chunk requests
      - ``wp_ni_rob_rd_chunk``
      - 64 x 81 (5,184)
-     - 1 write, 2 reads (one chunk walk per class)
-     - flops, over the limit (a known issue)
+     - 1 write, 1 read
+     - 4 ``fakeregfile_32x46`` (11 bits of padding)
    * - Reorder slot descriptors
      - ``wp_ni_rob_slots``
      - 64 x 64 (4,096)
      - 2 writes (allocation, link), 1 read
+     - flops
+   * - Reorder slot codes
+     - ``wp_ni_rob_slots``
+     - 64 x 64 (4,096)
+     - 1 write, 1 read
      - flops
    * - Target read table
      - ``wp_ni_targ_table``
@@ -184,14 +186,9 @@ need more reads per cycle than a macro has ports.
      - 2 x 1,024 data, 2 x 128 strobes, 2 x 107 request (2,518)
      - 1 write (flit), 1 read (W beat)
      - flops
-   * - Reorder slot codes
-     - ``wp_ni_rob_slots``
-     - 64 x 36 (2,304)
-     - 1 write, 1 read
-     - flops
-   * - Write buffer data and strobes
+   * - Write buffer data
      - ``wp_ni_init_wbuf``
-     - 2 x 1,024 and 2 x 128 (2,304)
+     - 2 x 1,024 (2,048)
      - 1 write (W beat), 1 read (whole chunk)
      - flops
    * - Response codes, HBM node
@@ -214,6 +211,25 @@ need more reads per cycle than a macro has ports.
      - 4 x 260 (1,040)
      - 1 write, 1 read
      - flops
+
+The macros of a node add up as follows. The 6x6 mesh holds 24 compute nodes,
+eight HBM nodes, one host node and three peripheral nodes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Node
+     - ``fakeregfile_128x64``
+     - ``fakeregfile_32x46``
+   * - Compute, host or peripheral
+     - 8 (reorder buffer data)
+     - 10 (4 read chunk requests, 6 response assembly data)
+   * - HBM
+     - 4 (response assembly data)
+     - none
+   * - 6x6 mesh
+     - 256
+     - 280
 
 The read table of the initiator is split into several arrays of 64 entries
 (ID, class, time, head slot, successor), each of at most 1,024 bits. The
@@ -589,7 +605,8 @@ What was not run
 ----------------
 
 * The compute, host and peripheral nodes with the response assembly buffers
-  in RAM macros. Only the HBM node was synthesized after the move.
+  and the read chunk requests in RAM macros. Only the HBM node was synthesized
+  after the move.
 * Floorplan, placement and wires inside a block. Every block figure is taken
   on the synthesized netlist, before or after sizing, and only the bypass
   paths include link wires.

@@ -86,6 +86,7 @@ module tb_ni_targ;
     bit b_done;
     logic [1:0] bresp;
     bit may_answer;
+    bit must_complete;
     bit answered;
     bit expect_ex;
     logic [1:0] ex_code;
@@ -140,6 +141,7 @@ module tb_ni_targ;
   int next_tag[NUM_SRCS];
   int responses = 0;
   int answered_count = 0;
+  int completed_across = 0;
 
   // Request drivers
   flit_t drv_flits[2][$];
@@ -161,6 +163,7 @@ module tb_ni_targ;
   logic [39:0] ex_addr[int];
   int ex_bytes[int];
   int r_beats_seen = 0;
+  bit last_taken = 1'b0;
 
   // Response collectors
   flit_t col_flits[2][$];
@@ -569,6 +572,11 @@ module tb_ni_targ;
       cur_r.rdata.push_back(axi_rsp.r.data);
       cur_r.rresp.push_back(axi_rsp.r.resp);
       r_beats_seen++;
+      // A last beat taken while the target is not fenced must complete its read
+      if (axi_rsp.r.last) begin
+        if (!cur_r.may_answer) cur_r.must_complete = 1'b1;
+        last_taken = 1'b1;
+      end
       if (axi_rsp.r.last) cur_r = null;
       else cur_r_beat++;
       r_fired = 1'b1;
@@ -579,6 +587,8 @@ module tb_ni_targ;
       void'(sub_b_time[id].pop_front());
       t.b_done = 1'b1;
       b_fired  = 1'b1;
+      if (!t.may_answer) t.must_complete = 1'b1;
+      last_taken = 1'b1;
     end
   endfunction
 
@@ -609,6 +619,7 @@ module tb_ni_targ;
       // A fence can answer a write whose B is still in the interface's match stage
       if (t.may_answer && head.side[1:0] == RESP_SLVERR &&
           !(t.b_done && t.bresp == RESP_SLVERR)) begin
+        if (t.must_complete) fail($sformatf("write tag %0d answered after its B was taken", t.tag));
         t.answered = 1'b1;
         answered_count++;
       end else if (!t.b_done) begin
@@ -616,6 +627,8 @@ module tb_ni_targ;
       end else if (head.side[1:0] != t.bresp) begin
         fail($sformatf(
              "write response tag %0d code %0d, expected %0d", t.tag, head.side[1:0], t.bresp));
+      end else if (t.must_complete && t.may_answer) begin
+        completed_across++;
       end
       if (t.expect_ex && head.side[1:0] != t.ex_code) begin
         fail($sformatf(
@@ -643,6 +656,9 @@ module tb_ni_targ;
         if (t.rresp[beat] != RESP_SLVERR) from_subordinate = 1'b0;
       end
       if (!from_subordinate) begin
+        if (t.must_complete) begin
+          fail($sformatf("read tag %0d answered after its last beat was taken", t.tag));
+        end
         t.answered = 1'b1;
         answered_count++;
         return;
@@ -657,6 +673,7 @@ module tb_ni_targ;
            ));
       return;
     end
+    if (t.must_complete && t.may_answer) completed_across++;
     for (int k = 0; k < flits_of(t); k++) begin
       for (int word = 0; word < 8; word++) begin
         int rank = -1;
@@ -1581,6 +1598,122 @@ module tb_ni_targ;
     if (passes == 0 || holds == 0) fail("urgency rounds exercised no pass or no same-ID hold");
   endtask
 
+  // Make a chunk a 128-byte INCR read of one AXI ID at an aligned address
+  function automatic Txn make_id_read(int src, int axi_id, logic [39:0] addr);
+    Txn t = make_txn(1'b0, axi_id % 2, addr, 1);
+    retag(t, src);
+    t.axi_id = axi_id;
+    t.addr = addr;
+    t.burst = BURST_INCR;
+    t.size = 5;
+    t.len = 3;
+    return t;
+  endfunction
+
+  task automatic wait_issued(string name, Txn t, int limit);
+    int waited = 0;
+    while (!t.issued && waited < limit) begin
+      step();
+      waited++;
+    end
+    if (!t.issued) begin
+      fail($sformatf("%s: read tag %0d not issued within %0d cycles", name, t.tag, limit));
+    end
+  endtask
+
+  // Late beats of an answered read arrive after the clear, while a younger read of the same
+  // ID waits and another read holds the buffer that the answered read gave back
+  task automatic case_fence_late();
+    Txn first;
+    Txn other;
+    Txn second;
+    int waited = 0;
+    cfg.stall_limit = 20'd300;
+    err_pct = 0;
+    min_latency = 1000;
+    max_latency = 1000;
+    first = make_id_read(3, 5, 40'h00_0900_0000);
+    send(first);
+    wait_issued("fence_late", first, 200);
+    min_latency = 2;
+    max_latency = 20;
+    $display("fence_late: read tag %0d of ID {3,5} issued, its data held for 1,000 cycles",
+             first.tag);
+
+    // Wait for the fence and the answer
+    while (!first.answered && waited < 1000) begin
+      step();
+      waited++;
+    end
+    if (!fenced || !first.answered) fail("read not answered by the fence");
+
+    // Clear with the limit off, because the younger read waits about 650 cycles for its data
+    cfg.stall_limit = '0;
+    pulse_fence_clear();
+    $display("fence_late: answered and cleared at cycle %0d", cycle);
+
+    // Park a read of another ID in the freed buffer, then issue the younger read
+    rsp_ready_pct[0] = 0;
+    other = make_id_read(2, 4, 40'h00_0900_1000);
+    send(other);
+    wait_issued("fence_late", other, 200);
+    second = make_id_read(3, 5, 40'h00_0900_2000);
+    send(second);
+    wait_issued("fence_late", second, 200);
+    if (first.rdata.size() != 0) fail("late beats returned before the younger read was issued");
+
+    // Take the late beats while both reads are live
+    waited = 0;
+    while (first.rdata.size() <= first.len && waited < 1500) begin
+      step();
+      waited++;
+    end
+    if (first.rdata.size() <= first.len) fail("late beats of the answered read not returned");
+    if (!live.exists(other.src * 256 + other.tag)) fail("parked read left before the late beats");
+    $display("fence_late: late beats taken at cycle %0d, releasing the parked read", cycle);
+    rsp_ready_pct[0] = 80;
+    drain(3000);
+    if (other.answered || second.answered) fail("read answered with SLVERR after the clear");
+  endtask
+
+  // Tile reset in each of the four cycles after a last R beat or a B is taken
+  task automatic case_tile_reset_last();
+    int answered_before;
+    err_pct = 0;
+    for (int round = 0; round < 32; round++) begin
+      int offset = round % 4;
+      bit write = ((round / 4) % 2) == 1;
+      int waited = 0;
+      for (int count = 0; count < 6; count++) begin
+        send(make_txn(write, count % 2, 40'h00_0a00_0000, 1 << 12));
+      end
+      last_taken = 1'b0;
+      while (!last_taken && waited < 2000) begin
+        step();
+        waited++;
+      end
+      if (!last_taken) fail($sformatf("round %0d: no response taken", round));
+      run_cycles(offset);
+      tile_rst_sync_n = 1'b0;
+      sub_reset();
+      run_cycles(8);
+      tile_rst_sync_n = 1'b1;
+      drain(5000);
+      if (round % 8 == 7) begin
+        $display("tile_reset_last: %0d rounds, %0d responses, %0d answered with SLVERR",
+                 round + 1, responses, answered_count);
+      end
+    end
+    $display("tile_reset_last: %0d responses completed by the subordinate across a reset",
+             completed_across);
+    if (answered_count == 0) fail("no request answered during the resets");
+    if (completed_across < 16) fail("too few responses taken just before a reset");
+    answered_before = answered_count;
+    traffic(100, 32, 40, 40'h00_0a00_0000, 1 << 12);
+    drain(5000);
+    if (answered_count != answered_before) fail("requests answered with SLVERR after the resets");
+  endtask
+
   initial begin
     if (!$value$plusargs("case=%s", case_name)) case_name = "random";
     debug = $test$plusargs("debug");
@@ -1603,6 +1736,8 @@ module tb_ni_targ;
       "fence_wstall": case_fence_wstall();
       "fence_clear_wstall": case_fence_clear_wstall();
       "urgency": case_urgency();
+      "fence_late": case_fence_late();
+      "tile_reset_last": case_tile_reset_last();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
     $display("%0d responses checked, %0d errors, longest wait at a stream %0d cycles", responses,
