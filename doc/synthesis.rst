@@ -65,12 +65,7 @@ and one write port) or ``wp_ram_1p`` (one port). In synthesis
 the behavioural models and tile the array onto the platform macros, as
 described in RAM wrappers below. ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``
 list every macro that the wrappers can choose, and a block holds only those
-that its shapes select. The read chunk requests of the initiator interface
-(64 x 81 bits) are also in ``wp_ram_1r1w`` now, so no flop array of a node is
-above the limit. The compute, host and peripheral nodes have not been
-synthesized since, and their rows in Results were measured with
-``SYNTH_MEMORY_MAX_BITS=8192`` on the command line, while the requests were
-flops.
+that its shapes select. Every node passes the check at the default limit.
 
 The router input buffers are register arrays (``wp_reg_array``) of four
 entries per VC, 20 arrays per router. An entry holds a flit without its VC
@@ -132,8 +127,8 @@ The table lists every array of a node of more than 1,000 bits. Accesses are
 per network cycle, and a read counts every port that can select a different
 entry in the same cycle. Entries marked flops are below the size limit or
 need more reads per cycle than a macro has ports. The macros of the RAM rows
-are those that the ASAP7 wrapper selects for the shape. Only the reorder
-buffer and the HBM response buffers have been synthesized in them.
+are those that the ASAP7 wrapper selects for the shape. The compute and HBM
+nodes have been synthesized with them, the host and peripheral nodes not yet.
 
 .. list-table::
    :header-rows: 1
@@ -168,6 +163,11 @@ buffer and the HBM response buffers have been synthesized in them.
      - 64 x 64 (4,096)
      - 2 writes (allocation, link), 1 read
      - flops
+   * - Reorder slot codes
+     - ``wp_ni_rob_slots``
+     - 64 x 64 (4,096)
+     - 1 write, 1 read
+     - flops
    * - Target read table
      - ``wp_ni_targ_table``
      - 64 x 54 plus links, HBM node (3,456); 16 x 54 elsewhere (864)
@@ -187,11 +187,6 @@ buffer and the HBM response buffers have been synthesized in them.
      - ``wp_ni_targ_intake``
      - 2 x 1,024 data, 2 x 128 strobes, 2 x 107 request (2,518)
      - 1 write (flit), 1 read (W beat)
-     - flops
-   * - Reorder slot codes
-     - ``wp_ni_rob_slots``
-     - 64 x 36 (2,304)
-     - 1 write, 1 read
      - flops
    * - Write buffer data
      - ``wp_ni_init_wbuf``
@@ -218,6 +213,26 @@ buffer and the HBM response buffers have been synthesized in them.
      - 4 x 260 (1,040)
      - 1 write, 1 read
      - flops
+
+The macros of a node add up as follows. The 6x6 mesh holds 24 compute nodes,
+eight HBM nodes, one host node and three peripheral nodes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Node
+     - ``fakeregfile_128x64``
+     - ``fakeregfile_32x46``
+   * - Compute, host or peripheral
+     - 8 (reorder buffer data)
+     - 16 (4 read chunk requests, 6 write buffer data, 6 response assembly
+       data)
+   * - HBM
+     - 4 (response assembly data)
+     - none
+   * - 6x6 mesh
+     - 256
+     - 448
 
 The read table of the initiator is split into several arrays of 64 entries
 (ID, class, time, head slot, successor), each of at most 1,024 bits. The
@@ -592,9 +607,8 @@ The setup request leaves qualification at 1,364 ps against its budget of
 What was not run
 ----------------
 
-* The compute, host and peripheral nodes with their arrays in RAM macros (the
-  response assembly buffers, the read chunk requests and the write buffer
-  data). Only the HBM node was synthesized after its buffers moved.
+* The host and peripheral nodes with their arrays in RAM macros. Only the HBM
+  and compute nodes were synthesized after the move.
 * Wires inside a block for the figures of this section. Every block figure
   here is taken on the synthesized netlist, before or after sizing, and only
   the bypass paths include link wires. Only ``router_credit`` has been
