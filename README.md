@@ -114,6 +114,10 @@ These work and are tested in `make test`:
   that a reset of either domain alone never replays stale entries.
 - 256-to-64-bit width converter at the peripheral nodes, with narrow, unaligned,
   WRAP and FIXED bursts in both directions.
+- Node arrays above the flow's 4,096-bit memory limit (reorder buffer data, read
+  requests and write buffer data of the initiator, response assembly buffers of
+  the target) in one-read one-write RAM wrappers that map to the ASAP7
+  register-file macros, with their read latency in the pipeline.
 - APB4 register block with the firewall (enabled with no region at reset),
   tenants, class thresholds, regulator settings, aging thresholds, the stall
   limit, error logs with `irq_error`, and per-class counters, and the C header
@@ -126,18 +130,18 @@ These work and are tested in `make test`:
 | Figure | Target | Default build | Minimum build | Measured by |
 |---|---|---|---|---|
 | Zero load, (0,0) to (5,5), router to router | 8 cycles (default), 20 (min) | 8 cycles | 20 cycles | `make test` (test-mesh) |
-| Uniform random saturation throughput | at least 0.35 flits per node per cycle | 0.347 (missed, known issues) | 0.379 (the target applies to the default build) | `make test` (test-top) |
-| Isolation, victim 99th percentile above unloaded | at most 16 cycles | 11 cycles, 10 with regulators | 5 cycles | `make test` (test-top) |
+| Uniform random saturation throughput | at least 0.35 flits per node per cycle | 0.355 | 0.381 (the target applies to the default build) | `make test` (test-top) |
+| Isolation, victim 99th percentile above unloaded | at most 16 cycles | 9 cycles, 10 with regulators | 5 cycles | `make test` (test-top) |
 | Hotspot, worst deviation from the configured share | at most 10% | 6.3% (5.7% without escalation) | no regulators | `make test` (test-top) |
-| Slow target, other tenant's worst latency beside it, stall limit 300 | at most its unloaded worst plus 4 x 300 + 256 cycles | 696 cycles (94 alone, bound 1,550) | 657 cycles (77 alone, bound 1,533) | `make test` (test-top) |
+| Slow target, other tenant's worst latency beside it, stall limit 300 | at most its unloaded worst plus 4 x 300 + 256 cycles | 677 cycles (99 alone, bound 1,555) | 674 cycles (76 alone, bound 1,532) | `make test` (test-top) |
 | One VC streaming through a row of routers | 1 flit per cycle | 1.000 | 1.000 | `make test` (test-mesh) |
 | Router, ASAP7 slow corner, 2,222 ps, synthesized and sized without placement | no negative slack | -520 ps synthesized, -358 ps sized, 100,647 cells with clock-gated input buffers | | `make synth-router`, `make size-router` |
 | Four-link traversal with 384 um links, before the injection-time tier | no negative slack | -657 ps | | `make synth-bypass` |
 | Setup path across three links, before the injection-time tier | no negative slack | -372 ps (-539 ps across four) | | `make synth-bypass` |
 | Nodes, synthesized and sized | no negative slack | compute +133 ps (289,414 cells, 386,455 before its arrays moved into RAM macros); HBM +133 ps (156,284 cells, 438,207 before); host +244 ps, peripheral +213 ps with the earlier credit budget (111 ps less at the current one), before the move | | `make synth-node_compute`, `make synth-node_hbm`, `make synth` |
 | Whole 6x6 mesh, sum of the blocks | | about 17.8 million cells with the current router (`make synth-router`) and the node and register blocks of `make synth` | | `make synth` |
-| RTL line and branch coverage, unit, mesh and 2x2 top-level tests, with the exclusions of `cov/exclusions.tsv` | 90% | 99.6% lines (94.6% without exclusions), 99.7% branch arms (94.9% without), 38 of 38 cover points | | `make coverage` |
-| Per-landing `.ci/run` on 8 cores, clean clone | about 30 minutes | to be measured by the next clean run (47 minutes before coverage was taken from the test runs) | | `.ci/run` |
+| RTL line and branch coverage of every test of both builds, 6x6 cases included, with the exclusions of `cov/exclusions.tsv` | 90% | 99.6% lines (94.8% without exclusions), 99.6% branch arms (95.0% without), 38 of 38 cover points | | `make coverage` |
+| Per-landing `.ci/run` on 8 cores, clean clone | about 30 minutes | 26 minutes (1,540 s), 257 passed, 0 failed | | `.ci/run` |
 | Per-landing `.ci/run` on 2 cores | under 90 minutes | not measured, estimated at 85 to 115 minutes | | processor time of the parts, below |
 
 The CI time on 2 cores is estimated from the processor time of its parts, which
@@ -158,8 +162,8 @@ buffer proof (12) and the instrumentation.
 
 Each line is a failing test, a missed target or a feature not built yet.
 
-- The router misses the 450 MHz network clock by 520 ps as synthesized and 358 ps after gate sizing without placement (`make synth-router`). This was the third attempt. Allocation now orders every pair of requests before arbitration and checks its candidates from its own flops, with every grant unchanged, which took the allocation stage from -1,578 ps (-1,033 ps sized) to -463 ps (-282 ps sized). The front condition of a candidate's effects and the stop for passing heads then cost 57 ps (76 ps sized) on the same path. The worst path runs from the grant register through the candidate check, the offered flit, both arbitration stages and the rotation keep logic. The setup-request outputs (885 ps against a 556 ps budget) and the link paths (four-link traversal -657 ps, setup across three links -372 ps, both measured before the injection-time tier with `make synth-bypass`) also miss. The router document (Timing) lists what is left.
-- Uniform random saturation is 0.347 flits per node per cycle against the target of 0.35 (`make test`, test-top, listed in `dv/known_failures.txt`). It was 0.351 before allocation applied the credit, token and output VC effects of a candidate only where the candidate is the front flit of its VC, the change that restores the head-of-line argument (design review, sixth review). The breakdown that `figure_uniform` prints beside the figure places the loss in the routers, not at the interfaces: node injection waits for a router credit in 36% of node cycles, while ejection is held back by an interface in 0.7%. The east and west links carry 0.36 to 0.37 flits per cycle against 0.41 to 0.43 on north and south. In about 4% of their setup cycles such a link stays idle while an eligible flit for it waits at an input without a candidate: no candidate for the link at all (1.7%), bulk flits kept out by a latency hint (0.8%), a candidate without credit or token (0.8%) and a candidate behind an unqualified one (0.5%). Offering nothing behind a candidate without its resource removed most candidates that fail the front check but gave 0.345 in a scratch build, so those candidates are not the cause. The fix is not found.
+- The router misses the 450 MHz network clock by 520 ps as synthesized and 358 ps after gate sizing without placement (`make synth-router`). This was the third attempt. Allocation now orders every pair of requests before arbitration and checks its candidates from its own flops, with every grant unchanged, which took the allocation stage from -1,578 ps (-1,033 ps sized) to -463 ps (-282 ps sized). The front condition of a candidate's effects and the stop for passing heads then cost 57 ps (76 ps sized) on the same path. The worst path runs from the grant register through the candidate check, the offered flit, both arbitration stages and the rotation keep logic. The setup-request outputs (885 ps against a 556 ps budget) and the link paths (four-link traversal -657 ps, setup across three links -372 ps, both measured before the injection-time tier with `make synth-bypass`) also miss. The router document (Timing) lists what is left. A new pipeline that sends setup requests from flops and ranks by a registered priority per VC is planned and reviewed (router document, Pipeline for the network clock, and design review, seventh review) but not built, and the two directed cases of that review run on today's router.
+- Uniform random saturation meets its target with little margin, at 0.355 flits per node per cycle for seed 1 (`make test`, test-top). It was 0.347 before node storage moved into RAM wrappers, which changed the timing of both interfaces. The router did not change, and how the interface timing raised the figure has not been analysed. The breakdown that `figure_uniform` prints places the remaining losses in the routers: node injection waits for a router credit in 37% of node cycles, while an interface holds back ejection in 0.4%. The east and west links carry 0.37 to 0.39 flits per cycle against 0.42 on north and south, and in 3 to 4% of their setup cycles they stay idle while an eligible flit for them waits at an input without a candidate (no candidate at all 1.7%, bulk flits kept out by a latency hint 0.8%, a candidate without credit or token 0.8%, a candidate behind an unqualified one 0.4%). Offering nothing behind a candidate without its resource gave 0.345 in a scratch build.
 - The router is 100,647 cells against an estimate of about 60,000. Clock-gating every input buffer entry in synthesis took it from 153,532. Most of the rest is the read multiplexers of the input units and the arbiters.
 - Of the `make pnr` blocks only `router_credit` has been placed and routed, with `make gate` passing on its netlist. The layout of `rob_ram` has not finished, and no other block has been laid out, so the mesh has no layout figures and no tile-clock check after layout has been run (synthesis document, Layout). Block timing of `make synth` is taken on synthesized netlists, sized without placement.
 - The first phase of the target testbench case `fence_age_limit` (300 requests taken at once must not fence at a stall limit of 100) fails at seeds 2, 7 and 9 of seeds 1 to 11 (`make test-ni_targ SEED=2`, listed in `dv/known_failures.txt`), where a request waits 102 cycles at its stream. Seed 7 failed before the response buffers moved to RAM. Seeds 2 and 9 fail since the two class sequencers share one buffer read port, which gives the target one response flit per cycle, the rate of the node's injection, while the testbench accepts up to 0.8 flits per cycle on each class stream. The case leaves the stall limit too little margin over the queueing of its own traffic.
