@@ -967,8 +967,9 @@ allocation in the setup cycle and stays at 20.
 
 **Saturation.** Uniform saturation is expected to fall slightly, because a
 withheld request idles its link and those granted to it downstream, and a
-return that is not due is used a cycle later. It is 0.347 now against 0.35,
-so it is measured with a counter of withheld requests at the setup step. If
+return that is not due is used a cycle later. It is 0.355 now against 0.35
+(``make test``, test-top), so it is measured with a counter of withheld
+requests at the setup step. If
 withheld requests cost too much, ``valid`` of a request sent on a due return
 can be gated by the pulse of its setup cycle, at about 190 ps more on the
 four-link setup path.
