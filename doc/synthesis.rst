@@ -1,7 +1,7 @@
 Synthesis and timing
 ====================
 
-The 6x6 mesh holds about 18 million cells, which is past what one flat
+The 6x6 mesh holds about 13 million cells, which is past what one flat
 synthesis run can handle on the ASAP7 flow, so ``make synth`` synthesizes every
 distinct block once and assembles the mesh from the block results. The routers
 take their coordinates as inputs, so one router netlist serves all 36
@@ -127,8 +127,8 @@ The table lists every array of a node of more than 1,000 bits. Accesses are
 per network cycle, and a read counts every port that can select a different
 entry in the same cycle. Entries marked flops are below the size limit or
 need more reads per cycle than a macro has ports. The macros of the RAM rows
-are those that the ASAP7 wrapper selects for the shape. The compute and HBM
-nodes have been synthesized with them, the host and peripheral nodes not yet.
+are those that the ASAP7 wrapper selects for the shape, and every node kind
+has been synthesized with them.
 
 .. list-table::
    :header-rows: 1
@@ -338,10 +338,10 @@ is the worst setup slack of any path of the clock, including the I/O budgets.
 The flop-to-flop column is the worst path that starts and ends at flops inside
 the block. Each slack cell gives the figure as synthesized and after sizing,
 and the last column gives the targets that measured them. Cells include the
-eight ``fakeregfile_128x64`` macros of every initiator node, and area
-includes their 2,202 um2. The HBM row includes the four
-``fakeregfile_128x64`` macros of its response assembly buffers (1,124 um2).
-The other node rows were measured while those buffers were flops.
+RAM macros of each node (Arrays of a node), and area includes theirs. Every
+node row was measured with the arrays above the flow's memory limit in RAM
+macros. Before the move a compute or host node had 386,455 cells (53,977
+um2), an HBM node 438,207 and a peripheral node 359,460.
 
 .. list-table::
    :header-rows: 1
@@ -364,10 +364,10 @@ The other node rows were measured while those buffers were flops.
      - ``synth-router``, ``size-router``
    * - Compute node
      - 24
-     - 386,455
-     - 53,977
+     - 289,414
+     - 43,131
      - +133, +133
-     - +247, +247
+     - +345, +345
      - +1,565, +1,565
      - ``synth-node_compute``, ``size-node_compute``
    * - HBM node
@@ -380,18 +380,18 @@ The other node rows were measured while those buffers were flops.
      - ``synth-node_hbm``, ``size-node_hbm``
    * - PCIe host node
      - 1
-     - 386,455
-     - 53,977
-     - +244, +244
-     - +247, +248
+     - 289,414
+     - 43,131
+     - +133, +133
+     - +345, +345
      - +1,565, +1,565
      - ``synth-node_host``, ``size-node_host``
    * - Peripheral node
      - 3
-     - 359,460
-     - 50,095
-     - +213, +214
-     - +213, +214
+     - 262,994
+     - 39,259
+     - +133, +133
+     - +379, +379
      - +1,594, +1,594
      - ``synth-node_periph``, ``size-node_periph``
    * - Register block
@@ -607,8 +607,9 @@ The setup request leaves qualification at 1,364 ps against its budget of
 What was not run
 ----------------
 
-* The host and peripheral nodes with their arrays in RAM macros. Only the HBM
-  and compute nodes were synthesized after the move.
+* The whole ``make synth`` run, which also times the bypass paths of a row of
+  routers. Each block was synthesized on its own after the node arrays moved
+  into RAM macros, and the mesh total is the sum of those runs.
 * Wires inside a block for the figures of this section. Every block figure
   here is taken on the synthesized netlist, before or after sizing, and only
   the bypass paths include link wires. Only ``router_credit`` has been

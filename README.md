@@ -138,8 +138,8 @@ These work and are tested in `make test`:
 | Router, ASAP7 slow corner, 2,222 ps, synthesized and sized without placement | no negative slack | -520 ps synthesized, -358 ps sized, 100,647 cells with clock-gated input buffers | | `make synth-router`, `make size-router` |
 | Four-link traversal with 384 um links, before the injection-time tier | no negative slack | -657 ps | | `make synth-bypass` |
 | Setup path across three links, before the injection-time tier | no negative slack | -372 ps (-539 ps across four) | | `make synth-bypass` |
-| Nodes, synthesized and sized | no negative slack | compute +133 ps (289,414 cells, 386,455 before its arrays moved into RAM macros); HBM +133 ps (156,284 cells, 438,207 before); host +244 ps, peripheral +213 ps with the earlier credit budget (111 ps less at the current one), before the move | | `make synth-node_compute`, `make synth-node_hbm`, `make synth` |
-| Whole 6x6 mesh, sum of the blocks | | about 17.8 million cells with the current router (`make synth-router`) and the node and register blocks of `make synth` | | `make synth` |
+| Nodes, synthesized and sized, worst path of each clock with the RAM macros | no negative slack | network clock +133 ps and tile clock +1,565 ps at compute, host and HBM nodes, +133 ps and +1,594 ps at peripheral nodes. Cells: compute and host 289,414 (386,455 before node storage moved into RAM macros), HBM 156,284 (438,207), peripheral 262,994 (359,460) | | `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph` |
+| Whole 6x6 mesh, sum of the blocks | | 12,995,026 cells (17.8 million before node storage moved into RAM macros) | | `make synth-router`, `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph`, `make synth-regs` |
 | RTL line and branch coverage of every test of both builds, 6x6 cases included, with the exclusions of `cov/exclusions.tsv` | 90% | 99.6% lines (94.8% without exclusions), 99.6% branch arms (95.0% without), 38 of 38 cover points | | `make coverage` |
 | Per-landing `.ci/run` on 8 cores, clean clone | about 30 minutes | 26 minutes (1,540 s), 257 passed, 0 failed | | `.ci/run` |
 | Per-landing `.ci/run` on 2 cores | under 90 minutes | not measured, estimated at 85 to 115 minutes | | processor time of the parts, below |
@@ -167,7 +167,6 @@ Each line is a failing test, a missed target or a feature not built yet.
 - The router is 100,647 cells against an estimate of about 60,000. Clock-gating every input buffer entry in synthesis took it from 153,532. Most of the rest is the read multiplexers of the input units and the arbiters.
 - Of the `make pnr` blocks only `router_credit` has been placed and routed, with `make gate` passing on its netlist. The layout of `rob_ram` has not finished, and no other block has been laid out, so the mesh has no layout figures and no tile-clock check after layout has been run (synthesis document, Layout). Block timing of `make synth` is taken on synthesized netlists, sized without placement.
 - The first phase of the target testbench case `fence_age_limit` (300 requests taken at once must not fence at a stall limit of 100) fails at seeds 2, 7 and 9 of seeds 1 to 11 (`make test-ni_targ SEED=2`, listed in `dv/known_failures.txt`), where a request waits 102 cycles at its stream. Seed 7 failed before the response buffers moved to RAM. Seeds 2 and 9 fail since the two class sequencers share one buffer read port, which gives the target one response flit per cycle, the rate of the node's injection, while the testbench accepts up to 0.8 flits per cycle on each class stream. The case leaves the stall limit too little margin over the queueing of its own traffic.
-- The host and peripheral nodes have not been synthesized since their arrays moved into RAM wrappers, so the whole-mesh cell total of the measured results predates the move. The compute and HBM nodes have been (`make synth-node_compute`, `make synth-node_hbm`).
 - Formal (`make formal`): no flit at a full buffer, exactly-once delivery (counted per VC) and the order of a watched packet are proved by k-induction on the 1x4 row and the 2x2 mesh at hop limits 1 and 3, bypass agreement on both at hop limit 3, and the head-of-line bound at hop limit 1. Most rows at hop limit 3 ran on the router before the stop for passing heads at an aged head and the front condition of allocation, and only `buffer_mesh2x2_hop3` and `delivery_mesh2x2_hop3` were rerun after both (formal document, Results). The head-of-line bound at hop limit 3 is not proved, and the claim checks are bounded far short of their depth.
 - With a hop limit above 1 the head-of-line bound (T(c) + 43 lost cycles, router document) is argued and checked in simulation (`hol_pending_candidate` of `make formal-ci` and the random runs), not proved. The hol tasks at hop limit 3 have no invariants for allocation one cycle ahead and fail their induction step. Before allocation applied only the effects of candidates at the front of their VC, that directed case broke the bound.
 - An aged head loses no output VC claim to passing packets (router document, Lost claims). The limit of four claims that it can lose to the heads of other inputs of its own router is tested in the router and mesh cases at every hop limit, not proved. The claim tasks of `make formal` run BMC and stop far short of their depth of 48 cycles.
