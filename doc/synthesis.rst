@@ -340,8 +340,8 @@ the block. Each slack cell gives the figure as synthesized and after sizing,
 and the last column gives the targets that measured them. Cells include the
 RAM macros of each node (Arrays of a node), and area includes theirs. Every
 node row was measured with the arrays above the flow's memory limit in RAM
-macros. Before the move a compute or host node had 386,455 cells (53,977
-um2), an HBM node 438,207 and a peripheral node 359,460.
+macros. Before the move a compute or host node had 387,654 cells, an HBM node
+438,207 and a peripheral node 359,460.
 
 .. list-table::
    :header-rows: 1
@@ -506,6 +506,52 @@ with ``SYNTH_MEMORY_MAX_BITS`` raised and the second at the default limit.
 
 The sequencers grow by their fetch registers and two-flit output queues. The
 clock-gated codes array takes 2,081 cells of the read path.
+
+The compute node shrinks from 387,654 cells to 289,414, both measured by
+``make synth-node_compute``, the first on the design before any array moved
+with ``SYNTH_MEMORY_MAX_BITS`` raised. The table gives its largest units with
+their submodules. The host node has the same units and figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Arrays in flops
+     - Arrays in RAM
+   * - Response assembly buffers (``wp_ni_targ_rdata``)
+     - 69,100
+     - 8,569 (6 macros)
+   * - Read chunk requests (``wp_ni_rob_rd_chunk``)
+     - 40,244
+     - 2,600 (4 macros)
+   * - Write buffer (``wp_ni_init_wbuf``)
+     - 13,291
+     - 6,909 (6 macros)
+   * - Write injection (``wp_ni_init_inject``)
+     - 6,606
+     - 3,479
+   * - Read table (``wp_ni_rob_rd_table``)
+     - 15,583
+     - 17,457
+   * - Reorder slots (``wp_ni_rob_slots``)
+     - 43,592
+     - 43,138
+   * - Request intake of the target (``wp_ni_targ_intake``)
+     - 26,716
+     - 26,764
+   * - Eject FIFOs
+     - 21,712
+     - 21,712
+   * - Clock crossing W and R FIFOs, both ports
+     - 48,810
+     - 48,810
+   * - Compute node
+     - 387,654
+     - 289,414
+
+The largest units left are the reorder slot logic, whose descriptors need two
+writes a cycle, and the clock crossing FIFOs, whose eight entries stay below
+the flow's memory limit.
 
 The following paths fail and must be fixed in the RTL. The constraints stay as
 they are.
