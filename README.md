@@ -146,7 +146,7 @@ These work and are tested in `make test`:
 
 The CI time on 2 cores is estimated from the processor time of its parts, which
 were measured one at a time with `JOBS=2` on a shared machine at a load of 25
-to 50, so the wall-clock times of that session are not usable. Coverage
+to 50, so the wall-clock times of those runs are not usable. Coverage
 instrumentation took the router testbench build from 50 to 60 s of processor
 time and its `router_random` case from 1.4 to 2.0 s. The seven unit test runs
 took 409 s together and the 2x2 mesh variant of the minimum build 113 s, all
