@@ -705,8 +705,10 @@ The routers and nodes use the parameters of the 3x3 mesh (``MESH_X`` and
 ``MESH_Y`` of 3, its node table and the default hop limit of 4). The cell
 counts are from the hierarchical synthesis of the 6x6 router and HBM node
 (``make synth-router``, ``make synth-node_hbm``), and of the host node for the
-initiator units, which were counted before the injection change. A dash means
-that the unit was not counted.
+initiator units, which were counted before the injection change, except where a
+figure names the RAM macros (``make synth-node_compute``). ``tgt_rdata`` was
+reduced while its buffers were flops, and it now fits at full size, which has
+not been run. A dash means that the unit was not counted.
 
 .. list-table::
    :header-rows: 1
@@ -746,11 +748,11 @@ that the unit was not counted.
    * - ``ini_rd_chunk``
      - ``wp_ni_rob_rd_chunk``
      -
-     - 40,244
+     - 2,600 with four macros (40,244 in flops)
    * - ``ini_slots``
      - ``wp_ni_rob_slots``
      -
-     - 43,592
+     - 43,138
    * - ``ini_wbuf``, ``ini_inject``, ``ini_qos``, ``ini_rsp``, ``ini_rpath``,
        ``ini_stat``
      - write buffer, class injector (latency class) with its firewalls,
@@ -777,7 +779,7 @@ that the unit was not counted.
    * - ``tgt_rdata``
      - response assembly buffers, reduced
      - 16 entries, 4 buffers
-     - 303,720 at 64 entries and 32 buffers
+     - 17,042 at 32 buffers in RAM macros (303,720 in flops)
    * - ``tgt_inject``
      - response injector of one class
      - 64 read and 32 write entries, 32 buffers

@@ -57,6 +57,12 @@ The formal subset starts beside the tests on four or more cores and after them
 on fewer. The minimum build (`BUILD=min`) has a hop limit of one, no regulators
 and direct tile connections on the network clock.
 
+`make pnr` lays the 3x3 mesh out unit by unit, because a router (about
+100,000 cells) and a node (156,000 to 290,000) are past the 40,000 cells that
+one layout run of the flow handles here. One unit runs at a reduced size: the
+response assembly buffers of the target, at 4 of their 32 buffers (synthesis
+document, Layout).
+
 The tools are Verilator 5.040 or newer, slang, Yosys with `read_slang`, eqy
 (for the equivalence rows of the mutant table), SymbiYosys, and Rumur (Debian
 package `rumur`) for `make model`. `.ci/run` checks for the tools of the
