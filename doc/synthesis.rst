@@ -706,9 +706,8 @@ The routers and nodes use the parameters of the 3x3 mesh (``MESH_X`` and
 counts are from the hierarchical synthesis of the 6x6 router and HBM node
 (``make synth-router``, ``make synth-node_hbm``), and of the host node for the
 initiator units, which were counted before the injection change, except where a
-figure names the RAM macros (``make synth-node_compute``). ``tgt_rdata`` was
-reduced while its buffers were flops, and it now fits at full size, which has
-not been run. A dash means that the unit was not counted.
+figure names the RAM macros (``make synth-node_compute``). A dash means that
+the unit was not counted.
 
 .. list-table::
    :header-rows: 1
@@ -777,9 +776,9 @@ not been run. A dash means that the unit was not counted.
      - 64 and 32 entries
      - 22,615, 11,404
    * - ``tgt_rdata``
-     - response assembly buffers, reduced
-     - 16 entries, 4 buffers
-     - 17,042 at 32 buffers in RAM macros (303,720 in flops)
+     - response assembly buffers, with four ``fakeregfile_128x64`` macros
+     - 64 entries, 32 buffers
+     - 17,042 (303,720 while its buffers were flops)
    * - ``tgt_inject``
      - response injector of one class
      - 64 read and 32 write entries, 32 buffers
@@ -801,9 +800,7 @@ not been run. A dash means that the unit was not counted.
      -
      - 97,130 for the 6x6 mesh
 
-One block is laid out at a reduced size. The response assembly buffers of an
-HBM node hold 32 buffers of 1,024 bits, about eight times the limit, so
-``tgt_rdata`` is built with 4 buffers and 16 entries. The read chunk unit and
+The read chunk unit and
 the slot unit of the reorder buffer have no size parameter and are laid out
 whole, although their counts in the hierarchical synthesis are just above the
 limit. The read chunk unit was counted while its requests were flops, and it

@@ -38,8 +38,7 @@ PNR_TOP_ini_stat = wp_ni_init_stat
 PNR_TOP_rob_ram = wp_ram_1r1w
 PNR_PARAMS_rob_ram = DEPTH 256 WIDTH 256
 
-# Target interface units of an HBM node. The response assembly buffers take four of the 32
-# buffers of 1,024 bits, to stay within the cell limit of one layout.
+# Target interface units of an HBM node
 PNR_TOP_tgt_intake = wp_ni_targ_intake
 PNR_TOP_tgt_issue = wp_ni_targ_issue
 PNR_PARAMS_tgt_issue = BUFFERS 32
@@ -49,7 +48,7 @@ PNR_PARAMS_tgt_rd_table = ENTRIES 64 RESERVE 16 FILL_STAGE 1
 PNR_TOP_tgt_wr_table = wp_ni_targ_table
 PNR_PARAMS_tgt_wr_table = ENTRIES 32 RESERVE 8 FILL_STAGE 0
 PNR_TOP_tgt_rdata = wp_ni_targ_rdata
-PNR_PARAMS_tgt_rdata = ENTRIES 16 BUFFERS 4 RESERVE 1
+PNR_PARAMS_tgt_rdata = ENTRIES 64 BUFFERS 32 RESERVE 4
 PNR_TOP_tgt_inject = wp_ni_targ_inject
 PNR_PARAMS_tgt_inject = RD_ENTRIES 64 WR_ENTRIES 32 BUFFERS 32
 

@@ -59,9 +59,8 @@ and direct tile connections on the network clock.
 
 `make pnr` lays the 3x3 mesh out unit by unit, because a router (about
 100,000 cells) and a node (156,000 to 290,000) are past the 40,000 cells that
-one layout run of the flow handles here. One unit runs at a reduced size: the
-response assembly buffers of the target, at 4 of their 32 buffers (synthesis
-document, Layout).
+one layout run of the flow handles here. Every unit runs at its full size
+(synthesis document, Layout).
 
 The tools are Verilator 5.040 or newer, slang, Yosys with `read_slang`, eqy
 (for the equivalence rows of the mutant table), SymbiYosys, and Rumur (Debian
