@@ -11,11 +11,12 @@ HARNESS_DEFINES = $(foreach param,$(TOP_PARAMS),-CFLAGS -DWP_$(param))
 # per job, because every compile loads the 90 MB precompiled header of the 6x6 model.
 HARNESS_VFLAGS := --unroll-count 4 --unroll-stmts 100 -fno-inline --output-groups $(JOBS) \
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
-HARNESS_CASES_2X2 := random_traffic decode_error_order firewall_write_midburst \
-  firewall_write_wstall firewall_read_held exclusive_pairs reset_noc_idle \
-  reset_noc_tiles_traffic reset_tile_initiator reset_tile_target target_fence registers \
-  outstanding_limits regulator_modes regulator_reset regulator_same_id_order drain_status \
-  target_stall_no_fence
+# The longest 2x2 case goes first, so it does not run alone at the end
+HARNESS_CASES_2X2 := target_stall_no_fence random_traffic decode_error_order \
+  firewall_write_midburst firewall_write_wstall firewall_read_held exclusive_pairs \
+  reset_noc_idle reset_noc_tiles_traffic reset_tile_initiator reset_tile_target target_fence \
+  registers outstanding_limits regulator_modes regulator_reset regulator_same_id_order \
+  drain_status
 HARNESS_CASES_6X6 := figure_hotspot figure_hotspot_no_escalation slow_target figure_uniform \
   figure_aggressor figure_aggressor_regulated same_id_reverse_hbm
 # The minimum build has no regulators, so the cases that configure them do not apply
