@@ -5,9 +5,26 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second review of the plan found six more cases.
 Each row gives the failing case, its severity, the fix now in the design or the
-reason for none, the test or run that covers it, and its result on the RTL of
-commit 9b59e0f. The tests ran at seed 1 on the default build. A run that was
-not made on that RTL is named as such, and a finding without a test that runs
+reason for none, the test or run that covers it, and its result on the current
+RTL, which last changed in commit 7da7ef3.
+
+The results of test cases, figures, cover points and the proofs of the
+per-landing subset come from one per-landing run of
+``make lint test elab coverage formal-ci`` at seed 1 on that RTL, and a result
+cell names the make target that gave it. A target that runs on both builds
+passed on both, except for the cases that the minimum build leaves out (the
+bypass cases of test-mesh and the regulator figures), which ran on the default
+build only. Every cover point, those of the review findings (``review_*``)
+included, was reached in that run (38 of 38, make coverage). The Murphi
+results come from a run of ``make model`` on the same tree, in which all six
+runs passed with the state counts of the Murphi models document.
+
+Synthesis, layout and the proof tasks of ``make formal`` outside the
+per-landing subset were not rerun. Their cells say so and give the last
+recorded result with the RTL it ran on, as the synthesis document and the
+Results section of the formal document record them. The router of commit
+c872d6d is the router of the current RTL, and the register-array router is the
+earlier one that the formal document names. A finding without a test that runs
 is named as a gap.
 
 First review
@@ -32,11 +49,14 @@ First review
      - Every reservation (credit, landing token, output VC, buffer head) is made
        when the setup decision is registered. An unused reservation is handed
        back by exactly one router.
-     - ``router_last_credit`` (test-router); the no-full-buffer assertions of
-       the router checker and of ``make formal``; the Murphi bypass model
-       (``make model``)
-     - pass: router_last_credit and the other nine router cases with the
-       checker, and make model. The buffer proofs were not rerun.
+     - ``router_last_credit`` (test-router), the no-full-buffer assertions of
+       the router checker in every router and mesh case, the buffer proofs
+       (``buffer_mesh2x2_hop1`` of formal-ci, the others in ``make formal``)
+       and the Murphi bypass model (``make model``)
+     - router_last_credit passes, make test-router. buffer_mesh2x2_hop1
+       proved, make formal-ci. The other buffer tasks not rerun,
+       buffer_mesh2x2_hop3 last proved on the router of c872d6d. make model
+       passes.
    * - R2
      - A body flit is cut short at a router that its head bypassed. That router
        holds no route for the packet, so the flit leaves on a stale route or
@@ -45,7 +65,7 @@ First review
      - A router that lets a head pass records the straight-through output as
        the held route of that input VC. The tail clears it.
      - ``r2_body_cut`` (test-mesh), the Murphi bypass model (``make model``)
-     - r2_body_cut pass. make model passes.
+     - r2_body_cut passes, make test-mesh. make model passes.
    * - R3
      - Three credits and a four-cycle credit loop cap one VC at 0.75 flits per
        cycle, below an HBM port's read rate.
@@ -53,9 +73,10 @@ First review
      - The credit is returned from the downstream router's registered setup
        grant, closing the loop in three cycles. The local input advertises four
        slots.
-     - ``chain_stream`` (test-mesh): 1.000 flit per cycle through a row of
-       four routers
-     - chain_stream pass (1.000 flit per cycle).
+     - ``chain_stream`` (test-mesh): one VC through a row of four routers.
+       ``router_stream`` (test-router)
+     - chain_stream 1.000 flit per cycle, make test-mesh. router_stream
+       passes, make test-router.
    * - R4
      - Bulk flits that win locally on every router of a latency flit's path cut
        it short at each one, and bulk flits waiting for credits age and outrank
@@ -64,14 +85,15 @@ First review
      - Latency hints keep non-aged bulk flits out of local allocation for one
        cycle along a latency flit's path. Aging counts only cycles with a credit,
        with a threshold per class.
-     - Aging rule: router checker and the head-of-line check of ``make formal``.
-       Hints: the mesh random cases with the router checker, and the aggressor
-       figures ``figure_aggressor`` and ``figure_aggressor_regulated``
-       (test-top). See also T4.
-     - pass: the router cases with the checker. Mesh random cases pass
-       (row_random, mesh_2x2_random and mesh_2x2_reset; the 6x6 and 1x6 cases
-       not run in this pass). The hol proof and the aggressor figures were not
-       run in this pass.
+     - Aging rule: the router checker, ``hol_row1x4_hop1`` (formal-ci) and
+       ``hol_mesh2x2_hop1`` (``make formal``). Hints: ``row_random``,
+       ``row_random_1x6_h3``, ``mesh_2x2_random`` and ``mesh_6x6_random``
+       (test-mesh) with the router checker, and ``top_figure_aggressor`` and
+       ``top_figure_aggressor_regulated`` (test-top). See also T4.
+     - top_figure_aggressor 9 cycles, regulated 10 (target 16), make
+       test-top. Mesh cases pass, make test-mesh. hol_row1x4_hop1 proved,
+       make formal-ci. hol_mesh2x2_hop1 not rerun, last proved on the
+       register-array router.
    * - R5
      - A tile reset leaves a request without a table entry alive, so a stale
        read or write is issued after reset and the tile's first new request
@@ -82,7 +104,7 @@ First review
        not ready until the flush and the synchronized release are done.
      - ``ni_init_tile_reset`` (test-ni_init) and ``top_reset_tile_initiator``
        (test-top)
-     - pass: ni_init_tile_reset, top_reset_tile_initiator
+     - passes, make test-ni_init and make test-top
    * - R6
      - A request accepted before a region change is checked only at
        acceptance, so a tenant that stalls W or its token bucket writes or reads
@@ -93,8 +115,7 @@ First review
      - ``ni_init_fw_write`` and ``ni_init_fw_read_held`` (test-ni_init),
        ``top_firewall_write_midburst``, ``top_firewall_write_wstall`` and
        ``top_firewall_read_held`` (test-top)
-     - pass: ni_init_fw_write, ni_init_fw_read_held and the three top_firewall
-       cases
+     - pass, make test-ni_init and make test-top
    * - R7
      - A network reset alone clears only the network half of a clock-crossing
        FIFO, so the tile half replays old entries.
@@ -102,10 +123,10 @@ First review
      - Each domain's reset is synchronized into the other, and either reset
        clears both halves of every FIFO through a handshake (see case 2 of the
        second review).
-     - The reset cases of test-cdc, and ``top_reset_noc_idle`` and
+     - The reset cases of test-cdc (``fifo_*_reset*``, ``axi_cdc_*_reset*``
+       and ``axi_cdc_first_access``), and ``top_reset_noc_idle`` and
        ``top_reset_noc_tiles_traffic`` (test-top)
-     - pass: the 21 test-cdc cases, top_reset_noc_idle,
-       top_reset_noc_tiles_traffic
+     - pass, make test-cdc and make test-top
    * - R8
      - The reorder buffer counted packets, so reads split into two chunks
        allowed only 32 outstanding reads.
@@ -114,19 +135,20 @@ First review
        AR acceptance order, and a 32-entry write table.
      - ``ni_init_tables_full`` and ``ni_init_write_table_full``
        (test-ni_init), ``top_outstanding_limits`` (test-top)
-     - pass: ni_init_tables_full, ni_init_write_table_full,
-       top_outstanding_limits
+     - pass, make test-ni_init and make test-top
    * - R9
      - The four-link traversal path and the setup path are near or over the
        2,222 ps cycle and were never timed with wires.
      - high
      - Head-flit registers, a buffered bypass write fan-out, a feedthrough
-       budget in the SDC, and a routers-only 1x5 row in the layout runs.
+       budget in the SDC, and a routers-only 1x5 row in the layout runs, which
+       is not built.
      - ``make synth-router`` (the router alone at the slow corner, without
        wires) and ``make synth-bypass`` (four-link traversal and setup paths
-       with link wires). The layout runs are not built.
-     - not run in this pass. The last router synthesis misses the clock by 520
-       ps (known issues).
+       with link wires). ``make pnr`` has no 1x5 row.
+     - not rerun. Last synth-router, router of c872d6d: -520 ps, -358 ps
+       sized. Last synth-bypass, before the injection-time tier: -657 ps
+       traversal, -372 ps setup. No 1x5 layout, a gap.
    * - R10
      - A router is about 60,000 cells and the 6x6 routers about 2.1 million, too
        many for flat synthesis, and a router block needs about 18 GB to lay
@@ -135,8 +157,10 @@ First review
      - Each distinct module is synthesized once and the 6x6 top assembled from
        them. Blocks are laid out one at a time.
      - ``make synth`` (every distinct block of the 6x6 design) and
-       ``make pnr``, which is not built
-     - not run in this pass. make pnr is not built, a gap.
+       ``make pnr``
+     - not rerun. The last block runs (synth-router, synth-node_*,
+       synth-regs) sum to 12,995,026 cells. The whole make synth was not
+       run. make pnr has routed only router_credit, a gap.
 
 Second review
 -------------
@@ -163,11 +187,11 @@ Second review
        that request cannot pass for a local reason the link stays idle for the
        cycle. No lower-ranked request is promoted. Both ends of a link rank the
        same set of requests, including those that stop at the receiver.
-     - ``s1_top_stopped_local`` and ``corner_unused_grant_turn`` (test-mesh)
-       with the port-level agreement check of the mesh testbench, the bypass
-       agreement assertion of the router checker, and the Murphi bypass model
-     - s1_top_stopped_local and corner_unused_grant_turn not run in this pass
-       (6x6 mesh build). make model passes.
+     - ``s1_top_stopped_local`` and ``corner_unused_grant_turn`` (test-mesh,
+       6x6 mesh) with the port-level agreement check of the mesh testbench,
+       the bypass agreement assertion of the router checker, and the Murphi
+       bypass model (``make model``)
+     - pass, make test-mesh. make model passes.
    * - S2
      - A network reset alone clears the network-side pointers of an idle FIFO at
        once. If the cleared pointer reaches the tile clock before the reset
@@ -179,8 +203,7 @@ Second review
        cleared only after both sides have blocked.
      - ``fifo_stale_pointer_push_reset`` and ``fifo_stale_pointer_pop_reset``
        (test-cdc), and the other reset cases of test-cdc and test-top
-     - pass: fifo_stale_pointer_push_reset, fifo_stale_pointer_pop_reset and
-       the other test-cdc cases
+     - pass, make test-cdc and make test-top
    * - S3
      - A tenant whose target tile holds AWREADY low fills every buffer of one
        VC on the path with its own writes, and another tenant's requests on the
@@ -191,7 +214,7 @@ Second review
        logged and cleared by software.
      - ``ni_targ_fence`` (test-ni_targ) and ``top_target_fence`` (test-top).
        A subordinate that makes some progress is covered by T2.
-     - pass: ni_targ_fence, top_target_fence
+     - pass, make test-ni_targ and make test-top
    * - S4
      - After a network reset alone the firewall came back disabled, so every
        tenant could read every other tenant's memory until software
@@ -201,7 +224,7 @@ Second review
        is refused until software has programmed it.
      - ``regs_reset_values`` and ``regs_reset_values_after_reset``
        (test-regs)
-     - pass: regs_reset_values, regs_reset_values_after_reset
+     - pass, make test-regs
    * - S5
      - Bulk reads queued at an HBM port ahead of a victim's latency-class read
        add six network cycles each, and bulk responses blocked in the mesh stall
@@ -210,19 +233,20 @@ Second review
      - The target interface issues a read only with a response buffer reserved
        for it, issues latency-class requests first, and marks them with AxQOS
        bit 3 for a subordinate that serves higher AxQOS first.
-     - ``ni_targ_isolation`` (test-ni_targ) and the aggressor figure of
-       test-top
-     - pass: ni_targ_isolation. The aggressor figure not run in this pass.
+     - ``ni_targ_isolation`` (test-ni_targ), ``top_figure_aggressor`` and
+       ``top_figure_aggressor_regulated`` (test-top)
+     - ni_targ_isolation passes, make test-ni_targ. top_figure_aggressor 9
+       cycles, regulated 10 (target 16), make test-top.
    * - S6
      - The four-link traversal path has no margin and is never timed at its real
        length, because the 1x5 row holds only routers and the 3x3 mesh has at
        most two links in line.
      - high
-     - Open. The layout runs are not built. The layout plan must place the
-       1x5 row at the full node pitch.
-     - ``make synth-bypass`` with link wires, and ``make pnr``, which is not
-       built
-     - open. No layout run exists, a gap.
+     - Open. No layout run holds the 1x5 row. The layout plan must place it
+       at the full node pitch.
+     - ``make synth-bypass`` with link wires, and ``make pnr``
+     - open, no layout of the path, a gap. Last synth-bypass, before the
+       injection-time tier: -657 ps.
 
 Third review
 ------------
@@ -250,10 +274,10 @@ specification sections that describe them.
      - Urgency chooses only among the oldest waiting request of each
        subordinate ID. A checker assertion compares the issue order per ID with
        the arrival order.
-     - ``ni_targ_urgency`` (test-ni_targ), the issue-order assertion of the
-       target checker in every test that binds it, ``top_regulator_same_id_order``
-       (test-top)
-     - pass: ni_targ_urgency, top_regulator_same_id_order
+     - ``ni_targ_urgency`` (test-ni_targ), ``assert_issue_id_order`` of the
+       target checker in every test-ni_targ and test-top case, and
+       ``top_regulator_same_id_order`` (test-top)
+     - pass, make test-ni_targ and make test-top
    * - T2
      - The fence measured a request's age from its injection. Reads to a fast
        target queue behind a slow target's requests on a shared VC and arrive
@@ -263,8 +287,9 @@ specification sections that describe them.
        without being taken. Time spent in the mesh never counts.
      - ``ni_targ_fence_age`` and ``ni_targ_fence_age_limit`` (test-ni_targ),
        ``top_slow_target`` (test-top)
-     - pass: ni_targ_fence_age, ni_targ_fence_age_limit. top_slow_target not
-       run in this pass.
+     - Both ni_targ cases pass at seed 1, make test-ni_targ (fence_age_limit
+       fails at seeds 2, 7 and 9, known issues). top_slow_target 677 cycles
+       against a bound of 1,555, make test-top.
    * - T3
      - A fence fired while the subordinate had taken an AW and two of its four
        W beats. The rest were dropped, so the subordinate took the first beats
@@ -273,7 +298,7 @@ specification sections that describe them.
      - A raised AxVALID stays high until its handshake and every issued AW gets
        all its W beats, with zero strobes for beats offered after the fence.
      - ``ni_targ_fence_wstall`` (test-ni_targ)
-     - pass: ni_targ_fence_wstall
+     - passes, make test-ni_targ
    * - T4
      - Hints kept bulk flits out of allocation at routers where the latency
        flit turned or had no credit, and the masked cycles did not count toward
@@ -284,12 +309,13 @@ specification sections that describe them.
        the flit would pass. It is asserted only while the flit is eligible, is
        registered by the receiver and applied in the next cycle, and a masked
        cycle counts as a lost eligible cycle for aging.
-     - Head-of-line assertion of the router checker in the mesh random cases
-       (test-mesh), the head-of-line check of ``make formal``, and the setup
-       path timing of the synthesis document
-     - Mesh random cases pass (row_random, mesh_2x2_random and mesh_2x2_reset;
-       the 6x6 and 1x6 cases not run in this pass). The hol proof and the setup
-       path timing not run in this pass.
+     - Head-of-line assertion of the router checker in the random cases of
+       test-mesh (``row_random``, ``row_random_1x6_h3``, ``mesh_2x2_random``,
+       ``mesh_6x6_random``), ``hol_row1x4_hop1`` (formal-ci), and the setup
+       path of ``make synth-bypass``
+     - Mesh cases pass, make test-mesh. hol_row1x4_hop1 proved, make
+       formal-ci. Setup path not rerun, last synth-bypass -372 ps before the
+       injection-time tier.
    * - T5
      - With unequal rates, small-rate initiators waited longer on their own
        buckets, escalated and outranked the large-rate ones, which then fell
@@ -299,8 +325,8 @@ specification sections that describe them.
        the mesh did not take it.
      - ``qos_escalate`` (test-qos), ``ni_init_reg_escalate`` (test-ni_init),
        ``top_figure_hotspot`` (test-top)
-     - pass: qos_escalate, ni_init_reg_escalate. top_figure_hotspot not run in
-       this pass.
+     - qos_escalate and ni_init_reg_escalate pass, make test-qos and make
+       test-ni_init. top_figure_hotspot 6.3% (target 10%), make test-top.
 
 Fourth review
 -------------
@@ -330,8 +356,8 @@ specification.
        percent, and the route and planned stop of a landing head are computed
        for every distance beside the ranking.
      - Setup path of ``make synth-bypass`` (synthesis document, Four-link traversal and setup paths)
-     - not run in this pass. The last make synth-bypass gives -372 ps on the
-       setup path (known issues).
+     - not rerun. Last synth-bypass, before the injection-time tier: -372 ps
+       (known issues).
    * - P2
      - Allocation counted the returns of its own cycle, which put a port input
        in front of the whole allocation, and hints waited for qualification.
@@ -339,8 +365,8 @@ specification.
      - Allocation reads only registered counters less the candidate's own
        spend. Hints leave from the candidate register.
      - Flop-to-flop path of ``make synth-router``, ``pipe_credit_taken`` and ``pipe_vc_taken`` (test-mesh)
-     - pipe_credit_taken and pipe_vc_taken pass. Router synthesis not run in
-       this pass.
+     - Both pipe cases pass, make test-mesh. synth-router not rerun, last
+       -520 ps flop to flop on the router of c872d6d.
    * - P3
      - A head passed a router and took the last credit there, and its body flit
        was cut short at that router. The body flit had a held route but no
@@ -349,7 +375,7 @@ specification.
      - A passing head registers its planned stop and urgency at every router
        it passes, and body flits take them from the held values.
      - ``pipe_body_turn`` (test-mesh, 4x2 mesh)
-     - pipe_body_turn pass.
+     - passes, make test-mesh
    * - P4
      - A latency VC streaming on three credits is always at zero credits when
        allocation runs, so a rank below every credit holder let a bulk flit
@@ -359,7 +385,7 @@ specification.
        spent two cycles earlier, so its return is due, and below every other
        flit otherwise.
      - ``pipe_class_pending`` (test-mesh)
-     - pipe_class_pending pass.
+     - passes, latency share 1.000, make test-mesh
    * - P5
      - The rotation pick named an aged head that the allocation could not offer
        because the candidate beside it was assumed to claim the same output VC,
@@ -369,7 +395,7 @@ specification.
        head-of-line bound counts the allocation cycle and the two cycles of a
        candidate that is not granted.
      - ``router_head_bound`` (test-router) and the head-of-line assertion of the router checker
-     - pass: router_head_bound with the checker
+     - passes, make test-router
 
 The Murphi model of the new pipeline then found a deadlock that the review had
 not: a candidate that can never qualify kept the forecast of its output VC
@@ -377,7 +403,7 @@ alternating between claimed and free, so the body flit of the packet that held
 the VC was never offered. Allocation now applies a candidate's effects only
 where it passes the matching check on the registered state. The case is in the
 counterexamples of the Murphi models document and is the mesh case
-``pipe_forecast_lock``.
+``pipe_forecast_lock``, which passes in make test-mesh.
 
 Fifth review
 ------------
@@ -419,10 +445,9 @@ Murphi models document.
      - ``make model-bypass``; ``router_claim_stream``,
        ``router_single_flit_pass`` (test-router); ``mesh_pass_stream_starve``,
        ``mesh_pass_single_starve``, ``mesh_pass_two_stream_starve`` (test-mesh)
-     - pass: make model-bypass (cover point reached), router_claim_stream,
-       router_single_flit_pass. The three mesh_pass cases pass on the 1x4 row
-       at the default hop limit (the 1x6 and hop-limit-1 rows not run in this
-       pass).
+     - model-bypass passes with the cover point, make model. Router cases
+       pass, make test-router. Mesh cases pass on the 1x4 row at hop limits 4
+       and 1 and the 1x6 row at 3, none starved, make test-mesh.
    * - A2
      - The mask read the front flit of the input unit, which follows the grant
        multiplexer at the start of the worst allocation path.
@@ -432,8 +457,8 @@ Murphi models document.
        checker asserts that no VC is aged while its grant is in traversal.
      - Router checker assertions (every router and mesh case);
        ``make synth-router``
-     - pass: the checker in every router case. Router synthesis not run in this
-       pass.
+     - checker holds in every case, make test-router and make test-mesh.
+       synth-router not rerun, last -520 ps on the router of c872d6d.
 
 Sixth review
 ------------
@@ -472,8 +497,9 @@ of the router design and the pipeline rules of the Murphi models document.
      - ``make synth-router``; a simulation observer compared the registered
        front with the allocator's front check over 603,705 candidates of the
        formal simulations without a mismatch (not part of the testbench)
-     - Router synthesis not run in this pass. No testbench check compares the
-       registered front with the front check, a gap.
+     - synth-router not rerun, last -520 ps, -358 ps sized, on the router of
+       c872d6d. No testbench check compares the registered front with the
+       front check, a gap.
    * - H2
      - A front head that finds its output VC owned by another input still
        spent the credit in the view, which cost the owner's tail one more
@@ -481,26 +507,25 @@ of the router design and the pipeline rules of the Murphi models document.
      - low
      - The credit, token and output VC effects all need the candidate to find
        its output VC as qualification needs.
-     - ``formal_sva_row1x4_hop3``, ``formal_sva_mesh2x2_hop3`` (formal-sva)
-     - formal_sva_row1x4_hop3 pass (192 of 200 watched packets delivered,
-       20,783 flits passed in bypass). formal_sva_mesh2x2_hop3 not run in this
-       pass.
+     - ``formal_sva_row1x4_hop3``, ``formal_sva_mesh2x2_hop3`` (formal-sva of
+       formal-ci)
+     - pass, 192 and 199 of 200 watched packets delivered, make formal-ci
    * - H3
      - The microarchitecture specification and the Murphi model rule still
        stated the spend without the front condition.
      - medium
      - Both state it, and the bypass model checks its forecast rule with it.
      - ``make model``
-     - pass: the six runs of make model with the front condition
+     - the six runs pass, make model
    * - H4
      - The directed case only printed a trace and relied on the router's
        assertion.
      - low
      - The case watches the head and requires its delivery within
        ``N(0) + 3`` cycles of its credit, with a verdict line.
-     - ``hol_pending_candidate`` (formal-sva)
-     - hol_pending_candidate pass (H delivered 7 cycles after its credit, limit
-       49).
+     - ``hol_pending_candidate`` (formal-sva of formal-ci)
+     - passes, H delivered 7 cycles after its credit (limit 49), make
+       formal-ci
 
 Seventh review
 --------------
@@ -516,13 +541,14 @@ need the new RTL name the step of that section (RTL changes) that adds them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 35 8 30 22
+   :widths: 5 30 7 25 18 15
 
    * - ID
      - Failing case
      - Severity
      - Fix
      - Covered by
+     - Result
    * - N1
      - Row R0 to R3, hop limit 4, east VC 2. Aged head H waits at R1's local
        input for VC 2, planned to R3, with three credits. R1's west VC 2 holds
@@ -541,11 +567,12 @@ need the new RTL name the step of that section (RTL changes) that adds them.
        winners keep the due-token rule. The bound states that an eligible aged
        pick is not withheld and lists the aged pick that holds nothing as an
        assumption.
-     - ``pipe_aged_due_token`` (test-mesh) on today's router, which counts
-       the head's lost eligible cycles against ``T(c) + 43``. Step 5 adds the
-       checker assertion that an aged candidate holding a credit or token at
-       qualification is never withheld, and the case then runs the new
-       pipeline.
+     - ``pipe_aged_due_token`` (test-mesh) on the current router, which
+       counts the head's lost eligible cycles against ``T(c) + 43``. Step 5
+       adds the checker assertion that an aged candidate holding a credit or
+       token at qualification is never withheld, and the case then runs the
+       new pipeline.
+     - passes on the current router, make test-mesh. Step 5 not built.
    * - N2
      - Setup requests arrive at about ``260 + 178·d + 50·(d - 1)`` ps (438,
        666, 894 and 1,122 ps for distances 1 to 4) while the constraints
@@ -558,8 +585,9 @@ need the new RTL name the step of that section (RTL changes) that adds them.
        the flit (736 to 1,639 ps), a 170 ps flit feedthrough, and a return
        budget of 17 percent. Paths over two links are signed off only against
        these constraints.
-     - Not run yet. Step 2 puts the constraints into the router SDC and runs
-       ``make synth-router`` and ``make synth-bypass`` against them.
+     - ``make synth-router`` and ``make synth-bypass`` against the
+       constraints, which step 2 puts into the router SDC
+     - not run, step 2 not built
    * - N3
      - At a merge where a west VC and a local VC of equal class and urgency
        are eligible in every cycle, the wait class lets them alternate
@@ -571,6 +599,8 @@ need the new RTL name the step of that section (RTL changes) that adds them.
        age carried in the head flit, a 3-bit log2 of the cycles since
        injection.
      - ``top_figure_hotspot`` (test-top), rerun by step 3
+     - 6.3% (target 10%) on the current router, make test-top. Step 3 not
+       built.
    * - N4
      - The setup endpoints were not budgeted. From a grant at about 1,790 ps,
        decode, buffering to about 44 selects, the input unit, the front
@@ -579,8 +609,8 @@ need the new RTL name the step of that section (RTL changes) that adds them.
      - low
      - The setup table has these rows and every stage a 100 ps uncertainty
        row. The grant endpoints close at about 2,160 ps.
-     - Not run yet. Step 5 reports the grant endpoints in ``make
-       synth-router``.
+     - The grant endpoints in ``make synth-router``, reported from step 5
+     - not run, step 5 not built
    * - N5
      - R1 lets X (R0 to R2, VC 1) pass on its last credit in ``s``. X is
        withheld, and R1 hands the credit back at the end of ``s + 1``. The
@@ -589,10 +619,11 @@ need the new RTL name the step of that section (RTL changes) that adds them.
        flit is sent on it and withheld.
      - low
      - A handed-back grant clears its history bit.
-     - ``pipe_handback_stream`` (test-mesh) on today's router: a stream
+     - ``pipe_handback_stream`` (test-mesh) on the current router: a stream
        started right after a handed-back last credit keeps one flit per
        cycle and every flit is delivered. Step 5 adds the checker assertion
        that no return is due for a handed-back grant.
+     - passes on the current router, make test-mesh. Step 5 not built.
    * - N6
      - ``front_q`` and ``next_q`` have 19 bits each and ``prio_q`` 6, so the
        new registers are 880 flops and about 4,400 cells, not 2,000, and the
@@ -600,6 +631,8 @@ need the new RTL name the step of that section (RTL changes) that adds them.
      - low
      - Recounted in the cell table.
      - Cell count of ``make synth-router`` at step 3
+     - not run, step 3 not built. Last synth-router, router of c872d6d:
+       100,647 cells.
    * - N7
      - The worked case of the last landing slot blamed R2's aged flit for
        cutting B short, but B cannot pass R2 in any case, because R2's buffer
@@ -608,6 +641,7 @@ need the new RTL name the step of that section (RTL changes) that adds them.
      - The case gives the full buffer as the reason.
      - Documents only. ``corner_cut_last_slot`` (test-mesh) covers the
        landing on the last slot.
+     - corner_cut_last_slot passes, make test-mesh
 
 Eighth review
 -------------
@@ -626,13 +660,14 @@ assertions and cases hold the RTL to them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 35 8 30 22
+   :widths: 5 30 7 25 18 15
 
    * - ID
      - Failing case
      - Severity
      - Fix
      - Covered by
+     - Result
    * - M1
      - A bulk write chunk in one buffer and a latency write chunk in the other
        make both injection stages read the single RAM read port in one cycle,
@@ -641,7 +676,9 @@ assertions and cases hold the RTL to them.
      - None needed. Only the head chunk is offered, and it stays at the head
        until its tail flit is loaded, so one stage reads at a time. The
        document says so.
-     - ``wbuf_one_reader`` in every ``test-ni_init`` case
+     - ``wbuf_one_reader`` of the initiator checker in every test-ni_init
+       case
+     - holds in all 18 cases, make test-ni_init
    * - M2
      - A tile reset leaves accepted reads in the per-class queues, the ready
        queues or the walks. A new read takes a freed entry that a stale queue
@@ -649,22 +686,27 @@ assertions and cases hold the RTL to them.
      - high
      - None needed. The flush clears those queues, the walks, a request RAM
        read in flight and the R sequencer. The document lists them.
-     - ``reg_tile_reset`` (eight held reads, reuse of the freed entries);
-       ``flush_clears_reads``
+     - ``ni_init_reg_tile_reset`` (eight held reads, reuse of the freed
+       entries) and ``flush_clears_reads`` of the initiator checker in every
+       test-ni_init case
+     - pass, make test-ni_init
    * - M3
      - A read of the request RAM is in flight when a new request of the same
        class bypasses into a ready queue with one free place.
      - medium
      - None needed. The room check counts the read in flight, and the bypass
        needs no read of the class in flight. The document says so.
-     - ``ready_push_room`` in every ``test-ni_init`` case
+     - ``ready_push_room`` of the initiator checker in every test-ni_init
+       case
+     - holds in all 18 cases, make test-ni_init
    * - M4
      - With RREADY low, a beat is read from the data RAM while the R queue
        holds three beats, and the next beat is read before the first lands.
      - medium
      - None needed. A beat is issued only while the queue occupancy plus the
        beat in flight is below 4. The document says so.
-     - ``r_push_room`` in every ``test-ni_init`` case
+     - ``r_push_room`` of the initiator checker in every test-ni_init case
+     - holds in all 18 cases, make test-ni_init
    * - M5
      - Stall limit 300. A read of ID {3,5} is answered by the fence, and the
        document released its entry and buffer when its last flit was fetched.
@@ -676,7 +718,8 @@ assertions and cases hold the RTL to them.
        or B and drops every beat matched to an answered entry before the RAM
        and the codes. Only the buffer is released at the fetch. The document
        now says so.
-     - ``fence_late`` (test-ni_targ)
+     - ``ni_targ_fence_late`` (test-ni_targ)
+     - passes, make test-ni_targ
    * - M6
      - A last R beat is taken at the port, and in the cycle of its match the
        fence is set or the tile reset begins, so the entry could be answered
@@ -686,12 +729,16 @@ assertions and cases hold the RTL to them.
        last beat wins over it. The rule is stated at the port: a last beat or
        B taken while the target is not fenced completes with the subordinate's
        response.
-     - ``tile_reset_last``; the testbench checks the rule in every fence and
-       reset case (test-ni_targ)
+     - ``ni_targ_tile_reset_last``, and the testbench check of the rule in
+       every fence and reset case of test-ni_targ
+     - pass, make test-ni_targ
    * - M7
      - The synthesis document still showed the read chunk requests of the
        initiator as flops over the memory limit, a wrong size for the reorder
        slot codes and no macro count per node.
      - medium
      - Documents corrected, with the macros of every node kind.
-     - Documents only
+     - Documents only. The macro counts come from ``make synth-node_compute``,
+       ``synth-node_hbm``, ``synth-node_host`` and ``synth-node_periph``.
+     - not rerun. Last runs, with the RAM macros of the current RTL: 8 and
+       16 macros per compute node, 4 per HBM node.

@@ -415,9 +415,10 @@ before their results can be taken for it:
      - 1
      - k-induction
      - 1
-     - proved, with the crossbar select invariant. Proved again in one later
-       run on the router as it stands with 720 s of processor time (1,099 s
-       wall-clock time)
+     - proved, with the crossbar select invariant. Proved again on the
+       router as it stands, once with 720 s of processor time (1,099 s
+       wall-clock time) and last in 244 s in the ``make formal-ci`` part of a
+       per-landing run on the RTL of commit 7da7ef3
      - 523 s
    * - ``buffer_row1x4_hop3``
      - 1x4
@@ -509,8 +510,9 @@ before their results can be taken for it:
      - 1
      - k-induction
      - 1
-     - proved, one run of ``make formal-ci`` on the router as it stands
-     - 914 s
+     - proved on the router as it stands, last in the ``make formal-ci`` part
+       of a per-landing run on the RTL of commit 7da7ef3
+     - 381 s (914 s in an earlier run)
    * - ``hol_mesh2x2_hop1``
      - 2x2
      - 1
@@ -596,9 +598,9 @@ own ``PASS`` or ``FAIL`` line after those of the four random cases.
 Each run also counts the flits that pass a router in bypass and fails when
 none does with a hop limit above 1 on the row. A 2x2 mesh has no straight path
 past a router, so there every setup request stops at the next router and the
-bypass checks see only that. The last run, at seed 1, gave these results. The
-1x4 row at hop limit 3 and its directed case were run on the RTL of commit
-9b59e0f, and the other three cases were not rerun on it.
+bypass checks see only that. The last run, at seed 1, gave these results. It
+was the ``make formal-ci`` part of a per-landing run on the RTL last changed in
+commit 7da7ef3, whose router is that of commit c872d6d.
 
 .. list-table::
    :header-rows: 1
