@@ -19,28 +19,38 @@ one or two flits on two VCs into their local inputs, at most four flits in a
 run. Every router except the last has an east link, and every router except
 the first has a west input.
 
-Local allocation runs one cycle ahead of setup, as it does in the router at a
-hop limit above one. Every router holds a registered candidate for its east
-output and one for its local output. One network cycle starts with a step that
-may inject a packet. The next steps pick the candidates of the following cycle
-router by router, in any order the allocator could produce. The step of the
-last router then runs the cycle from the state at its start: it qualifies the
-registered candidates, computes the setup of every router, finishes the
-traversal registered in the previous cycle, registers the new decisions and
-installs the new candidates. A router whose allocation has only one outcome is
-taken within the previous step, which removes intermediate states and no
-behavior.
+The model follows the pipeline planned for the network clock (Router design,
+Pipeline for the network clock). Local allocation runs one cycle ahead of
+setup and qualifies each east winner in the same cycle, and the setup request
+of the winner is registered with the candidate. Every router holds a
+registered candidate for its east output and one for its local output. One
+network cycle starts with a step that may inject a packet. The next steps pick
+and qualify the candidates of the following cycle router by router, in any
+order the allocator could produce. The step of the last router then runs the
+cycle from the state at its start: it sends the registered requests that pass
+the front condition, ranks them, runs the grant check, finishes the traversal
+registered in the previous cycle, registers the new decisions and installs the
+new candidates. A router whose allocation has only one outcome is taken within
+the previous step, which removes intermediate states and no behavior.
+
+The constant ``SETUP_FROM_FLOPS`` selects this pipeline. The run
+``model-bypass-qualify-at-setup`` sets it to false and checks the router as it
+is built now, which qualifies the registered candidate in its setup cycle on
+the registered state, sends only requests that pass and therefore never
+withholds one.
 
 An east candidate may be any flit at the front of a VC that is routed east and
-whose output VC suits it. Credits and landing tokens are not checked at
-allocation, because a flit that lacks only those is still offered in the
-resource-pending rank, and the ranking among offered flits decides performance,
-not safety. The local output takes the lowest VC whose front flit is routed to
+whose output VC suits it. Credits and landing tokens do not limit the choice,
+because the ranking among offered flits decides performance, not safety. They
+decide only whether and with which ``hops`` the winner's request is sent
+(rule 6). The local output takes the lowest VC whose front flit is routed to
 it. A west input may hold a candidate for each of its two outputs in the same
 cycle, which the router does not allow. This only adds behavior. The aged bit
-of a candidate is chosen freely in its setup cycle whenever another request
-wants one of the links that its request wants, because only there can the bit
-change a ranking. A router with a west input also chooses freely, for
+of a candidate matters in two places. Where the aged and the not-aged rows of
+the ``hops`` rule differ (a due token beside a held credit), it is chosen in
+the allocation step and kept for the ranking. Otherwise it is chosen freely in
+the setup cycle whenever another request wants one of the links that its
+request wants, because only there can the bit change a ranking. A router with a west input also chooses freely, for
 every VC whose local front flit is a head, whether that head is aged and stops
 passing heads of its VC, whenever a router upstream sends a request. A flit in
 the west buffer stops them anyway, so only the local input needs the choice.
@@ -57,8 +67,13 @@ holds these tables:
        each flit
      - every router
    * - Registered east and local candidate (input, VC, position in the VC,
-       head and tail bits, planned stop)
+       head and tail bits, planned stop), and for the east candidate its
+       setup request (sent or not, its ``hops``, and the aged bit where the
+       ``hops`` rule fixed it)
      - every router
+   * - Credit spends of the two cycles before, per VC of the next router's
+       west input, cleared by a hand-back
+     - sender of each link
    * - Credit counter and landing token per VC of the next router's west input
      - sender of each link
    * - Landing slot in use, per west input VC
@@ -73,9 +88,9 @@ holds these tables:
    * - Flit read out of a buffer for traversal
      - every router
 
-The credit counter in the model already holds the returns that arrive in the
-current cycle. Qualification counts them, as the router does, and allocation
-does not need them because it does not check credits. Aged bits, traffic
+The credit counter and the token bit in the model already hold the returns
+that arrive in the current cycle. Qualification in allocation and the grant
+check both count them, as the planned router does. Aged bits, traffic
 classes and urgency only decide which flit is offered, how it ranks and which
 passing heads stop, and the aged bits are free, so every threshold and aging
 history is covered.
@@ -123,14 +138,31 @@ and of the bypass additions to ``wp_router_credit``.
    granted, and a landing flit that did not arrive, change nothing. A head is
    offered when the output VC is then free, a body flit when its own input
    holds it.
-#. In the setup cycle a candidate qualifies when the position it names is the
-   front of its VC and holds a flit, it holds a credit (it stops at the next
-   router) or the landing token (it passes the next router), and its output VC
-   is free for a head or held by its own input for a body flit. A candidate
-   that would pass the next router but holds only a credit is sent with a
-   planned stop at the next router. A candidate that does not qualify sends
-   nothing and the link is left to the passing requests. A local-output
-   candidate qualifies on the position check alone.
+#. In its allocation cycle ``t`` the east winner is qualified against the
+   view of rule 5. A credit is held when the counter less the spend of the
+   candidate of ``t`` is at least one, and due when the output VC spent a
+   credit at the end of ``t - 2`` and that grant was not handed back. The
+   token is held when it is registered or returned in ``t`` and the candidate
+   of ``t`` does not take it, and due when that candidate takes it with a stop
+   beyond the next router. The candidate of ``t`` spends only when it is the
+   front flit of its VC, finds the registered owner as it needs and sends a
+   request. A winner that stops at the next router is sent on a credit held
+   or due. A winner that is not aged and plans to pass the next router is
+   sent with its planned stop on a token held or due, and otherwise with a
+   stop at the next router on a credit held or due. An aged winner is sent
+   with its planned stop on a held token, or on a due token when it holds no
+   credit, and otherwise with a stop at the next router on a credit held or
+   due. A winner with no resource sends nothing. In the setup cycle the
+   request goes out when the position it names is the front of its VC and
+   holds a flit (the front condition). If it is the top request of its link,
+   it is granted only when it passes the grant check: the credit (stop at the
+   next router) or the landing token (beyond it) held now, counting this
+   cycle's returns, and its output VC free for a head or held by its own
+   input for a body flit. A request that fails the check is withheld. Nothing
+   is sent or reserved and the link goes to no other request, while the
+   routers downstream rank it as sent and treat it as a granted request whose
+   flit does not come (rule 9). A local-output candidate qualifies on the
+   position check alone.
 #. Every reservation is made when the setup decision is registered: the credit
    or landing token is spent, a head claims the output VC, a candidate sent
    from a buffer leaves it and its freed slot is returned, and a tail sent
@@ -138,8 +170,9 @@ and of the bypass additions to ``wp_router_credit``.
 #. When a router grants a flit that passes the next router, and the next
    router's registered decision lets that same request pass, the landing
    token comes straight back and can be spent in the next setup cycle. The
-   sender counts this return only against its own registered token grant of
-   that request, so a return for a flit it never sent is ignored.
+   next router returns the token for every request it lets pass, also for one
+   that the sender withheld or stopped. Such a return must find the sender
+   holding its token, and it is absorbed.
 #. In the traversal cycle, a router whose registered bypass sees no flit on its
    west input gives back what it reserved for that grant (the credit, or the
    landing token unless it already came back) and frees the output VC it
@@ -160,9 +193,13 @@ and of the bypass additions to ``wp_router_credit``.
 Note that rule 11's refill order is not needed for safety (planted fault B6
 passes). It is kept because it restores the landing token, and with it
 bypass, as soon as possible. The check for a registered write in rule 2 is
-implied by the landing token and output VC rules at these sizes (B4 passes).
-It is kept because it costs one comparison and does not depend on the single
-landing slot.
+necessary once requests are sent on a due token (B4, Counterexamples). A
+request sent on the token of a flit that was cut short at the next router is
+withheld, and without the check the next router lets it pass while that flit
+is still on its way to the landing slot, so the straight-back return would
+give the sender a second token. In the router as built the check is still
+implied by the landing token and output VC rules (B4 passes
+``model-bypass-qualify-at-setup``).
 
 Bypass properties
 ~~~~~~~~~~~~~~~~~
@@ -175,11 +212,18 @@ A message that a state does not expect stops the run with an error:
 * a granted candidate takes a flit other than the one it named,
 * a flit is written into a full buffer,
 * a credit, landing token or slot is returned while already held,
+* a straight-back landing token for a request that the sender did not grant
+  arrives while the sender's token is lent or in use,
+* a credit is spent at zero (range check of the counter),
 * a body flit is written with no held route, or a head is written or passed
   into an open packet,
 * a flit is delivered at the wrong router, out of order within its packet,
   ahead of an earlier packet of the same source and VC, or interleaved with
   another packet at the sink.
+
+The straight-back check runs at registration, so a return that coincides with
+a refill of the same token is counted once, as the one token wire of the link
+carries it.
 
 Three invariants hold in every state: for every link and VC the credits, the
 landing token, the buffer count and the outstanding reservation add up to the
@@ -297,11 +341,13 @@ What the models leave out
      - Westward and Y traffic (a turn is an exit to the local output); packets
        longer than two flits; more than four flits in a run; buffers of four
        slots (runs use two and three); ejection backpressure; latency hints,
-       traffic classes, urgency, round robin and the resource-pending rank
-       (any east candidate whose output VC suits it, the lowest VC on the
-       local output, and any aged bit); the one-candidate limit per input; reset; the minimum build and its
+       traffic classes, urgency, round robin, the wait class and the
+       resource ranks of allocation (any east candidate whose output VC suits
+       it, the lowest VC on the local output, and any aged bit); the
+       one-candidate limit per input; reset; the minimum build and its
        allocation in the setup cycle; the head-of-line bound (liveness only
-       asks that the row can drain)
+       asks that the row can drain, so the aged row of the ``hops`` rule is
+       checked for safety only)
    * - Reorder buffer
      - Beats and cycle timing (a chunk is walked, sent and delivered in one
        step each); the write table, write chunks, B merging and the choice
@@ -334,16 +380,20 @@ Runs
    * - ``bypass``
      - 4 routers, hop limit 3, 2 slots per VC (1 credit), 3 packets, 4
        flits
-     - 67,013
-     - 94 s (2 threads)
+     - 100,695
+     - 60 s (2 threads)
    * - ``bypass_three_slots``
      - as above with 3 slots per VC (2 credits)
-     - 40,497
-     - 62 s (2 threads)
+     - 76,609
+     - 65 s (2 threads)
    * - ``bypass_row_of_five``
      - 5 routers, hop limit 4, 2 slots per VC, 2 packets
-     - 16,614
-     - 23 s (2 threads)
+     - 27,918
+     - 21 s (2 threads)
+   * - ``bypass_qualify_at_setup``
+     - as ``bypass``, qualified in the setup cycle as the router is built
+     - 67,013
+     - 108 s (2 threads)
    * - ``reorder``
      - 3 entries, 4 slots, 2 classes, 2 IDs, 3 reads, 1 refused chunk, 1
        class hold
@@ -359,7 +409,11 @@ Runs
      - 32 s (1 thread)
 
 Times were measured with ``make model`` on a shared machine at a load of 25 to
-40 on eight cores, and they vary with its load. With three packets of up to
+40 on eight cores, and they vary with its load. The four bypass runs were
+measured after the model took up the setup from flops, at a load of 10 to 28,
+each with its own ``make`` target, and the reorder runs were not run again.
+The run of the router as built reaches exactly the states of the model before
+that change. With three packets of up to
 two flits each, six flits in all, the four-router run took 265 s without the
 front condition of rule 5 and ran past five minutes with it. The runs
 therefore inject at most four flits, which is enough for every counterexample
@@ -384,16 +438,27 @@ output VC taken by a passing head, a passing head cut short by an aged head,
 a landing flit allocated in its traversal cycle for either output, a landing
 flit that does not arrive with its candidate dropped, a planned stop cut
 to one hop at qualification, and a candidate behind the front of its VC whose
-claim or release the output VC forecast leaves out.
+claim or release the output VC forecast leaves out. With the setup from flops
+they also show requests sent on a due credit and on a due token, an aged
+winner sent with one hop beside a due token, a request withheld for want of
+a credit, of the landing token and of its output VC, a withheld request let
+pass by the next router, and its straight-back token absorbed by a sender
+that holds its token. The run of the router as built carries none of these,
+and it no longer has the cover point of a head candidate that finds its
+output VC taken by a passing head, which the model of the planned pipeline
+counts as a withheld request.
 
 Counterexamples
 ---------------
 
 Each of these became a rule above and a directed test. The mesh testbench runs
 the bypass cases as ``ce_naive_promotion``, ``ce_lost_upstream``,
-``ce_aged_local_stop`` and ``ce_token_twice`` (test-mesh), and the forecast
-case as ``pipe_forecast_lock``. The reorder-buffer case is covered by
-``ni_init_tables_full`` and ``ni_init_same_id_reverse`` (test-ni_init).
+``ce_aged_local_stop`` and ``ce_token_twice`` (test-mesh), the forecast case
+as ``pipe_forecast_lock`` and the due-token case as ``pipe_due_token_cut``.
+The reorder-buffer case is covered by ``ni_init_tables_full`` and
+``ni_init_same_id_reverse`` (test-ni_init). With the rules above, the model of
+the planned pipeline found no counterexample, and the due-token trace comes
+from planted fault B4.
 
 .. list-table::
    :header-rows: 1
@@ -448,6 +513,19 @@ case as ``pipe_forecast_lock``. The reorder-buffer case is covered by
      - Router 1 with a two-flit local packet on VC0 while a packet from router
        0 passes it on VC0 and its tail is cut short at router 1. The tail must
        leave router 1 within the head-of-line bound.
+   * - Token of a flit cut short, due for the next flit (B4)
+     - Router 0 sends A to router 1, then B to router 2 on its landing token.
+       Router 1 cuts B short onto its landing slot, because A is still in its
+       buffer. In the same cycle router 0 qualifies C (to router 2) on the
+       token that B takes, which is due to come straight back, and sends C
+       with ``hops`` of 2 in the next cycle. C fails the grant check and is
+       withheld. Without the check for a registered write, router 1 finds its
+       buffer empty, because A has left and B is still on the link, lets C
+       pass and returns the token to router 0, whose token lies on router 1's
+       landing slot.
+     - Router 2's west VC holds two or three flits when node 1 sends B and C
+       to node 3 at most two cycles apart. B is cut short at router 2, and C
+       must wait there or land on a credit, never pass.
    * - Younger read takes the slots
      - Two reads of one ID with two chunks each and three slots. If the
        younger read is served first it holds two slots and waits for the
@@ -481,7 +559,9 @@ Planted faults
 Each fault was applied by hand to a copy of a model and run once. The table
 gives the property that stopped it. B1 to B9 were run before allocation moved
 one cycle ahead of setup, B10 and B11 before the front condition of rule 5 and
-the limit of four flits, and B12 and B13 on the model described here. O1 to
+the limit of four flits, B12 and B13 before the model took up the setup from
+flops, and B4 again and B14 to B16 on the model described here, in the
+``bypass`` run. O1 to
 O8 were run on the reorder model described here with its cover points
 removed, because a cover point that is not reached stops a run before the
 liveness check. O7 was run with one tile reset.
@@ -506,7 +586,9 @@ liveness check. O7 was run with one tile reset.
      - packet delivered ahead of an earlier packet on its VC
    * - B4
      - Ignore the write registered for the current cycle in the empty check
-     - not caught, see Bypass rules
+     - straight-back landing token for a request that the sender did not
+       grant, while its token is lent (Counterexamples). Not caught with
+       ``SETUP_FROM_FLOPS`` false, see Bypass rules
    * - B5
      - Hand the landing token back on an unused link after it came back
      - landing token handed back while held (row of five)
@@ -544,6 +626,16 @@ liveness check. O7 was run with one tile reset.
      - B12 without the front condition of rule 5
      - liveness (the forecast case under Counterexamples), which shows that
        four flits still reach it
+   * - B14
+     - Grant check without the credit or token
+     - range check on the credit counter (a credit spent at zero)
+   * - B15
+     - A handed-back grant keeps its bit in the spend history
+     - not caught. A credit due that never comes only withholds a request
+       (Design review, Seventh review, N5)
+   * - B16
+     - Grant check without the output VC
+     - head flit interleaved into an open packet
    * - O1
      - Start a new read while the chunk queue of its class holds chunks
      - a class holds slots for the unsent chunks of one read at most. With

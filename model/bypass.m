@@ -10,6 +10,7 @@ const
   FLITS: 4;
   MAX_LEN: 2;
   WAIT_CHOICES: 4;
+  SETUP_FROM_FLOPS: true;
 
 type
   router_t: 0..ROUTERS-1;
@@ -34,6 +35,7 @@ type
   grant_kind_t: enum { GRANT_NONE, GRANT_LOCAL, GRANT_BYPASS };
   expect_kind_t: enum { EXPECT_NONE, EXPECT_WRITE, EXPECT_BYPASS };
   resource_t: enum { USE_CREDIT, USE_TOKEN };
+  rank_age_t: enum { AGE_FREE, AGE_SET, AGE_CLEAR };
 
   packet_info_t: record
     source: router_t;
@@ -67,7 +69,7 @@ type
     aged: boolean;
   end;
 
-  -- Registered candidate of one output
+  -- Registered candidate of one output with the setup request qualified for it
   candidate_t: record
     valid: boolean;
     port: port_t;
@@ -76,6 +78,9 @@ type
     head: boolean;
     tail: boolean;
     stop: router_t;
+    sent: boolean;
+    hops_stop: router_t;
+    rank_age: rank_age_t;
   end;
 
   -- Front flit of an input VC as allocation sees it
@@ -133,6 +138,8 @@ var
   local_choice: array [router_t] of candidate_t;
   aged: array [router_t] of boolean;
   aged_wait: array [router_t] of array [vc_t] of boolean;
+  spent_last: array [sender_t] of array [vc_t] of boolean;
+  spent_before: array [sender_t] of array [vc_t] of boolean;
 
 -- Another packet can still be injected
 function can_inject(): boolean;
@@ -375,6 +382,9 @@ begin
   c.head := v.head;
   c.tail := v.tail;
   c.stop := v.stop;
+  c.sent := false;
+  undefine c.hops_stop;
+  c.rank_age := AGE_FREE;
   return c;
 end;
 
@@ -395,8 +405,91 @@ begin
   return has_resource(k, r) & vc_ok(k, r, WEST);
 end;
 
--- Qualify the east candidate from flops and this cycle's returns
-function qualify(k: sender_t): request_t;
+-- Effects of this cycle's candidate on the allocation view: it is the front flit of its VC,
+-- finds the registered owner as it needs and sends a request
+function view_applies(k: sender_t): boolean;
+var c: candidate_t;
+begin
+  c := east_candidate[k];
+  if !c.valid then
+    return false;
+  end;
+  if !c.sent then
+    return false;
+  end;
+  if c.offset != 0 | buffers[k][c.port][c.vc].count = 0 then
+    return false;
+  end;
+  if c.head then
+    return owner[k][c.vc] = OWNER_FREE;
+  end;
+  return owner[k][c.vc] = owner_of(c.port);
+end;
+
+-- Credit held in the view: the count with this cycle's returns, less the candidate's spend
+function credit_held(k: sender_t; vc: vc_t): boolean;
+begin
+  if view_applies(k) then
+    if east_candidate[k].vc = vc & east_candidate[k].hops_stop = k + 1 then
+      return credit[k][vc] > 1;
+    end;
+  end;
+  return credit[k][vc] > 0;
+end;
+
+-- Token taken in the view by this cycle's candidate, so its straight-back return is due
+function token_taken(k: sender_t; vc: vc_t): boolean;
+begin
+  if view_applies(k) then
+    return east_candidate[k].vc = vc & east_candidate[k].hops_stop > k + 1;
+  end;
+  return false;
+end;
+
+-- Qualify a winner in allocation and give the planned stop of its request, or k when it sends
+-- nothing. A credit is due when the output VC spent one two cycles before and the grant was not
+-- handed back.
+function hops_for(k: sender_t; vc: vc_t; plan: router_t; aged: boolean): router_t;
+var credit_now: boolean;
+var credit_any: boolean;
+var token_now: boolean;
+var token_due: boolean;
+begin
+  credit_now := credit_held(k, vc);
+  credit_any := credit_now | spent_before[k][vc];
+  if plan = k + 1 then
+    if credit_any then
+      return plan;
+    end;
+    return k;
+  end;
+  token_due := token_taken(k, vc);
+  token_now := token[k][vc] & !token_due;
+  if token_now | (token_due & (!aged | !credit_now)) then
+    return plan;
+  end;
+  if credit_any then
+    return k + 1;
+  end;
+  return k;
+end;
+
+-- The aged and the not-aged row of the hops rule differ only on a due token beside a held credit
+function hops_choice(k: router_t; port: port_t; vc: vc_t): boolean;
+var v: view_t;
+begin
+  if !SETUP_FROM_FLOPS | k = ROUTERS - 1 then
+    return false;
+  end;
+  v := front_view(k, port, vc);
+  if v.stop <= k + 1 then
+    return false;
+  end;
+  return token_taken(k, vc) & credit_held(k, vc);
+end;
+
+-- Qualification in the setup cycle itself, as the router runs before setup leaves from flops
+function qualify_at_setup(k: sender_t): request_t;
 var c: candidate_t;
 var r: request_t;
 begin
@@ -425,17 +518,52 @@ begin
   end;
 
   -- Check the output VC
-  if (c.head & owner[k][c.vc] != OWNER_FREE) | (!c.head & owner[k][c.vc] != owner_of(c.port)) then
+  r.vc := c.vc;
+  r.head := c.head;
+  if !vc_ok(k, r, c.port) then
     return no_request();
   end;
+  r.valid := true;
+  r.source := k;
+  r.tail := c.tail;
+  r.dest := packets[buffers[k][c.port][c.vc].slot[0].packet].dest;
+  return r;
+end;
 
+-- Setup request of the registered candidate, sent when it was qualified and passes the front
+-- condition
+function request_of(k: sender_t): request_t;
+var c: candidate_t;
+var r: request_t;
+begin
+  if !SETUP_FROM_FLOPS then
+    return qualify_at_setup(k);
+  end;
+  r := no_request();
+  c := east_candidate[k];
+  if !c.valid then
+    return r;
+  end;
+  if !c.sent then
+    return r;
+  end;
+  if c.offset != 0 | buffers[k][c.port][c.vc].count = 0 then
+    return r;
+  end;
   r.valid := true;
   r.source := k;
   r.vc := c.vc;
   r.head := c.head;
   r.tail := c.tail;
+  r.stop := c.hops_stop;
   r.dest := packets[buffers[k][c.port][c.vc].slot[0].packet].dest;
   return r;
+end;
+
+-- Grant check on the registered state: the credit or token that its hops need, and the output VC
+function grant_check(k: sender_t; r: request_t): boolean;
+begin
+  return has_resource(k, r) & vc_ok(k, r, east_candidate[k].port);
 end;
 
 function sends(k: router_t): boolean;
@@ -444,7 +572,7 @@ begin
   if k = ROUTERS - 1 then
     return false;
   end;
-  r := qualify(k);
+  r := request_of(k);
   return r.valid;
 end;
 
@@ -465,7 +593,7 @@ begin
   end;
   for j: sender_t do
     if j < k then
-      r := qualify(j);
+      r := request_of(j);
       if r.valid & r.head & r.vc = vc & r.stop > k then
         return true;
       end;
@@ -516,19 +644,35 @@ begin
   if k = ROUTERS - 1 then
     return false;
   end;
-  own := qualify(k);
+  own := request_of(k);
   if !own.valid then
     return false;
   end;
   for j: sender_t do
     if j != k then
-      other := qualify(j);
+      other := request_of(j);
       if other.valid & ((j < k & other.stop > k) | (j > k & own.stop > j)) then
         return true;
       end;
     end;
   end;
   return false;
+end;
+
+-- A candidate qualified on the aged row of the hops rule ranks as aged, and one qualified on the
+-- not-aged row as not aged
+function age_fits(k: router_t; age: boolean): boolean;
+begin
+  if !may_age(k) then
+    return !age;
+  end;
+  if east_candidate[k].rank_age = AGE_SET then
+    return age;
+  end;
+  if east_candidate[k].rank_age = AGE_CLEAR then
+    return !age;
+  end;
+  return true;
 end;
 
 procedure push(var q: fifo_t; f: flit_t);
@@ -700,10 +844,17 @@ var e: expect_t;
 var c: candidate_t;
 var f: flit_t;
 var vc: vc_t;
+var token_start: array [sender_t] of array [vc_t] of boolean;
 begin
-  -- Qualify the east candidates into setup requests
   for k: sender_t do
-    requests[k] := qualify(k);
+    for v: vc_t do
+      token_start[k][v] := token[k][v];
+    end;
+  end;
+
+  -- Send the setup requests of the registered candidates
+  for k: sender_t do
+    requests[k] := request_of(k);
     if requests[k].valid then
       requests[k].aged := aged[k];
     end;
@@ -719,8 +870,6 @@ begin
         cover "landing flit missing, east candidate dropped" true;
       elsif c.offset = 1 then
         cover "candidate behind an outranked candidate dropped" grant[k].kind = GRANT_BYPASS;
-      else
-        cover "output VC taken by a passing head" grant[k].kind = GRANT_BYPASS & grant[k].claimed & owner[k][c.vc] = OWNER_WEST;
       end;
     end;
   end;
@@ -743,7 +892,17 @@ begin
     granted[k] := top[k];
     if top[k].valid then
       if top[k].source = k then
-        decide[k] := GRANT_LOCAL;
+        if grant_check(k, top[k]) then
+          decide[k] := GRANT_LOCAL;
+        else
+          -- Withhold the request: no flit, no reservation, and the link goes to no other request
+          cover "request withheld, output VC taken by a passing head" !vc_ok(k, top[k], east_candidate[k].port);
+          cover "request withheld for want of a credit" top[k].stop = k + 1 & !has_resource(k, top[k]);
+          cover "request withheld for want of the landing token" top[k].stop > k + 1 & !has_resource(k, top[k]);
+          if k < ROUTERS - 2 then
+            cover "withheld request let pass by the next router" top[k + 1].source = k;
+          end;
+        end;
       elsif can_pass(k, top[k], top[k - 1]) then
         if top[k].head & aged_wait[k][top[k].vc] then
           cover "passing head cut short by an aged head" true;
@@ -831,6 +990,14 @@ begin
     end;
   end;
 
+  -- Age the spend history by one cycle
+  for k: sender_t do
+    for v: vc_t do
+      spent_before[k][v] := spent_last[k][v];
+      spent_last[k][v] := false;
+    end;
+  end;
+
   -- Finish last cycle's traversal from the registered decisions
   carry_valid := false;
   carry_source := 0;
@@ -864,6 +1031,9 @@ begin
         cover "granted link left unused" true;
         if !grant[k].returned then
           restore(k, grant[k].vc, grant[k].resource);
+        end;
+        if grant[k].resource = USE_CREDIT then
+          spent_before[k][grant[k].vc] := false;
         end;
         if grant[k].claimed then
           owner[k][grant[k].vc] := OWNER_FREE;
@@ -909,6 +1079,7 @@ begin
       if r.stop = k + 1 then
         grant[k].resource := USE_CREDIT;
         credit[k][r.vc] := credit[k][r.vc] - 1;
+        spent_last[k][r.vc] := SETUP_FROM_FLOPS;
       else
         grant[k].resource := USE_TOKEN;
         -- The next router's bypass decision hands the landing token straight back
@@ -943,6 +1114,24 @@ begin
     end;
   end;
 
+  -- A router that lets a request pass sends the landing token straight back. A return for a
+  -- request that the sender did not grant must find the token held, where it is absorbed.
+  for k: sender_t do
+    if k < ROUTERS - 2 then
+      if decide[k + 1] = GRANT_BYPASS then
+        r := granted[k + 1];
+        if decide[k] = GRANT_NONE | granted[k].source != r.source then
+          if token_start[k][r.vc] then
+            cover "straight-back token absorbed while held" r.source = k;
+          elsif !token[k][r.vc] then
+            error "straight-back token for a request the sender did not grant, while its token is lent";
+          end;
+          token[k][r.vc] := true;
+        end;
+      end;
+    end;
+  end;
+
   for k: receiver_t do
     expect[k] := expect_next[k];
   end;
@@ -969,10 +1158,11 @@ begin
 end;
 
 -- Register router k's allocation for the next cycle
-procedure allocate(k: router_t; to_east: boolean; port: port_t; vc: vc_t; age: boolean;
-                   wait: wait_choice_t);
+procedure allocate(k: router_t; to_east: boolean; port: port_t; vc: vc_t; hops_aged: boolean;
+                   age: boolean; wait: wait_choice_t);
 var v: view_t;
 var found: boolean;
+var stop: router_t;
 begin
   cover "forecast ignores a candidate behind the front of its VC" front_ignored(k);
   east_choice[k] := no_candidate();
@@ -981,6 +1171,27 @@ begin
     v := front_view(k, port, vc);
     cover "landing flit allocated in its traversal cycle" v.landing;
     east_choice[k] := candidate_of(k, port, vc);
+
+    -- Qualify the winner and register its request
+    if SETUP_FROM_FLOPS then
+      stop := hops_for(k, vc, v.stop, hops_aged);
+    else
+      stop := k;
+    end;
+    if stop != k then
+      east_choice[k].sent := true;
+      east_choice[k].hops_stop := stop;
+      cover "request sent on a due credit" stop = k + 1 & !credit_held(k, vc);
+      cover "request sent on a due token" stop > k + 1 & token_taken(k, vc);
+      cover "aged winner sent with one hop beside a due token" hops_aged & stop = k + 1;
+    end;
+    if hops_choice(k, port, vc) then
+      if hops_aged then
+        east_choice[k].rank_age := AGE_SET;
+      else
+        east_choice[k].rank_age := AGE_CLEAR;
+      end;
+    end;
   end;
 
   -- Offer the lowest VC whose front flit leaves on the local output
@@ -1000,6 +1211,18 @@ begin
   for v: vc_t do
     aged_wait[k][v] := wait_bit(wait, v);
   end;
+end;
+
+function any_hops_choice(k: router_t): boolean;
+begin
+  for port: port_t do
+    for vc: vc_t do
+      if east_ok(k, port, vc) & hops_choice(k, port, vc) then
+        return true;
+      end;
+    end;
+  end;
+  return false;
 end;
 
 function east_options(k: router_t): 0..VCS*2;
@@ -1047,16 +1270,16 @@ begin
       done := true;
     else
       k := phase - 1;
-      if may_age(k) | east_options(k) > 1 | any_wait(k) then
+      if may_age(k) | east_options(k) > 1 | any_wait(k) | any_hops_choice(k) then
         done := true;
       else
         if east_options(k) = 0 then
-          allocate(k, false, WEST, 0, false, 0);
+          allocate(k, false, WEST, 0, false, false, 0);
         else
           for port: port_t do
             for vc: vc_t do
               if east_ok(k, port, vc) then
-                allocate(k, true, port, vc, false, 0);
+                allocate(k, true, port, vc, false, false, 0);
               end;
             end;
           end;
@@ -1094,6 +1317,8 @@ begin
       credit[k][vc] := DEPTH - 1;
       token[k][vc] := true;
       owner[k][vc] := OWNER_FREE;
+      spent_last[k][vc] := false;
+      spent_before[k][vc] := false;
     end;
     undefine grant[k];
     grant[k].kind := GRANT_NONE;
@@ -1155,13 +1380,14 @@ end;
 
 -- The aged bit belongs to the candidate that sets up in this cycle. The aged-wait bits belong
 -- to the heads at the front of the local VCs in this cycle.
-ruleset port: port_t; vc: vc_t; age: boolean; wait: wait_choice_t do
+ruleset port: port_t; vc: vc_t; hops_aged: boolean; age: boolean; wait: wait_choice_t do
   rule "east candidate"
-    phase > 0 & phase <= ROUTERS & east_ok(phase - 1, port, vc) & (!age | may_age(phase - 1))
+    phase > 0 & phase <= ROUTERS & east_ok(phase - 1, port, vc)
+    & (!hops_aged | hops_choice(phase - 1, port, vc)) & age_fits(phase - 1, age)
     & wait_fits(phase - 1, wait)
   ==>
   begin
-    allocate(phase - 1, true, port, vc, age, wait);
+    allocate(phase - 1, true, port, vc, hops_aged, age, wait);
     phase := phase + 1;
     settle();
   end;
@@ -1169,11 +1395,11 @@ end;
 
 ruleset age: boolean; wait: wait_choice_t do
   rule "no east candidate"
-    phase > 0 & phase <= ROUTERS & !any_east(phase - 1) & (!age | may_age(phase - 1))
+    phase > 0 & phase <= ROUTERS & !any_east(phase - 1) & age_fits(phase - 1, age)
     & wait_fits(phase - 1, wait)
   ==>
   begin
-    allocate(phase - 1, false, WEST, 0, age, wait);
+    allocate(phase - 1, false, WEST, 0, false, age, wait);
     phase := phase + 1;
     settle();
   end;

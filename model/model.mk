@@ -8,7 +8,8 @@ MODEL_CC ?= gcc
 MODEL_CFLAGS := -O2 -mcx16
 MODEL_BUILD ?= build/model
 MODEL_TIMEOUT := 300
-MODEL_RUNS := model-bypass model-bypass-three-slots model-bypass-row-of-five model-reorder \
+MODEL_RUNS := model-bypass model-bypass-three-slots model-bypass-row-of-five \
+  model-bypass-qualify-at-setup model-reorder \
   model-reorder-tile-reset model-reorder-two-entries
 
 # Generate, compile and check one run: name, source, rumur options, sed edits
@@ -54,6 +55,13 @@ model-bypass-row-of-five:
 	@$(call model_check,bypass_row_of_five,bypass,$(BYPASS_OPTIONS),-e 's/^  ROUTERS: 4;/  ROUTERS: 5;/' \
 	  -e 's/^  HOP_LIMIT: 3;/  HOP_LIMIT: 4;/' -e 's/^  PACKETS: 3;/  PACKETS: 2;/' \
 	  -e 's/cover "[^"]*" [^;]*;//g')
+
+# The router as built, which qualifies its candidates in the setup cycle and never withholds
+model-bypass-qualify-at-setup:
+	@$(call model_check,bypass_qualify_at_setup,bypass,$(BYPASS_OPTIONS), \
+	  -e 's/^  SETUP_FROM_FLOPS: true;/  SETUP_FROM_FLOPS: false;/' -e '/cover "request withheld/d' \
+	  -e '/cover "withheld request/d' -e '/cover "request sent on a due/d' \
+	  -e '/cover "aged winner sent with one hop/d' -e '/cover "straight-back token absorbed/d')
 
 # One thread, so that the runs fit a shared machine. Deadlock is left to
 # liveness, because a drained table has no enabled rule
