@@ -691,9 +691,22 @@ checks in every cycle:
 * Every flit on a link is the top-ranked request for that link in the cycle
   before, with the same VC, head and tail bits, urgency and destination, and
   it follows XY routing.
+* A router sends the flit of its own top-ranked request unless the request
+  fails the grant check on the registered state of its setup cycle (credit or
+  landing token as its ``hops`` need, output VC), and then it is withheld and
+  its link carries nothing.
 * No flit arrives at a full buffer or a taken landing slot, every freed slot
   returns a credit or refills the landing slot, and every packet stays
   contiguous per VC.
+* No landing token comes straight back while the landing slot of that input
+  VC is in use, because the sender then holds no token and a return would be
+  a second one.
+
+With setup from flops (Router design, Pipeline for the network clock) a
+request may also be sent on a credit or token that is only due, so the request
+check above then has to accept the due returns of the qualification rules.
+The withheld-request and straight-back checks already hold for both
+pipelines, and the router as built never withholds a request.
 
 The router testbench checks the same request rules against its own model and
 sends the requests of its upstream neighbours with urgency and destination,
@@ -901,12 +914,53 @@ and random destination bits with a body flit.
        30 cycles of warm-up, and every flit is delivered once. The case runs
        twice on VC 1 and twice on VC 2.
 
+   * - ``pipe_credit_setup``
+     - 1x4, 1x6 at hop limit 3
+     - A credit taken between qualification and setup. Node 2 stops ejecting
+       one VC while single flits from router 0 leave router 1 one or two east
+       credits, and a flit from node 1 to node 3 is cut short at router 2,
+       so router 1's landing token stays lent. A flit from router 0 to node 2
+       and one from node 1 to node 3 then meet at router 1, the second 2
+       cycles before to 2 cycles after the first, 6, 10 or 14 cycles after
+       the cut. The local flit is qualified for one hop on the last credit,
+       which the passing flit takes at the end of that cycle. It must not
+       move in its setup cycle, and every flit is delivered once and in
+       order. The case runs on every VC.
+   * - ``pipe_due_token_cut``
+     - 1x4, 1x6 at hop limit 3
+     - A due token whose flit was cut short at the next router, the trace of
+       planted fault B4 of the bypass model (Murphi models document,
+       Counterexamples). Node 2 stops ejecting while flits from router 0 or
+       node 1 fill router 2's west VC to two or three flits. Node 1 then
+       sends B and C to node 3, 0 to 2 cycles apart. Router 2 cuts B short
+       onto its landing slot, the last free slot with three flits ahead, and
+       C is set up behind it on the token that B took. C must land on router
+       2's last credit or wait, and router 2 must return no token while B
+       holds its landing slot. The case runs on every VC.
+   * - ``pipe_withheld_head_pass``
+     - 1x4, 1x6 at hop limit 3
+     - A withheld head that a neighbour let pass. Router 0's latency flits age
+       against its urgent flits for node 1, whose ejection is slow, and
+       outrank router 1's bulk tails, while router 0's bulk heads for the row
+       end stop at router 1 and wait for the same output VC. The head is set
+       up as the tail's release is forecast and finds the output VC still
+       held. Router 1's packets go first to the row end and then, in two
+       flits, to node 2, where router 2 holds neither the output VC nor a
+       flit of the VC and would let the head pass. The head must not move
+       while the other packet holds the VC, router 2 must hand back what it
+       reserved, and every flit is delivered once and in order.
+
 A directed case also fails when its scenario never occurs, and it prints how
 often it occurred. ``ce_lost_upstream``, ``pipe_credit_taken``,
-``pipe_forecast_lock`` and ``pipe_body_turn`` fail when they reach their
-scenario fewer than 10 times in a run. ``pipe_aged_due_token`` fails with fewer than 4 aged
-waits or without a tail cut short at router 2 after its head passed, and
-``pipe_handback_stream`` with fewer than 4 hand-backs.
+``pipe_forecast_lock``, ``pipe_body_turn`` and ``pipe_credit_setup`` fail when
+they reach their scenario fewer than 10 times in a run, and
+``pipe_due_token_cut`` fewer than 8 times. ``pipe_aged_due_token`` fails with fewer than 4 aged
+waits or without a tail cut short at router 2 after its head passed,
+``pipe_handback_stream`` with fewer than 4 hand-backs, and
+``pipe_withheld_head_pass`` without a head set up behind an outranked tail
+while router 2 was free to let it pass. The three cases of setup from flops
+also print how many requests were withheld and how many of those the next
+router let pass, which are zero on the router as built.
 
 Starvation limits
 ~~~~~~~~~~~~~~~~~

@@ -165,6 +165,8 @@ module tb_mesh;
   ssr_t [NUM_DIRS-1:0] ssr_prev[NUM_NODES];
   top_t top_prev[NUM_NODES][NUM_DIRS];
   int local_serial_prev[NUM_NODES][NUM_DIRS];
+  bit grant_ok_now[NUM_NODES][NUM_DIRS];
+  bit grant_ok_prev[NUM_NODES][NUM_DIRS];
   bit history_valid;
 
   // Traversal of the cycle being observed
@@ -195,6 +197,13 @@ module tb_mesh;
   int unsigned seen_landing_missing;
   int unsigned seen_body_turn;
   int unsigned seen_forecast_lock;
+  int unsigned seen_withheld;
+  int unsigned seen_withheld_passed;
+  int unsigned seen_credit_setup;
+  int unsigned seen_credit_setup_fallback;
+  int unsigned seen_due_token_cut;
+  int unsigned seen_withheld_head_setup;
+  int unsigned seen_withheld_head_free;
   int vc_taken_by[NUM_NODES][NUM_DIRS][NUM_VCS];
 
   feed_t feed_q[$];
@@ -571,6 +580,7 @@ module tb_mesh;
                                           int unsigned serial);
     flit_rec_t record = outstanding[serial];
     int next = neighbour(node, dir);
+    grant_ok_now[node][dir] = grant_check(node, dir, request, record);
     if (request.hops > 1) begin
       if (!token_free(node, dir, request.vc)) begin
         fail($sformatf("router %0d %s vc%0d request for flit %0d with %0d hops while the landing slot of router %0d is taken",
@@ -592,6 +602,19 @@ module tb_mesh;
     end
   endfunction
 
+  // Grant check on the registered state of the setup cycle: the credit or landing token that the
+  // request's hops need, and the output VC free for a head or held by its packet
+  function automatic bit grant_check(int unsigned node, int unsigned dir, ssr_t request,
+                                     flit_rec_t record);
+    bit resource;
+    bit vc_ok;
+    if (request.hops > 1) resource = token_free(node, dir, request.vc);
+    else resource = credit_used[node][dir][request.vc] < MESH_SLOTS;
+    if (request.head) vc_ok = link_open[node][dir][request.vc] < 0;
+    else vc_ok = link_open[node][dir][request.vc] == int'(record.packet);
+    return resource && vc_ok;
+  endfunction
+
   // Check this cycle's setup requests against the flits each router holds
   function automatic void check_requests(ssr_t [NUM_DIRS-1:0] ssr[NUM_NODES],
                                          output int local_serial[NUM_NODES][NUM_DIRS]);
@@ -606,6 +629,7 @@ module tb_mesh;
     for (int unsigned node = 0; node < NUM_NODES; node++) begin
       for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
         local_serial[node][dir] = -1;
+        grant_ok_now[node][dir] = 1'b1;
         request = ssr[node][dir];
         if ($isunknown(request.valid)) begin
           fail($sformatf("router %0d %s setup request valid is unknown", node, dir_name(dir)));
@@ -781,14 +805,18 @@ module tb_mesh;
       end
     end
 
-    // A local top request is granted for certain
+    // A local top request is granted unless it fails the grant check, and then it is withheld
     if (BYPASS && history_valid) begin
       for (int unsigned node = 0; node < NUM_NODES; node++) begin
         for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
           if (top_prev[node][dir].valid && top_prev[node][dir].distance == 0 &&
               link_start[node][dir] != int'(node)) begin
-            fail($sformatf("router %0d did not send its own top request on its %s link", node,
-                           dir_name(dir)));
+            if (grant_ok_prev[node][dir]) begin
+              fail($sformatf("router %0d did not send its own top request on its %s link", node,
+                             dir_name(dir)));
+            end else begin
+              seen_withheld++;
+            end
           end
         end
       end
@@ -1035,6 +1063,91 @@ module tb_mesh;
     end
   endfunction
 
+  // Count the cases of setup from flops, where a candidate is qualified in its allocation cycle
+  // and checked again at setup. Each count names the setup cycle observed now, in which the
+  // request would be sent from flops, and its allocation cycle before it.
+  function automatic void detect_setup_cases(ssr_t [NUM_DIRS-1:0] ssr[NUM_NODES]);
+    int front;
+    int tail_serial;
+    int next;
+    top_t top;
+    chain_t chain;
+    for (int unsigned node = 0; node < NUM_NODES; node++) begin
+      for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+        next = neighbour(node, dir);
+        if (next < 0) continue;
+        for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+
+          // Allocation saw one credit, a passing flit took it at the end of that cycle and no
+          // return arrives in the setup cycle
+          if (credit_passer[node][dir][vc] >= 0 && credit_used[node][dir][vc] >= MESH_SLOTS &&
+              credit_free_prev[node][dir][vc] >= 1 && credit_returned[node][dir][vc] == 0) begin
+            for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+              front = offered_front(node, port, vc, dir);
+              if (front < 0) continue;
+              if (planned_hops(node, dir, outstanding[front].dst) == 1) begin
+                seen_credit_setup++;
+              end else if (!token_free(node, dir, vc)) begin
+                seen_credit_setup++;
+                seen_credit_setup_fallback++;
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // A flit cut short at the next router, with the next flit of its VC behind it planned past
+    // that router and set up now on the token that the cut flit took
+    foreach (chain_q[index]) begin
+      chain = chain_q[index];
+      if (!chain.cut || chain.length != 1) continue;
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        front = offered_front(chain.start, port, outstanding[chain.serial].flit.vc, chain.dir);
+        if (front >= 0 && planned_hops(chain.start, chain.dir, outstanding[front].dst) > 1 &&
+            !token_free(chain.start, chain.dir, outstanding[chain.serial].flit.vc)) begin
+          seen_due_token_cut++;
+          if (trace) begin
+            $display("trace %0d: flit %0d cut short at router %0d, flit %0d set up behind it at router %0d",
+                     cycle, chain.serial, chain.stop, front, chain.start);
+          end
+        end
+      end
+    end
+
+    // A tail outranked by an aged passing request in the cycle before, a head of another input
+    // for the same output VC that plans to pass the next router, and a next router that would
+    // let it pass: its buffer of the VC is empty, its output VC is free, it sends no request of
+    // its own on the link and the sender holds the landing token
+    for (int unsigned node = 0; node < NUM_NODES; node++) begin
+      for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+        next = neighbour(node, dir);
+        tail_serial = local_serial_prev[node][dir];
+        top = top_prev[node][dir];
+        if (next < 0 || tail_serial < 0 || !ssr_prev[node][dir].tail || ssr_prev[node][dir].head ||
+            !top.valid || top.distance == 0 || !top.ssr.aged || !where_node.exists(tail_serial) ||
+            where_node[tail_serial] != int'(node)) begin
+          continue;
+        end
+        for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+          if (port == where_port[tail_serial]) continue;
+          front = offered_front(node, port, ssr_prev[node][dir].vc, dir);
+          if (front >= 0 && outstanding[front].flit.head &&
+              outstanding[front].packet != outstanding[tail_serial].packet &&
+              planned_hops(node, dir, outstanding[front].dst) > 1) begin
+            seen_withheld_head_setup++;
+            if (empty_at_setup[next][opposite(dir)][ssr_prev[node][dir].vc] &&
+                ssr[next][dir].valid !== 1'b1 && token_free(node, dir, ssr_prev[node][dir].vc) &&
+                link_open[next][dir][ssr_prev[node][dir].vc] < 0) begin
+              seen_withheld_head_free++;
+            end
+            break;
+          end
+        end
+      end
+    end
+  endfunction
+
   // Count a credit return against the sender's lent credits
   function automatic void return_credit(int unsigned node, int unsigned port, int unsigned vc);
     int sender = neighbour(node, port);
@@ -1053,6 +1166,7 @@ module tb_mesh;
   // while the landing slot is in use and a credit otherwise. The reserve follows the returns seen,
   // so a return out of order is reported once and the slot counts stay those of the design.
   function automatic void check_returns();
+    int sender;
     int unsigned flow;
     bit passing;
     bit credit;
@@ -1092,6 +1206,23 @@ module tb_mesh;
           if (token && !refilled[node][port][channel] && !passing) begin
             fail($sformatf("router %0d %s vc%0d returns a landing token with no cause", node,
                            dir_name(port), channel));
+          end
+
+          // The sender holds no token while the landing slot is in use, so a straight-back
+          // return then would be a second token
+          if (token && !refilled[node][port][channel] && reserve_used[node][port][channel]) begin
+            fail($sformatf("router %0d %s vc%0d returns a landing token straight back while its landing slot is in use",
+                           node, dir_name(port), channel));
+          end
+
+          // Straight-back return for a local request that its router withheld
+          sender = neighbour(node, port);
+          if (token && passing && top_prev[node][flow].distance == 1 && sender >= 0) begin
+            if (link_serial[sender][flow] < 0 && top_prev[sender][flow].valid &&
+                top_prev[sender][flow].source == top_prev[node][flow].source &&
+                !grant_ok_prev[sender][flow]) begin
+              seen_withheld_passed++;
+            end
           end
         end
       end
@@ -1191,6 +1322,7 @@ module tb_mesh;
         end
       end
     end
+    if (history_valid && BYPASS) detect_setup_cases(ssr_now);
 
     // Arrivals: the end of every chain and the injected flits
     foreach (chain_q[index]) begin
@@ -1236,6 +1368,7 @@ module tb_mesh;
     end
     ssr_prev = ssr_now;
     top_prev = top_now;
+    grant_ok_prev = grant_ok_now;
     local_serial_prev = local_serial_now;
     history_valid = 1'b1;
     for (int unsigned node = 0; node < NUM_NODES; node++) begin
@@ -2690,6 +2823,112 @@ module tb_mesh;
     probe_bypass(0, MESH_X - 1);
   endtask
 
+  // Case: a credit taken between qualification and setup. Node 2 stops ejecting and flits from
+  // router 0 leave router 1 one or two east credits. A flit from node 1 to node 3 is then cut
+  // short at router 2 onto its landing slot, so router 1's token stays lent. A flit from router 0
+  // to node 2 and one from node 1 to node 3 then meet at router 1, the second offset cycles
+  // after the first. The local flit plans to pass router 2 but holds only a credit, so it is
+  // qualified for one hop, and when the passing flit takes that credit at the end of its
+  // qualification cycle it must not move in its setup cycle.
+  task automatic run_pipe_credit_setup();
+    localparam int unsigned MINIMUM = 10;
+    int unsigned seen_start;
+    set_thresholds(NEVER_AGED, NEVER_AGED);
+    for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+      seen_start = seen_credit_setup;
+      for (int unsigned fill = MESH_SLOTS - 2; fill <= MESH_SLOTS - 1; fill++) begin
+        for (int unsigned pause = 6; pause <= 14; pause += 4) begin
+          for (int offset = -2; offset <= 2; offset++) begin
+            hold_ejection(2, vc, DRAIN_LIMIT);
+            for (int unsigned index = 0; index < EJECT_DEPTH + fill; index++) begin
+              make_packet(0, vc, 2, 1);
+            end
+            repeat (30) tick();
+            make_packet(1, vc, 3, 1);
+            repeat (pause) tick();
+            offset_pair(0, vc, 2, 1, 1, vc, 3, 1, offset);
+            repeat (20) tick();
+            drain_and_check();
+          end
+        end
+      end
+      $display("%s: vc%0d: %0d occurrences", case_name, vc, seen_credit_setup - seen_start);
+    end
+    $display("%s: %0d requests withheld", case_name, seen_withheld);
+    expect_count("local flit qualified for one hop on the last credit, which a passing flit took before its setup",
+                 seen_credit_setup_fallback, MINIMUM);
+    probe_bypass(0, MESH_X - 1);
+  endtask
+
+  // Case: a due token whose flit was cut short at the next router. Node 2 stops ejecting and
+  // the flits ahead fill its router's west VC to two or three flits. Node 1 then sends B and C
+  // to node 3. Router 2 cuts B short onto its landing slot, so the token that C would be sent
+  // on never comes back, and router 2 must not let C pass while B's write is registered. C lands
+  // on router 2's last credit or waits for one.
+  task automatic run_pipe_due_token_cut();
+    localparam int unsigned MINIMUM = 8;
+    int unsigned seen_start;
+    set_thresholds(NEVER_AGED, NEVER_AGED);
+    for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+      seen_start = seen_due_token_cut;
+      for (int unsigned source = 0; source <= 1; source++) begin
+        for (int unsigned fill = 2; fill <= MESH_SLOTS; fill++) begin
+          for (int unsigned gap = 0; gap <= 2; gap++) begin
+            hold_ejection(2, vc, DRAIN_LIMIT);
+            for (int unsigned index = 0; index < EJECT_DEPTH + fill; index++) begin
+              make_packet(source, vc, 2, 1);
+            end
+            repeat (30) tick();
+            make_packet(1, vc, 3, 1);
+            repeat (gap) tick();
+            make_packet(1, vc, 3, 1);
+            repeat (30) tick();
+            drain_and_check();
+          end
+        end
+      end
+      $display("%s: vc%0d: %0d occurrences", case_name, vc, seen_due_token_cut - seen_start);
+    end
+    $display("%s: %0d flits cut short onto the last free slot, %0d requests withheld", case_name,
+             seen_cut_last_slot, seen_withheld);
+    expect_count("flit set up on the token of a flit cut short at the next router",
+                 seen_due_token_cut, MINIMUM);
+    probe_bypass(0, MESH_X - 1);
+  endtask
+
+  // Case: a withheld head that a neighbour lets pass. Router 0's latency flits age against its
+  // urgent flits for node 1, whose ejection is slow, and outrank router 1's bulk tails. Router
+  // 0's bulk heads for the row end stop at router 1 while router 1's packet holds the output VC,
+  // so a head of another input is qualified as the tail's release is forecast and finds the
+  // output VC still held at setup. Router 1's packets first go to the row end, as in
+  // pipe_tail_outranked, and then to node 2 in two flits, so that router 2 holds neither the
+  // output VC nor a flit of the VC and would let the head pass.
+  task automatic run_pipe_withheld_head_pass();
+    int unsigned seen_start;
+    set_thresholds(0, NEVER_AGED);
+    for (int unsigned phase = 0; phase < 2; phase++) begin
+      seen_start = seen_withheld_head_free;
+      send_rate[1] = 60;
+      hold_ejection(1, VC_LAT_REQ, 2);
+      if (phase == 0) add_feed(1, VC_BULK_REQ, MESH_X - 1, MESH_X - 1, 3);
+      else add_feed(1, VC_BULK_REQ, 2, 2, 2);
+      add_feed(0, VC_BULK_REQ, MESH_X - 1, MESH_X - 1, 2);
+      add_feed(0, VC_LAT_RSP, MESH_X - 1, MESH_X - 1, 1);
+      add_feed(0, VC_LAT_REQ, 1, 1, 1, 3);
+      run_feeds(3000);
+      drain_and_check();
+      $display("%s: router 1's packets to node %0d: %0d heads behind an outranked tail, %0d with router 2 free",
+               case_name, phase == 0 ? MESH_X - 1 : 2, seen_withheld_head_setup,
+               seen_withheld_head_free - seen_start);
+    end
+    $display("%s: %0d requests withheld, %0d of them let pass by the next router", case_name,
+             seen_withheld, seen_withheld_passed);
+    expect_seen("head of another input qualified behind a tail that an aged passing request outranked",
+                seen_withheld_head_setup);
+    expect_seen("the same with the next router free to let the head pass", seen_withheld_head_free);
+    probe_bypass(0, MESH_X - 1);
+  endtask
+
   // Directed bypass cases run only where their routers exist
   function automatic bit needs_row(int unsigned length, int unsigned rows, int unsigned hop_limit);
     if (!BYPASS || MESH_X < length || MESH_Y < rows || HOP_LIMIT < hop_limit) begin
@@ -2740,6 +2979,9 @@ module tb_mesh;
       "mesh_stream_random_bound": run_stream_random_bound();
       "pipe_aged_due_token": if (needs_row(4, 1, 4)) run_pipe_aged_due_token();
       "pipe_handback_stream": if (needs_row(4, 1, 4)) run_pipe_handback_stream();
+      "pipe_credit_setup": if (needs_row(4, 1, 3)) run_pipe_credit_setup();
+      "pipe_due_token_cut": if (needs_row(4, 1, 3)) run_pipe_due_token_cut();
+      "pipe_withheld_head_pass": if (needs_row(4, 1, 3)) run_pipe_withheld_head_pass();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
     if (error_count == 0) begin
