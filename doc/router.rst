@@ -822,8 +822,9 @@ the cycle (rule 2 of the bypass rules). If the token was taken at the end of
 ``t``, the flit that took it either passed the next router, whose return
 arrives in ``t + 1``, or was cut short there, which registers a write on that
 VC and stops the withheld request. A return to a sender that holds the token
-is absorbed. The check for a registered write, which the models document
-calls implied, becomes necessary here, and the Murphi model must show it.
+is absorbed. The check for a registered write, implied in the router as
+built, becomes necessary here. The Murphi model shows it (Murphi models
+document, planted fault B4).
 
 The spend history behind the due rule is two stages per output VC. A bypass
 grant that is handed back clears its history bit at the end of the traversal
@@ -1006,7 +1007,9 @@ Each step lands alone with its tests passing and its figures measured.
 #. Model. The Murphi bypass model gains the candidate register, the grant
    check, withheld requests and both rows of the ``hops`` rule, and checks
    that a straight-back token comes only for the sender's own grant or while
-   the sender holds it. Each counterexample becomes a mesh case.
+   the sender holds it. Each counterexample becomes a mesh case. Done: the
+   rules pass, and the trace of planted fault B4 is ``pipe_due_token_cut``
+   (Murphi models document).
 #. Link drivers (``wp_router_xbar``, ``wp_router``, ``wp_link_buf``) and the
    router constraints above. ``make synth-bypass`` measures the traversal.
 #. Priority register (``wp_router_input``, ``wp_router_setup``,
@@ -1024,7 +1027,9 @@ Each step lands alone with its tests passing and its figures measured.
    withheld and that no return is due for a handed-back grant. New mesh cases
    cover a credit taken between qualification and setup, a due token whose
    flit was cut short at the next router and a withheld head that a neighbour
-   let pass, and the setup figures count withheld requests. ``make
+   let pass (``pipe_credit_setup``, ``pipe_due_token_cut`` and
+   ``pipe_withheld_head_pass``, which already run on the router as built),
+   and the setup figures count withheld requests. ``make
    synth-router`` reports the grant endpoints.
 #. Circular input buffers (``wp_router_input``), only if the traversal keeps
    its margin after placement.

@@ -167,7 +167,7 @@ buffer proof (12) and the instrumentation.
 
 Each line is a failing test, a missed target or a feature not built yet.
 
-- The router misses the 450 MHz network clock by 520 ps as synthesized and 358 ps after gate sizing without placement (`make synth-router`). This was the third attempt. Allocation now orders every pair of requests before arbitration and checks its candidates from its own flops, with every grant unchanged, which took the allocation stage from -1,578 ps (-1,033 ps sized) to -463 ps (-282 ps sized). The front condition of a candidate's effects and the stop for passing heads then cost 57 ps (76 ps sized) on the same path. The worst path runs from the grant register through the candidate check, the offered flit, both arbitration stages and the rotation keep logic. The setup-request outputs (885 ps against a 556 ps budget) and the link paths (four-link traversal -657 ps, setup across three links -372 ps, both measured before the injection-time tier with `make synth-bypass`) also miss. The router document (Timing) lists what is left. A new pipeline that sends setup requests from flops and ranks by a registered priority per VC is planned and reviewed (router document, Pipeline for the network clock, and design review, seventh review) but not built, and the two directed cases of that review run on today's router.
+- The router misses the 450 MHz network clock by 520 ps as synthesized and 358 ps after gate sizing without placement (`make synth-router`). This was the third attempt. Allocation now orders every pair of requests before arbitration and checks its candidates from its own flops, with every grant unchanged, which took the allocation stage from -1,578 ps (-1,033 ps sized) to -463 ps (-282 ps sized). The front condition of a candidate's effects and the stop for passing heads then cost 57 ps (76 ps sized) on the same path. The worst path runs from the grant register through the candidate check, the offered flit, both arbitration stages and the rotation keep logic. The setup-request outputs (885 ps against a 556 ps budget) and the link paths (four-link traversal -657 ps, setup across three links -372 ps, both measured before the injection-time tier with `make synth-bypass`) also miss. The router document (Timing) lists what is left. A new pipeline that sends setup requests from flops and ranks by a registered priority per VC is planned and reviewed (router document, Pipeline for the network clock, and design review, seventh review) but not built. The two directed cases of that review and the three mesh cases of its setup step run on today's router, and the Murphi bypass model checks the planned pipeline (`make model-bypass`) beside the router as built (`make model-bypass-qualify-at-setup`).
 - Uniform random saturation meets its target with little margin, at 0.355 flits per node per cycle for seed 1 (`make test`, test-top). It was 0.347 before node storage moved into RAM wrappers, which changed the timing of both interfaces. The router did not change, and how the interface timing raised the figure has not been analysed. The breakdown that `figure_uniform` prints places the remaining losses in the routers: node injection waits for a router credit in 37% of node cycles, while an interface holds back ejection in 0.4%. The east and west links carry 0.37 to 0.39 flits per cycle against 0.42 on north and south, and in 3 to 4% of their setup cycles they stay idle while an eligible flit for them waits at an input without a candidate (no candidate at all 1.7%, bulk flits kept out by a latency hint 0.8%, a candidate without credit or token 0.8%, a candidate behind an unqualified one 0.4%). Offering nothing behind a candidate without its resource gave 0.345 in a scratch build.
 - The router is 100,647 cells against an estimate of about 60,000. Clock-gating every input buffer entry in synthesis took it from 153,532. Most of the rest is the read multiplexers of the input units and the arbiters.
 - Of the `make pnr` blocks only `router_credit` has been placed and routed, with `make gate` passing on its netlist. The layout of `rob_ram` has not finished, and no other block has been laid out, so the mesh has no layout figures and no tile-clock check after layout has been run (synthesis document, Layout). Block timing of `make synth` is taken on synthesized netlists, sized without placement.
