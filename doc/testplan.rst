@@ -913,7 +913,6 @@ and random destination bits with a body flit.
        same VC then starts at once and carries 200 flits in 200 cycles after
        30 cycles of warm-up, and every flit is delivered once. The case runs
        twice on VC 1 and twice on VC 2.
-
    * - ``pipe_credit_setup``
      - 1x4, 1x6 at hop limit 3
      - A credit taken between qualification and setup. Node 2 stops ejecting
