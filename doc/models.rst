@@ -381,11 +381,11 @@ Runs
      - 4 routers, hop limit 3, 2 slots per VC (1 credit), 3 packets, 4
        flits
      - 100,695
-     - 60 s (2 threads)
+     - 72 s (2 threads)
    * - ``bypass_three_slots``
      - as above with 3 slots per VC (2 credits)
      - 76,609
-     - 65 s (2 threads)
+     - 56 s (2 threads)
    * - ``bypass_row_of_five``
      - 5 routers, hop limit 4, 2 slots per VC, 2 packets
      - 27,918
