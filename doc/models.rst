@@ -389,7 +389,7 @@ Runs
    * - ``bypass_row_of_five``
      - 5 routers, hop limit 4, 2 slots per VC, 2 packets
      - 27,918
-     - 21 s (2 threads)
+     - 17 s (2 threads)
    * - ``bypass_qualify_at_setup``
      - as ``bypass``, qualified in the setup cycle as the router is built
      - 67,013
