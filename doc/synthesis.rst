@@ -750,8 +750,8 @@ the unit was not counted.
      - 2,600 with four macros (40,244 in flops)
    * - ``ini_slots``
      - ``wp_ni_rob_slots``
-     -
-     - 43,138
+     - ``SLOTS`` 48 of 64
+     - 43,138 (44,619 flat, 33,220 flat at 48 slots)
    * - ``ini_wbuf``, ``ini_inject``, ``ini_qos``, ``ini_rsp``, ``ini_rpath``,
        ``ini_stat``
      - write buffer, class injector (latency class) with its firewalls,
@@ -800,12 +800,22 @@ the unit was not counted.
      -
      - 97,130 for the 6x6 mesh
 
-The read chunk unit and
-the slot unit of the reorder buffer have no size parameter and are laid out
-whole, although their counts in the hierarchical synthesis are just above the
-limit. The read chunk unit was counted while its requests were flops, and it
-now holds four register file macros in their place. ``make pnr`` reports the
-synthesized count of each block and fails a block above 40,000 cells.
+The slot unit of the reorder buffer is the one block laid out at a reduced
+size. Its flat synthesis in the layout flow gives 44,619 cells at the full 64
+slots, so ``syn/pnr/config.mk`` sets its ``SLOTS`` parameter to 48, which gives
+33,220 cells. Every slot is a row of the same flags, descriptor, owner and
+response codes, so the unit shrinks in proportion and its logic stays the same.
+48 slots keep the six-bit slot index and the six levels of the read
+multiplexers of the full unit, while 32 slots would leave out one level. ``SLOTS`` defaults to
+the 64 slots of the package, and only the layout block sets it. Both counts
+were taken with the flow's ``synth`` target on the block configuration, and
+the block has not been laid out yet.
+
+The read chunk unit has no size parameter and is laid out whole, although its
+count in the hierarchical synthesis was just above the limit. It was counted
+while its requests were flops, and it now holds four register file macros in
+their place. ``make pnr`` reports the synthesized count of each block and fails
+a block above 40,000 cells.
 
 The logic in the unit tops (``wp_router``, ``wp_ni_init``, ``wp_ni_targ``,
 ``wp_node``, ``wp_mesh`` and ``wp_noc``) holds wiring, tie-offs and a few

@@ -3,7 +3,10 @@
 module wp_ni_rob_slots
   import wp_pkg::*;
   import wp_ni_init_pkg::*;
-(
+#(
+    // Slots held, below NUM_SLOTS only for a reduced layout block
+    parameter int unsigned SLOTS = NUM_SLOTS
+) (
     input logic clk_noc,
     input logic rst_noc_n,
     input logic flush,
@@ -53,17 +56,17 @@ module wp_ni_rob_slots
     output logic drain_busy
 );
 
-  logic [NUM_SLOTS-1:0] free_q;
-  logic [NUM_SLOTS-1:0] filled_q;
-  logic [NUM_SLOTS-1:0] local_q;
-  logic [NUM_SLOTS-1:0] in_flight_q;
-  logic [NUM_SLOTS-1:0] orphan_q;
-  logic [NUM_SLOTS-1:0] drain_q;
-  logic [NUM_SLOTS-1:0] first_q;
-  logic [1:0] local_resp_q[NUM_SLOTS];
-  rd_idx_t owner_q[NUM_SLOTS];
-  slot_desc_t desc_q[NUM_SLOTS];
-  logic [CODES_W-1:0] codes_q[NUM_SLOTS];
+  logic [SLOTS-1:0] free_q;
+  logic [SLOTS-1:0] filled_q;
+  logic [SLOTS-1:0] local_q;
+  logic [SLOTS-1:0] in_flight_q;
+  logic [SLOTS-1:0] orphan_q;
+  logic [SLOTS-1:0] drain_q;
+  logic [SLOTS-1:0] first_q;
+  logic [1:0] local_resp_q[SLOTS];
+  rd_idx_t owner_q[SLOTS];
+  slot_desc_t desc_q[SLOTS];
+  logic [CODES_W-1:0] codes_q[SLOTS];
 
   // Lowest free slot
   logic [6:0] free_find;
@@ -72,9 +75,9 @@ module wp_ni_rob_slots
   assign alloc_slot  = free_find[SLOT_W-1:0];
 
   // Next state of the in-flight set, also used by the drain mark
-  logic [NUM_SLOTS-1:0] in_flight_set;
-  logic [NUM_SLOTS-1:0] in_flight_clear;
-  logic [NUM_SLOTS-1:0] in_flight_next;
+  logic [SLOTS-1:0] in_flight_set;
+  logic [SLOTS-1:0] in_flight_clear;
+  logic [SLOTS-1:0] in_flight_next;
 
   always_comb begin
     in_flight_set   = '0;

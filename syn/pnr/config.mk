@@ -27,6 +27,7 @@ PNR_TOP_ini_rd_table = wp_ni_rob_rd_table
 PNR_PARAMS_ini_rd_table = $(NODE_TABLE_PARAMS)
 PNR_TOP_ini_rd_chunk = wp_ni_rob_rd_chunk
 PNR_TOP_ini_slots = wp_ni_rob_slots
+PNR_PARAMS_ini_slots = SLOTS 48
 PNR_TOP_ini_wr_table = wp_ni_rob_wr_table
 PNR_PARAMS_ini_wr_table = $(NODE_TABLE_PARAMS)
 PNR_TOP_ini_wbuf = wp_ni_init_wbuf

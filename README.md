@@ -60,7 +60,10 @@ and direct tile connections on the network clock.
 `make pnr` lays the 3x3 mesh out unit by unit, because a router (about
 100,000 cells) and a node (156,000 to 290,000) are past the 40,000 cells that
 one layout run of the flow handles here. Every unit runs at its full size
-(synthesis document, Layout).
+except the slot unit of the reorder buffer (`ini_slots`), which is 44,619 cells
+at its 64 slots and is laid out with 48 (33,220 cells). The 48 slots keep its
+six-bit slot index and the depth of its read multiplexers (synthesis document,
+Layout).
 
 The tools are Verilator 5.040 or newer, slang, Yosys with `read_slang`, eqy
 (for the equivalence rows of the mutant table), SymbiYosys, and Rumur (Debian
