@@ -939,7 +939,72 @@ What was not run
   of the largest blocks.
 * KLayout DRC and LVS of the final GDS. The DRC count is that of the
   detailed router.
-* The gate-level check on any block other than ``router_credit``, and a
-  top-level test on a synthesized netlist.
+* The gate-level check on any block other than ``router_credit``.
+* A top-level test on the netlist of the whole top. ``make gate-top`` puts
+  only the routers at gate level (Top-level test on a netlist below).
 * Timing between blocks. Each block meets its own budgets, and the budgets of
   the ports between units are not checked against each other.
+
+
+Top-level test on a netlist
+---------------------------
+
+``make gate-top`` is meant to run one harness case of the 2x2 minimum build with all four
+routers replaced by their synthesized netlist. The router is synthesized flat
+with the platform settings of ``syn/asap7.mk`` and the router SDC
+(``syn/gate/config.mk``), so the netlist is one module ``wp_router`` that takes
+the place of the RTL router. The nodes, the register block and the top stay
+RTL, with their bound checkers, and the router checker is left out because it
+names signals that synthesis removes. Verilator builds the netlist over the
+ASAP7 cell models of the flow (``asap7sc7p5t_*_RVT``), whose sequential cells
+are user-defined primitives, and verilates it once as a hierarchical block
+(``dv/gate/gate_top.vlt``), which the four routers share. The case is
+``random_traffic`` with its own scoreboard and reference model, at most 8,000
+cycles of traffic (``GATE_TOP_CASE`` and ``GATE_TOP_CYCLES`` select another
+case or length). Every step runs under an address space limit of 8 GB.
+
+The minimum build is used because it is the smallest top that the harness
+runs. It has no clock crossings, bypass or regulators, so a node is smaller
+and the router has a hop limit of one. The routers alone were taken because
+the whole top could not be synthesized on this machine. Its synthesis with
+the same settings (every module kept, as in ``make synth``) was stopped by the
+kernel when the machine ran out of memory, after 12 min 38 s at a peak of
+2.97 GB, while Yosys was still mapping the memories of the coarse pass. The
+block counts of the 6x6 build suggest about a million cells for the 2x2
+minimum top. A flat Verilator build of the four router netlists inside the
+top was stopped the same way after 15 min 33 s at 6.5 GB, before it had
+written any C++, so the router is now verilated once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Figure
+     - Wall-clock time, peak memory
+   * - Router synthesis (``gate-top-synth``)
+     - 79,403 cells (22,480 flops, 1,035 flops with reset, 80 clock gates),
+       14,578 um2
+     - 4 min 50 s, 0.52 GB
+   * - Router netlist verilated (``gate-top-build``)
+     - 206 MB of C++ in 200 files
+     - 16 min 16 s, 2.63 GB
+   * - RTL of the top verilated (``gate-top-build``)
+     - 22.5 MB of C++
+     - 31 s, 0.64 GB
+   * - C++ compile and link (``gate-top-build``)
+     - two fast-path and two slow-path groups per model, compiled with ``-O1``
+       and ``-O0``
+     - not finished, still compiling after 24 min at 2.0 to 2.5 GB per
+       compiler
+   * - ``random_traffic``, seed 1 (``gate-top``)
+     - not run
+     -
+
+The build of the harness had not finished when these results were taken, so
+the case has not been run on the netlist and has no result. The times were
+taken on a machine shared with other jobs at a load average of
+24 to 28 on 8 cores, so they are longer than on an idle machine. The netlist
+case runs with random initial flop values (``+verilator+rand+reset+2``),
+because Verilator has no unknown value. The reset check from unknown values is
+``make gate`` in Icarus.
+

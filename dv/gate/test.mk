@@ -20,3 +20,53 @@ gate:
 	@echo "gate: running from unknown flop values"
 	$(VVP) -n $(GATE_BUILD)/tb_gate_credit | tee $(GATE_BUILD)/run.log
 	@grep -q "^gate: PASS" $(GATE_BUILD)/run.log
+
+# One harness case of the 2x2 minimum build with every router replaced by its synthesized netlist
+GATE_TOP_WORK := $(CURDIR)/build/gate/syn
+GATE_TOP_RESULTS := asap7/wp_router_2x2_min/base
+GATE_TOP_NETLIST := $(GATE_TOP_WORK)/results/$(GATE_TOP_RESULTS)/1_2_yosys.v
+GATE_TOP_BUILD := build/gate/top
+GATE_TOP_CASE ?= random_traffic
+GATE_TOP_CYCLES ?= 8000
+GATE_TOP_MEMORY ?= 8000000000
+GATE_TOP_PARAMS := MESH_X=2 MESH_Y=2 HOP_LIMIT=1 HAS_REGULATORS=0 HAS_CDC=0
+# The RTL of the top without the router, which the netlist replaces, and the bound checkers
+# without the router checker, which names signals that synthesis removes
+GATE_TOP_RTL := $(filter-out rtl/router/wp_router.sv,$(foreach file,$(filter-out -f,$(shell cat $(RTL_F))),\
+  $(if $(filter %.f,$(file)),$(shell cat $(file)),$(file))))
+GATE_TOP_SVA := $(filter-out dv/sva/wp_router_%,$(sort $(wildcard dv/sva/*.sv)))
+GATE_TOP_VFLAGS := $(filter-out --coverage-line --coverage-user,$(VERILATOR_TB_FLAGS)) \
+  -Wno-SPECIFYIGN -Wno-PINNOTFOUND -Wno-TIMESCALEMOD --output-groups $(JOBS) \
+  -MAKEFLAGS OPT_FAST=-O1 --hierarchical dv/gate/gate_top.vlt
+GATE_TOP_LOG := $(GATE_TOP_BUILD)/$(GATE_TOP_CASE).log
+
+.PHONY: gate-top gate-top-synth gate-top-build
+gate-top: gate-top-build
+	@echo "gate-top: running $(GATE_TOP_CASE) for up to $(GATE_TOP_CYCLES) cycles, seed $(SEED)"
+	@prlimit --as=$(GATE_TOP_MEMORY) /usr/bin/time -v $(GATE_TOP_BUILD)/wp_harness --test $(GATE_TOP_CASE) \
+	  --cycles $(GATE_TOP_CYCLES) --seed $(SEED) $(SEED_ARGS) > $(GATE_TOP_LOG) 2>&1; \
+	  echo $$? > $(GATE_TOP_BUILD)/$(GATE_TOP_CASE).result
+	@grep -E '^(random_traffic|MISMATCH|PASS|FAIL|%Error)|Maximum resident|Elapsed' $(GATE_TOP_LOG) | head -n 40
+	@if [ "$$(cat $(GATE_TOP_BUILD)/$(GATE_TOP_CASE).result)" = 0 ] && grep -q "^PASS $(GATE_TOP_CASE)" $(GATE_TOP_LOG); then \
+	  echo "PASS gate_top_$(GATE_TOP_CASE)"; else echo "FAIL gate_top_$(GATE_TOP_CASE)"; exit 1; fi
+
+# Synthesize the router flat with the platform settings of make synth
+gate-top-synth:
+	@test -n "$(FLOW_HOME)" || { echo "gate-top: FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
+	@mkdir -p $(GATE_TOP_WORK)/logs
+	@echo "gate-top: synthesis of the 2x2 minimum build router on ASAP7"
+	TMPDIR=/tmp prlimit --as=$(GATE_TOP_MEMORY) /usr/bin/time -v $(MAKE) -C $(FLOW_HOME) \
+	  DESIGN_CONFIG=$(CURDIR)/syn/gate/config.mk WORK_HOME=$(GATE_TOP_WORK) NUM_CORES=1 synth \
+	  > $(GATE_TOP_WORK)/logs/synth.log 2>&1 || { tail -n 20 $(GATE_TOP_WORK)/logs/synth.log; exit 1; }
+	@grep -E "Chip area for module|cells$$" $(GATE_TOP_WORK)/reports/$(GATE_TOP_RESULTS)/synth_stat.txt | tail -n 2
+
+# Verilate the top with the router netlist over the ASAP7 cell models
+gate-top-build: gate-top-synth
+	@mkdir -p $(GATE_TOP_BUILD)
+	@echo "gate-top: building the harness with the router netlist and the ASAP7 cell models"
+	prlimit --as=$(GATE_TOP_MEMORY) /usr/bin/time -v $(VERILATOR) $(GATE_TOP_VFLAGS) --cc --exe --build \
+	  --top-module wp_noc $(addprefix -G,$(GATE_TOP_PARAMS)) $(GATE_TOP_RTL) $(GATE_TOP_SVA) \
+	  $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_TOP_NETLIST) \
+	  $(foreach param,$(GATE_TOP_PARAMS),-CFLAGS -DWP_$(param)) -CFLAGS -I$(CURDIR)/dv/harness \
+	  --Mdir $(GATE_TOP_BUILD) -o wp_harness $(abspath $(sort $(wildcard dv/harness/*.cpp))) \
+	  > $(GATE_TOP_BUILD)/build.log 2>&1 || { tail -n 30 $(GATE_TOP_BUILD)/build.log; exit 1; }
