@@ -949,8 +949,8 @@ What was not run
 Top-level test on a netlist
 ---------------------------
 
-``make gate-top`` is meant to run one harness case of the 2x2 minimum build with all four
-routers replaced by their synthesized netlist. The router is synthesized flat
+``make gate-top`` is meant to run one harness case of the 2x2 minimum build
+with all four routers replaced by their synthesized netlist. The router is synthesized flat
 with the platform settings of ``syn/asap7.mk`` and the router SDC
 (``syn/gate/config.mk``), so the netlist is one module ``wp_router`` that takes
 the place of the RTL router. The nodes, the register block and the top stay
@@ -963,8 +963,8 @@ are user-defined primitives, and verilates it once as a hierarchical block
 cycles of traffic (``GATE_TOP_CASE`` and ``GATE_TOP_CYCLES`` select another
 case or length). Every step runs under an address space limit of 8 GB.
 
-The minimum build is used because it is the smallest top that the harness
-runs. It has no clock crossings, bypass or regulators, so a node is smaller
+The 2x2 mesh is the smallest that the harness runs. The minimum build is used
+because it has no clock crossings, bypass or regulators, so a node is smaller
 and the router has a hop limit of one. The routers alone were taken because
 the whole top could not be synthesized on this machine. Its synthesis with
 the same settings (every module kept, as in ``make synth``) was stopped by the
