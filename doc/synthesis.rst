@@ -949,8 +949,8 @@ What was not run
 Top-level test on a netlist
 ---------------------------
 
-``make gate-top`` is meant to run one harness case of the 2x2 minimum build
-with all four routers replaced by their synthesized netlist. The router is synthesized flat
+``make gate-top`` runs one harness case of the 2x2 minimum build with all four
+routers replaced by their synthesized netlist. The router is synthesized flat
 with the platform settings of ``syn/asap7.mk`` and the router SDC
 (``syn/gate/config.mk``), so the netlist is one module ``wp_router`` that takes
 the place of the RTL router. The nodes, the register block and the top stay
@@ -992,18 +992,33 @@ written any C++, so the router is now verilated once.
      - 22.5 MB of C++
      - 31 s, 0.64 GB
    * - C++ compile and link (``gate-top-build``)
-     - two fast-path and two slow-path groups per model, compiled with ``-O1``
-       and ``-O0``
-     - not finished, still compiling after 24 min at 2.0 to 2.5 GB per
-       compiler
+     - two fast-path groups (``-O1``) and two slow-path groups (``-O0``) per
+       model, 32 MB executable
+     - about 28 min, 2.7 GB per compiler (45 min 21 s for the whole build)
    * - ``random_traffic``, seed 1 (``gate-top``)
-     - not run
-     -
+     - fails at network cycle 50
+     - 1.3 s
 
-The build of the harness had not finished when these results were taken, so
-the case has not been run on the netlist and has no result. The times were
-taken on a machine shared with other jobs at a load average of
-24 to 28 on 8 cores, so they are longer than on an idle machine. The netlist
+The case fails. At network cycle 50, shortly after the traffic starts, the
+node checker of node 2 reports packets interleaved on ejected VC 2
+(``a_eject_contiguous``) and the run stops. A second run with the assertions
+switched off (``+verilator+noassert``), taken only to see what the
+scoreboard finds, reported read requests with address 0 at the targets of
+nodes 0, 2 and 3 and completed no transaction in 2,038 cycles, so flits lose
+their contents in the netlist routers. The cause has not been analysed. The
+same case passes on the RTL in ``make test`` (test-top), which was not rerun
+for this. One candidate is the zero-delay simulation of
+the clock-gated input buffer entries (``ICGx1_ASAP7_75t_R`` in front of 22,480
+flops), where a gated flop and the flop that drives its data switch in the
+same time step. A fault in the netlist has not been ruled out. The case is
+listed in ``dv/known_failures.txt``.
+
+The run was started directly with the command of ``make gate-top``
+(``build/gate/top/wp_harness --test random_traffic --cycles 8000 --seed 1``
+with the seed arguments), because the target verilates the netlist again
+before every run. The times were taken on a machine shared with other jobs at
+a load average of 24 to 33 on 8 cores, so they are longer than on an idle
+machine. The netlist
 case runs with random initial flop values (``+verilator+rand+reset+2``),
 because Verilator has no unknown value. The reset check from unknown values is
 ``make gate`` in Icarus.
