@@ -1005,13 +1005,22 @@ node checker of node 2 reports packets interleaved on ejected VC 2
 switched off (``+verilator+noassert``), taken only to see what the
 scoreboard finds, reported read requests with address 0 at the targets of
 nodes 0, 2 and 3 and completed no transaction in 2,038 cycles, so flits lose
-their contents in the netlist routers. The cause has not been analysed. The
-same case passes on the RTL in ``make test`` (test-top), which was not rerun
-for this. One candidate is the zero-delay simulation of
-the clock-gated input buffer entries (``ICGx1_ASAP7_75t_R`` in front of 22,480
-flops), where a gated flop and the flop that drives its data switch in the
-same time step. A fault in the netlist has not been ruled out. The case is
-listed in ``dv/known_failures.txt``.
+their contents.
+
+The failure comes from the cell models in Verilator rather than from the
+netlist, as far as a small check shows. In a testbench of three flops on one
+clock (``DFFHQx4_ASAP7_75t_R`` twice and ``DFFASRHQNx1_ASAP7_75t_R``, the flops
+of the router netlist), each fed by the first, Verilator 5.052 gives the second
+and third flop the new value of the first at the same clock edge, where they
+must take the old one. The models clock their primitives through the delayed
+clock and data of ``$setuphold``, which Verilator appears to update only after
+the first flop has changed. A flop behind an ``ICGx1_ASAP7_75t_R`` took the old
+value correctly in a similar check. Flop-to-flop paths of the netlist
+therefore lose a cycle, and no result of the case is valid. The
+remedy is a set of Verilator models for the three sequential cells of the
+netlist that clock directly on ``CLK``, as the flow's own ``dff.v`` does for
+``DFFHQNx1_ASAP7_75t_R``, and a new build of about 45 minutes. Neither was
+done. The case is listed in ``dv/known_failures.txt``.
 
 The run was started directly with the command of ``make gate-top``
 (``build/gate/top/wp_harness --test random_traffic --cycles 8000 --seed 1``
