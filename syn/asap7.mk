@@ -31,11 +31,11 @@ export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(FLOW_HOME)/platforms/asap7/
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 0
 
-# Read every design file once and swap the behavioural RAMs and register array for their ASAP7
-# versions, the macros and the clock-gated entries
+# Read every design file once and swap the behavioural RAMs, register array and link buffer for
+# their ASAP7 versions, the macros, the clock-gated entries and the fixed link drivers
 RTL_LISTS = wp_noc.f router/router.f cdc/cdc.f ni/ni_init.f ni/ni_targ.f regs/regs.f \
   dwc/dwc.f top/top.f
-PLATFORM_MODELS = wp_ram_1r1w.sv wp_ram_1p.sv wp_reg_array.sv
+PLATFORM_MODELS = wp_ram_1r1w.sv wp_ram_1p.sv wp_reg_array.sv wp_link_buf.sv
 RTL_FILES = $(sort $(filter-out -f %.f,$(shell cat $(addprefix $(PROJECT_ROOT)/rtl/,$(RTL_LISTS)))))
 export VERILOG_FILES = \
   $(addprefix $(PROJECT_ROOT)/,$(filter-out $(addprefix %/,$(PLATFORM_MODELS)),$(RTL_FILES))) \

@@ -6,6 +6,14 @@ load_design 1_synth.odb 1_synth.sdc
 # Resets are unbuffered before placement, so recovery and removal wait for layout
 set sta_recovery_removal_checks_enabled 0
 
+# Keep the link drivers of the RTL as they are, one fixed buffer per link bit, so the repair
+# neither resizes nor removes them
+set link_drivers [get_cells -hierarchical -quiet *u_link_driver]
+if {[llength $link_drivers] > 0} {
+  puts "size: [llength $link_drivers] link drivers kept"
+  set_dont_touch $link_drivers
+}
+
 # Repair slew, capacitance and fanout
 puts "size: $::env(DESIGN_NICKNAME) repair without placement or wires"
 repair_design_helper

@@ -1,4 +1,5 @@
 rtl/common/wp_reg_array.sv
+rtl/common/wp_link_buf.sv
 rtl/router/wp_router_prio_arb.sv
 rtl/router/wp_router_input.sv
 rtl/router/wp_router_alloc.sv

@@ -79,7 +79,7 @@ module wp_router
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] alloc_input_grant_q;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] alloc_xbar_select_q;
   flit_t [NUM_PORTS-1:0] input_xbar_flit_trav;
-  link_t [NUM_DIRS-1:0] link_bypass_flit;
+  link_t [NUM_PORTS-1:0] link_write_flit;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_input
     logic input_pass_q;
@@ -92,18 +92,30 @@ module wp_router
     if (port < NUM_DIRS) begin : gen_mesh
       assign input_pass_q = bypass_input_pass_q[port];
       assign input_land_q = bypass_input_land_q[port];
-      assign input_vc_q = bypass_expect_vc_q[port];
+      assign input_vc_q   = bypass_expect_vc_q[port];
       assign input_head_q = bypass_expect_head_q[port];
       assign input_tail_q = bypass_expect_tail_q[port];
       assign input_plan_q = bypass_input_plan_q[port];
-      assign link_bypass_flit[port] = link_rtr_flit[port];
     end else begin : gen_local
       assign input_pass_q = 1'b0;
       assign input_land_q = 1'b0;
-      assign input_vc_q = '0;
+      assign input_vc_q   = '0;
       assign input_head_q = 1'b0;
       assign input_tail_q = 1'b0;
       assign input_plan_q = '0;
+    end
+
+    // Buffer the write fan-out of a mesh link, so the link wire sees only this buffer and the
+    // bypass multiplexer of the opposite output
+    if (HOP_LIMIT > 1 && port < NUM_DIRS) begin : gen_write_buf
+      wp_link_buf #(
+          .WIDTH($bits(link_t))
+      ) u_write_buf (
+          .data         (link_rtr_flit[port]),
+          .data_buffered(link_write_flit[port])
+      );
+    end else begin : gen_write_direct
+      assign link_write_flit[port] = link_rtr_flit[port];
     end
 
     for (genvar vc = 0; vc < NUM_VCS; vc++) begin : gen_vc
@@ -120,7 +132,7 @@ module wp_router
         .rst_noc_n              (rst_noc_n),
         .router_x               (router_x),
         .router_y               (router_y),
-        .link_input_flit        (link_rtr_flit[port]),
+        .link_input_flit        (link_write_flit[port]),
         .bypass_input_pass_q    (input_pass_q),
         .bypass_input_land_q    (input_land_q),
         .bypass_input_vc_q      (input_vc_q),
@@ -153,7 +165,7 @@ module wp_router
       .setup_alloc_eligible_setup(setup_alloc_eligible_setup),
       .setup_alloc_vc_ok         (setup_alloc_vc_ok),
       .bypass_alloc_hint_q       (bypass_alloc_hint_q),
-      .link_alloc_flit           (link_rtr_flit),
+      .link_alloc_flit           (link_write_flit),
       .bypass_alloc_pass_q       (bypass_input_pass_q),
       .setup_alloc_grant_q       (alloc_input_grant_q),
       .alloc_input_own_setup     (alloc_input_own_setup),
@@ -202,7 +214,7 @@ module wp_router
         .router_y                    (router_y),
         .link_rtr_ssr                (link_rtr_ssr),
         .link_rtr_hint               (link_rtr_hint),
-        .link_bypass_flit            (link_bypass_flit),
+        .link_bypass_flit            (link_write_flit[NUM_DIRS-1:0]),
         .alloc_bypass_ssr_setup      (alloc_bypass_ssr_setup),
         .input_bypass_valid_setup    (input_bypass_valid_setup[NUM_DIRS-1:0]),
         .credit_bypass_avail_setup   (credit_alloc_avail_setup[NUM_DIRS-1:0]),
@@ -267,8 +279,7 @@ module wp_router
         alloc_bypass_hint_setup,
         alloc_output_straight_q,
         setup_bypass_aged_wait_setup,
-        input_bypass_valid_setup,
-        link_bypass_flit
+        input_bypass_valid_setup
     };
   end
 
@@ -303,7 +314,7 @@ module wp_router
   ) u_xbar (
       .input_xbar_flit_trav(input_xbar_flit_trav),
       .alloc_xbar_select_q (alloc_xbar_select_q),
-      .link_rtr_flit       (link_bypass_flit),
+      .link_rtr_flit       (link_rtr_flit[NUM_DIRS-1:0]),
       .bypass_xbar_select_q(bypass_xbar_select_q),
       .rtr_link_flit       (rtr_link_flit)
   );

@@ -1,4 +1,4 @@
-// Router crossbar
+// Router crossbar and link drivers
 
 module wp_router_xbar
   import wp_pkg::*;
@@ -13,6 +13,7 @@ module wp_router_xbar
 );
 
   link_t [NUM_PORTS-1:0] switch_flit;
+  link_t [ NUM_DIRS-1:0] drive_flit;
 
   // Select one input per output with an AND-OR tree over the paths XY routing can take
   always_comb begin
@@ -31,18 +32,30 @@ module wp_router_xbar
   if (HOP_LIMIT > 1) begin : gen_bypass_mux
     // Pass the opposite input link straight through where bypass was registered
     always_comb begin
-      rtr_link_flit = switch_flit;
       for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
-        if (bypass_xbar_select_q[dir]) begin
-          rtr_link_flit[dir] = link_rtr_flit[(dir+2)%NUM_DIRS];
-        end
+        drive_flit[dir] = bypass_xbar_select_q[dir] ? link_rtr_flit[(dir+2)%NUM_DIRS] :
+            switch_flit[dir];
       end
     end
   end else begin : gen_no_bypass_mux
     logic bypass_unused;
 
-    assign rtr_link_flit = switch_flit;
+    assign drive_flit = switch_flit[NUM_DIRS-1:0];
     assign bypass_unused = ^{link_rtr_flit, bypass_xbar_select_q};
   end
+
+  // Drive each mesh link from its own buffer. The bypass multiplexer feeds nothing else, so a
+  // passing flit sees one gate and the buffer between the two links.
+  for (genvar dir = 0; dir < NUM_DIRS; dir++) begin : gen_link
+    wp_link_buf #(
+        .WIDTH($bits(link_t))
+    ) u_link_buf (
+        .data         (drive_flit[dir]),
+        .data_buffered(rtr_link_flit[dir])
+    );
+  end
+
+  // Leave the short node link unbuffered
+  assign rtr_link_flit[PORT_LOCAL] = switch_flit[PORT_LOCAL];
 
 endmodule
