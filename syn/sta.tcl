@@ -29,5 +29,39 @@ if {[llength $gate_enables] > 0} {
   report_checks -path_delay min -to $gate_enables -format end -digits 0
 }
 
+# Report the worst path of each group of router link ports, which the endpoint list above can
+# leave out
+proc report_link_group {name args} {
+  set paths [find_timing_paths {*}$args -path_delay max -group_path_count 1]
+  if {[llength $paths] == 0} {
+    puts [format "sta: link %-28s no path" $name]
+    return
+  }
+  set path [lindex $paths 0]
+  puts [format "sta: link %-28s slack %5.0f ps  %s -> %s" $name [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+
+if {[llength [get_clocks -quiet link_flit_*]] > 0} {
+  puts "sta: $::env(DESIGN_NICKNAME) link paths"
+  set link_width [expr [llength [get_ports link_rtr_flit*]] / 5]
+  set mesh_flit_out {}
+  for {set index 0} {$index < 4 * $link_width} {incr index} {
+    lappend mesh_flit_out [get_ports "rtr_link_flit\[$index\]"]
+  }
+  report_link_group "flit launch" -from [all_registers -clock_pins] -to $mesh_flit_out
+  foreach clock [get_clocks link_flit_*] {
+    set distance [string range [get_name $clock] end end]
+    report_link_group "flit feedthrough, distance $distance" -from $clock -to $mesh_flit_out
+    report_link_group "flit capture, distance $distance" -from $clock -to [all_registers -data_pins]
+  }
+  report_link_group "setup request output" -to [get_ports rtr_link_ssr*]
+  report_link_group "setup request input" -from [get_ports link_rtr_ssr*]
+  report_link_group "hint output" -to [get_ports rtr_link_hint*]
+  report_link_group "hint input" -from [get_ports link_rtr_hint*]
+  report_link_group "credit and token input" -from [get_ports {link_rtr_credit* link_rtr_token*}]
+  report_link_group "credit and token output" -to [get_ports {rtr_link_credit* rtr_link_token*}]
+}
+
 puts "sta: $::env(DESIGN_NICKNAME) worst setup slack"
 report_worst_slack -max -digits 0
