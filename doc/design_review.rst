@@ -558,8 +558,10 @@ need the new RTL name the step of that section (RTL changes) that adds them.
        the flit (736 to 1,639 ps), a 170 ps flit feedthrough, and a return
        budget of 17 percent. Paths over two links are signed off only against
        these constraints.
-     - Not run yet. Step 2 puts the constraints into the router SDC and runs
-       ``make synth-router`` and ``make synth-bypass`` against them.
+     - The router SDC carries these budgets since step 2. ``make
+       synth-router`` reports the worst path of every link port group against
+       them, and ``make synth-bypass`` the paths over three and four links
+       (Router design, Timing).
    * - N3
      - At a merge where a west VC and a local VC of equal class and urgency
        are eligible in every cycle, the wait class lets them alternate

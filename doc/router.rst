@@ -672,8 +672,9 @@ its two ends separately.
 Pipeline for the network clock
 ------------------------------
 
-This section is the planned pipeline for 2,222 ps at the ASAP7 slow corner. It
-has not been built, and the RTL still works as the sections above describe.
+This section is the planned pipeline for 2,222 ps at the ASAP7 slow corner.
+Only its link drivers and the router constraints (step 2 of RTL changes) are
+built, and the rest of the RTL still works as the sections above describe.
 The plan keeps two cycles per stop and every rule of allocation, bypass,
 credits, landing slots and aging that verification checks now. What changes is
 the register that each decision leaves from. Setup requests leave from a
@@ -981,8 +982,9 @@ time tier favoured the older packet. The hotspot share is measured at the
 priority register step. If it falls, the wait tier takes a coarse age carried
 in the head flit instead, a 3-bit log2 of the cycles since injection.
 
-**Cells.** The router now synthesizes to 100,647 cells. Logic is counted at
-four cells per multiplexed bit, the ratio of the input units.
+**Cells.** The router synthesized to 100,647 cells before the link drivers
+(``make synth-router``). Logic is counted at four cells per multiplexed bit,
+the ratio of the input units, and the link buffers row is measured.
 
 =============================================================================== ======
 Change                                                                          Cells
@@ -992,10 +994,10 @@ Injection time out of the buffer entries, held registers and multiplexers       
 Fill and read copies of the allocator                                           -300
 ``front_q`` and ``next_q`` (19 bits each), ``prio_q`` (6 bits), 880 flops       +4,400
 ``ssr_q``, front bits, ``won_q`` and select copies                              +300
-Link buffers, 261 bits per mesh output                                          +1,040
+Link buffers, 261 bits per mesh output and per mesh input (measured)            +2,088
 =============================================================================== ======
 
-The router comes to about 96,100 cells. A circular input buffer read through a
+The router comes to about 97,150 cells. A circular input buffer read through a
 one-hot pointer would save about 10,000 more for about 60 ps on the traversal.
 
 RTL changes
@@ -1043,12 +1045,23 @@ With a hop limit above one, no path from a port input runs through allocation.
 Allocation is a flop-to-flop path from the buffer state, the credit counters,
 the output VC state and the candidate register to the candidate register. The
 setup path starts at the candidate register and the returns, which arrive by
-15 percent of the cycle, and runs through qualification to the setup request,
+17 percent of the cycle, and runs through qualification to the setup request,
 which leaves by 25 percent. It then crosses up to ``HOP_LIMIT`` links of
 setup-request wire, the distance ranking of the downstream routers and their
 decision registers. The plan of a landing or passing head is computed beside
 the ranking. Hints leave the candidate register. The router constraints carry
-these budgets.
+these budgets, with the arrivals by distance of the pipeline plan (Timing
+above), as the synthesis document (Constraints) lists them.
+
+Every mesh output is driven through ``wp_link_buf``, which is a plain
+connection in simulation and one ``BUFx12f_ASAP7_75t_R`` per bit in synthesis.
+The bypass multiplexer of the output sits in the crossbar in front of this
+buffer and drives nothing else. A second ``wp_link_buf`` on every mesh input
+takes the write fan-out of the link (input unit, fill copy of the allocator and
+bypass control), so the link wire sees only that buffer and the bypass
+multiplexer of the opposite output. The minimum build has no bypass and keeps
+only the output buffers. The local port connects to the node without a
+buffer.
 
 Allocation is arranged so that little logic follows the input picks:
 
@@ -1088,6 +1101,10 @@ cost 57 ps as synthesized and 76 ps after sizing, on the same worst path.
      - Cells
      - Worst path
      - Slack, synthesized and sized
+   * - Link drivers and write buffers of the mesh inputs
+     - 102,735
+     - the same as the row below
+     - -520 ps, not sized
    * - Allocation as arranged above, front condition of the candidate's
        effects, stop for passing heads where an aged head waits
      - 100,647
@@ -1110,26 +1127,37 @@ cost 57 ps as synthesized and 76 ps after sizing, on the same worst path.
 
 The worst endpoints are the rotation keep register and the pointers of the
 output and input arbiters, and the next path is the setup request
-(``rtr_link_ssr``), which leaves qualification at 885 ps against its budget of
-556 ps as synthesized (measured on the router with buffers with enables).
+(``rtr_link_ssr``), which leaves qualification at 910 ps against its budget of
+556 ps as synthesized. A credit or token that arrives at 378 ps reaches the
+same output at 894 ps. With the link drivers the flit launch leaves at 597 ps
+against 555 ps and a passing flit crosses the router in 171 ps against 170 ps,
+with the link load and the slew at the end of the wire. The synthesis document
+(Results) lists every link path group of ``make synth-router``.
 
 The link paths below were measured with ``make synth-bypass`` on the
-synthesized netlist with link wires at a node pitch of 384 um, before the
-injection-time tier and the allocation-only hint rule were added.
+synthesized netlists before and after the link drivers, with link wires at
+the node pitch (346 and 348 um, from the router and compute node areas).
 
 .. list-table::
    :header-rows: 1
 
    * - Path
-     - Slack
+     - Without link drivers
+     - With link drivers
    * - Setup across three links: candidate register, qualification, setup
        request wires, distance ranking, decision register
-     - -372 ps
+     - -467 ps
+     - -474 ps
    * - Setup across four links
-     - -539 ps
+     - -555 ps
+     - -563 ps
    * - Traversal across four links: grant register, crossbar, three bypass
-       multiplexers, buffer write
-     - -657 ps
+       multiplexers and link buffers, write buffer, buffer write
+     - -568 ps
+     - +246 ps
 
-A bypass multiplexer needs 332 ps to drive one link, so the traversal needs
-stronger drivers than the unsized netlist has.
+The link buffer takes the feedthrough of a bypassed router from 330 ps to
+153 ps and the launch from 733 ps to 568 ps, and the write buffer cuts the
+pins at the end of each link from 12.2 fF to 3.3 fF, which takes the wire from
+175 ps to 140 ps. The setup paths fail by the time that qualification takes
+before the setup request leaves (1,538 ps against 556 ps).

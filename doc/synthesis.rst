@@ -281,10 +281,11 @@ A signal that crosses a block boundary gets a maximum output delay at its
 source and a maximum input delay at its sink that add up to one cycle plus a
 wire allowance. The wire allowance is 5 percent of the network cycle
 (111 ps) for a link to a neighbour and 10 percent (222 ps) for a register
-block signal that crosses the die. Setup requests and hints may travel the hop
-limit of links and get four link allowances. Every port also has a minimum
-delay of 20 ps, so a source must hold its output for 20 ps after the edge and a
-sink can rely on that.
+block signal that crosses the die. Hints may travel the hop limit of links and
+get four link allowances. Flits on the mesh links and setup requests arrive
+at a time that depends on the distance they have come, as described below the
+table. Every port also has a minimum delay of 20 ps, so a source must hold its
+output for 20 ps after the edge and a sink can rely on that.
 
 .. list-table::
    :header-rows: 1
@@ -292,15 +293,22 @@ sink can rely on that.
    * - Signals
      - Source must drive by
      - Sink sees it at
-   * - Flits (``rtr_link_flit``, ``node_rtr_flit``)
+   * - Flits on a mesh link (``rtr_link_flit``)
+     - 25% (555 ps)
+     - 736, 1,037, 1,338 or 1,639 ps from distance 1, 2, 3 or 4
+   * - Flits between router and node (``node_rtr_flit``, the router's local
+       port)
      - 30% (667 ps)
      - 35% (778 ps)
-   * - Credits and landing tokens
+   * - Credits and landing tokens toward a router
+     - 10% (222 ps)
+     - 17% (378 ps)
+   * - Credits toward a node
      - 10% (222 ps)
      - 15% (333 ps)
    * - Setup requests (``rtr_link_ssr``)
      - 25% (556 ps)
-     - 45% (1,000 ps)
+     - 488, 716, 944 or 1,172 ps from distance 1, 2, 3 or 4
    * - Latency hints
      - 15% (333 ps)
      - 35% (778 ps)
@@ -323,12 +331,28 @@ sink can rely on that.
      - 60%
      - 60%
 
+The arrivals by distance are the estimates of the Router design page
+(Timing) plus 50 ps. A flit leaves its launch router at about 505 ps, and each
+link adds 181 ps of wire and each router it passes 120 ps. A setup request
+leaves its register at about 260 ps, and each link adds 178 ps of wire and
+each repeater 50 ps. These inputs therefore do not add up with the output
+budgets of the same ports. The output budget of the setup requests stays at
+25 percent while qualification still drives them, and the paths over more
+than one link are checked as a whole by ``make synth-bypass`` below. The
+router SDC gives each distance of a mesh flit input its own virtual clock, so
+that the capture of a flit from each distance is timed on its own. It loads
+each mesh flit output with 74 fF, one node pitch of M6 wire and the pins of
+the next router, and gives each mesh flit input the slew at the far end of
+that wire (398 ps).
+
 A flit that bypasses a router enters on one link and leaves on another in the
-same cycle. The router SDC gives this path a feedthrough budget of 10 percent
-of the cycle (222 ps) with ``set_max_delay`` between the flit ports, in place
-of the two link budgets, which leave no time for it. The node number and the
-router coordinates are tied off at the top level and are constrained as
-arriving at the clock edge.
+same cycle. The router SDC gives this path a feedthrough budget of 170 ps
+(the 120 ps estimate plus the 50 ps margin) with ``set_max_delay`` from the
+virtual clocks of distances 1 to 3 to the mesh flit outputs, in place of the
+two link budgets, which leave no time for it. A flit from distance 4 has
+reached the hop limit and always stops, so its paths to the mesh flit outputs
+are false paths. The node number and the router coordinates are tied off at
+the top level and are constrained as arriving at the clock edge.
 
 Results
 -------
@@ -356,12 +380,12 @@ macros. Before the move a compute or host node had 387,654 cells, an HBM node
      - Measured by
    * - Router
      - 36
-     - 100,647
-     - 16,871
-     - -520, -358
-     - -520, -358
+     - 102,735
+     - 17,419
+     - -520, not sized
+     - -520, not sized
      -
-     - ``synth-router``, ``size-router``
+     - ``synth-router``
    * - Compute node
      - 24
      - 289,414
@@ -406,7 +430,10 @@ macros. Before the move a compute or host node had 387,654 cells, an HBM node
 The router row is the router with the multi-hop bypass at a hop limit of four,
 its coordinates as inputs, allocation one cycle ahead of setup, the
 injection-time tier of local allocation, the pair-ordered allocation of the
-Router design page (Timing) and clock-gated input buffers. The gates take an
+Router design page (Timing), clock-gated input buffers and the link drivers.
+It was not sized after the link drivers were added, and before them it had
+100,647 cells, 16,871 um2 and -520 ps (-358 ps sized) on the same path. The
+gates take an
 input unit from 24,051 cells to 13,612 (four arrays of 1,165 cells, 1,160 of
 them flops, and 8,952 cells of multiplexers and control) with the same 4,640
 flops. Measured on the allocation before it was pair-ordered, they took the
@@ -415,8 +442,10 @@ router from 153,532 cells and 21,551 um2 to 101,799 cells and 17,094 um2.
 The worst path starts at the grant register, goes through the candidate check,
 the offered flit, the pair order and both arbitration stages of allocation, and
 ends at the rotation keep register. The clock gates are not on it. Every clock
-gate enable meets its setup check by 1,191 ps at the slow corner, with ideal
-clocks. ``make synth-router`` reports these checks under "clock gate enable
+gate enable meets its setup check by 239 ps at the slow corner, with ideal
+clocks. The worst enable follows the valid and VC bits of a flit from distance
+4, which arrive at 1,639 ps (1,191 ps of slack with the earlier flit budget of
+778 ps). ``make synth-router`` reports these checks under "clock gate enable
 checks", and its worst slack covers them. Before allocation was pair-ordered
 the router missed by 1,578 ps as synthesized and 1,033 ps after sizing, with the
 16-bit time compare of the injection-time tier after the input picks.
@@ -426,6 +455,100 @@ Before the injection-time tier the router had 124,829 cells, 18,274 um2 and
 114,636 cells and -979 ps (-775 ps sized) at its setup-request outputs, and
 -447 ps (-243 ps sized) between flops. The move removed the port paths, and the
 allocation stage, now a full cycle from flops to flops, is the worst path.
+
+The table gives the router's cells per unit with its submodules, from the
+hierarchical report of ``make synth-router`` (``synth_stat.txt``), before and
+after the link drivers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Without link drivers
+     - With link drivers
+   * - Input units of the four mesh ports (``wp_router_input`` with four
+       register arrays each)
+     - 55,070
+     - 55,070
+   * - Input unit of the local port
+     - 14,023
+     - 14,023
+   * - Allocator with its arbiters (``wp_router_alloc``)
+     - 19,729
+     - 19,729
+   * - Crossbar and bypass multiplexers (``wp_router_xbar``)
+     - 4,639
+     - 5,683 (1,044 of them link buffers)
+   * - Write buffers of the mesh inputs (``wp_link_buf``)
+     -
+     - 1,044
+   * - Setup (``wp_router_setup``)
+     - 3,557
+     - 3,557
+   * - Bypass control (``wp_router_bypass``)
+     - 2,746
+     - 2,746
+   * - Credits and landing tokens (``wp_router_credit``)
+     - 882
+     - 882
+   * - Router top level
+     - 1
+     - 1
+   * - Router
+     - 100,647
+     - 102,735
+
+The input units hold about two thirds of the router. Each holds 4,660 cells in
+its register arrays, and the 8,900 to 9,400 cells beside them are the slot
+read selects, the selects of the front and following flit, the write steering
+of every VC and the read multiplexer of the head registers. No cell of the crossbar or of the link wiring could be removed. The
+crossbar selects only the inputs that XY routing can send to each output, and
+every output bit is read by the next router or the node.
+
+``make synth-router`` also reports the worst path of every group of router
+link ports against the router constraints. The table compares the netlist
+with the link drivers to the netlist before them, timed with the same
+constraints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link path (budget)
+     - Without link drivers (ps)
+     - With link drivers (ps)
+   * - Flit launch into 74 fF, grant register to a mesh flit output (leaves by
+       555 ps)
+     - -202
+     - -42
+   * - Flit feedthrough, mesh flit input to output (170 ps)
+     - -164
+     - -1
+   * - Flit capture from distance 4 (arrives at 1,639 ps)
+     - +215
+     - +183
+   * - Setup request output (leaves by 556 ps)
+     - -354
+     - -354
+   * - Credit or token input (arrives at 378 ps) to a setup request output
+     - -338
+     - -338
+   * - Setup request input to a flop (arrives at 488 to 1,172 ps)
+     - +421
+     - +421
+   * - Hint output (leaves by 333 ps)
+     - +3
+     - +3
+   * - Credit and token outputs (leave by 222 ps)
+     - +86
+     - +86
+
+The link buffer takes the feedthrough from 334 ps to 171 ps. It is measured
+with the slew of 398 ps at the end of the link wire on the multiplexer input,
+and the multiplexer and buffer need 1 ps more than the budget. The write
+buffer adds 32 ps to the capture. The setup request output and its path from
+the returns miss by the same amount as before, because qualification still
+drives the request. Both move to flops with the setup register of the
+pipeline plan.
 
 The node rows were measured after the change to the initiator's injection
 described below. The compute node was measured with credits leaving the node
@@ -618,43 +741,69 @@ are therefore a lower bound.
    :header-rows: 1
 
    * - Quantity
-     - Value
-   * - Node pitch (router 18,274 um2, HBM node 55,327 um2)
-     - 384 um
-   * - Link wire delay, load per link bit
-     - 181 ps, 73.6 fF (6.0 fF of it receiver pins)
-   * - Launch (grant register, VC multiplexer, crossbar, bypass multiplexer)
-     - 721 ps
-   * - Feedthrough (bypass multiplexer)
-     - 332 ps
-   * - Capture (slot write)
-     - 437 ps
+     - Without link drivers
+     - With link drivers
+   * - Node pitch (router area, compute node 43,131 um2)
+     - 346.4 um (16,871 um2)
+     - 348.0 um (17,419 um2)
+   * - Link wire delay, load per link bit (receiver pins)
+     - 175 ps, 73.2 fF (12.2 fF)
+     - 140 ps, 64.5 fF (3.3 fF)
+   * - Launch (grant register, VC multiplexer, crossbar, bypass multiplexer,
+       link buffer)
+     - 733 ps
+     - 568 ps
+   * - Feedthrough (bypass multiplexer, link buffer)
+     - 330 ps
+     - 153 ps
+   * - Capture (write buffer, slot write)
+     - 366 ps
+     - 389 ps
    * - Four-link traversal (launch, four wires, three feedthroughs, capture)
-     - 2,879 ps, slack -657 ps
+     - 2,790 ps, slack -568 ps
+     - 1,976 ps, slack +246 ps
    * - Setup launch (candidate register, qualification, setup request output)
-     - 1,364 ps
+     - 1,535 ps
+     - 1,538 ps
    * - Setup path over three links (launch, wire, distance ranking)
-     - 2,594 ps (178 ps of wire per pitch, 695 ps of ranking), slack -372 ps
+     - 2,689 ps, slack -467 ps
+     - 2,696 ps (148 ps of wire per pitch, 716 ps of ranking), slack -474 ps
    * - Setup path over four links
-     - 2,761 ps, slack -539 ps
+     - 2,777 ps, slack -555 ps
+     - 2,785 ps, slack -563 ps
 
-These figures are for the router with allocation one cycle ahead, before the
-injection-time tier and the allocation-only hint rule, on the synthesized
-netlist without sizing. Before allocation moved ahead the traversal missed by
-846 ps and the setup path over three links by 1,682 ps, because local
-allocation took 2,657 ps to the setup request output.
+Both columns were measured on the synthesized netlists without sizing, with
+``syn/bypass.tcl`` of ``make synth-bypass``. The pitch was taken from the
+router area of each netlist and the compute node area of the Results table
+(``make synth-node_compute``), the largest node since the node arrays moved
+into RAM macros, and passed to the script as ``NODE_PITCH``, because the
+compute node was not synthesized again for this run. The write buffer on each
+mesh input leaves 3.3 fF of pins at the end of a link instead of 12.2 fF, which
+shortens the wire. Before the injection-time tier and the allocation-only hint
+rule, with a pitch of 384 um from the HBM node before its buffers moved into
+RAM macros, the traversal missed by 657 ps and the setup path over three links
+by 372 ps. Before allocation moved ahead the traversal missed by 846 ps and the
+setup path over three links by 1,682 ps, because local allocation took
+2,657 ps to the setup request output.
 
-Both paths still fail. The traversal loses most of its time in the small gates
-that drive the links (the bypass multiplexer alone takes 332 ps into 74 fF).
-The setup request leaves qualification at 1,364 ps against its budget of
-556 ps.
+The four-link traversal now meets the cycle with 246 ps of slack on the
+unsized netlist. The 100 ps of clock uncertainty of the pipeline plan and the
+wires inside the routers must still come out of that slack. The setup path
+still fails, because the setup request leaves qualification at 1,538 ps
+against its budget of 556 ps. The setup register of the pipeline plan moves it
+to flops.
 
 
 What was not run
 ----------------
 
 * The whole ``make synth`` run, which also times the bypass paths of a row of
-  routers. Each block was synthesized on its own after the node arrays moved
+  routers.
+* Gate sizing of the router with the link drivers (``make size-router``). A
+  run on the router before them was stopped at iteration 1,050 of 2,000 on a
+  machine at a load of 30, at -356 ps, and its sized figure of -358 ps is from
+  the earlier run. The compute node was not synthesized again for the pitch of
+  ``make synth-bypass``. Each block was synthesized on its own after the node arrays moved
   into RAM macros, and the mesh total is the sum of those runs.
 * Wires inside a block for the figures of this section. Every block figure
   here is taken on the synthesized netlist, before or after sizing, and only
@@ -739,7 +888,7 @@ the unit was not counted.
    * - ``router_xbar``
      - ``wp_router_xbar``
      -
-     - 4,639
+     - 5,683 with 1,044 link buffers
    * - ``ini_rd_table``, ``ini_wr_table``
      - read and write tables of the reorder buffer, with address decode
      -
@@ -851,7 +1000,11 @@ The network clock is 2,222 ps and the tile clock 3,333 ps. The SDC creates the
 clocks that a block has (``clk_noc``, or ``clk`` of the RAM, and at the clock
 crossing ``mgr_clk`` as the tile clock and ``sub_clk`` as the network clock)
 and gives every data port a maximum and a minimum delay. Ports on a block
-boundary of the mesh keep the budgets of the block constraints above. A port
+boundary of the mesh keep the budgets of the block constraints above, except
+the link ports of the router units, which still take the earlier fractions
+(flits by 35 percent, credits and tokens by 15 and setup requests by 45, with
+no distance and no link load) and the earlier feedthrough budget of 10
+percent. A port
 between two units gets half the cycle on each side, and a flop output of the
 neighbouring unit (a name ending in ``_q``) arrives by 5 percent of the cycle.
 Every minimum delay is 20 ps.
@@ -933,3 +1086,6 @@ What was not run
   top-level test on a synthesized netlist.
 * Timing between blocks. Each block meets its own budgets, and the budgets of
   the ports between units are not checked against each other.
+* A layout of ``router_xbar`` with the link drivers. The layout configuration
+  does not mark them dont-touch, and the floorplan step of the flow removes
+  buffers that are not.

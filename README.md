@@ -140,11 +140,11 @@ These work and are tested in `make test`:
 | Hotspot, worst deviation from the configured share | at most 10% | 6.3% (5.7% without escalation) | no regulators | `make test` (test-top) |
 | Slow target, other tenant's worst latency beside it, stall limit 300 | at most its unloaded worst plus 4 x 300 + 256 cycles | 677 cycles (99 alone, bound 1,555) | 674 cycles (76 alone, bound 1,532) | `make test` (test-top) |
 | One VC streaming through a row of routers | 1 flit per cycle | 1.000 | 1.000 | `make test` (test-mesh) |
-| Router, ASAP7 slow corner, 2,222 ps, synthesized and sized without placement | no negative slack | -520 ps synthesized, -358 ps sized, 100,647 cells with clock-gated input buffers | | `make synth-router`, `make size-router` |
-| Four-link traversal with 384 um links, before the injection-time tier | no negative slack | -657 ps | | `make synth-bypass` |
-| Setup path across three links, before the injection-time tier | no negative slack | -372 ps (-539 ps across four) | | `make synth-bypass` |
+| Router, ASAP7 slow corner, 2,222 ps, synthesized and sized without placement | no negative slack | -520 ps synthesized, 102,735 cells with clock-gated input buffers and link drivers (-358 ps sized and 100,647 cells before the link drivers) | | `make synth-router`, `make size-router` |
+| Four-link traversal with 348 um links, synthesized | no negative slack | +246 ps (-568 ps before the link drivers) | | `make synth-bypass` |
+| Setup path across three links, synthesized | no negative slack | -474 ps (-563 ps across four) | | `make synth-bypass` |
 | Nodes, synthesized and sized, worst path of each clock with the RAM macros | no negative slack | network clock +133 ps and tile clock +1,565 ps at compute, host and HBM nodes, +133 ps and +1,594 ps at peripheral nodes. Cells: compute and host 289,414 (387,654 before node storage moved into RAM macros), HBM 156,284 (438,207), peripheral 262,994 (359,460) | | `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph` |
-| Whole 6x6 mesh, sum of the blocks | | 12,995,026 cells (17.8 million before node storage moved into RAM macros) | | `make synth-router`, `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph`, `make synth-regs` |
+| Whole 6x6 mesh, sum of the blocks | | 13,070,194 cells (17.8 million before node storage moved into RAM macros) | | `make synth-router`, `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph`, `make synth-regs` |
 | RTL line and branch coverage of every test of both builds, 6x6 cases included, with the exclusions of `cov/exclusions.tsv` | 90% | 99.6% lines (94.8% without exclusions), 99.6% branch arms (95.0% without), 38 of 38 cover points | | `make coverage` |
 | Per-landing `.ci/run` on 8 cores, clean clone | about 30 minutes | 26 minutes (1,540 s), 257 passed, 0 failed | | `.ci/run` |
 | Per-landing `.ci/run` on 2 cores | under 90 minutes | not measured, estimated at 85 to 115 minutes | | processor time of the parts, below |
@@ -167,9 +167,9 @@ buffer proof (12) and the instrumentation.
 
 Each line is a failing test, a missed target or a feature not built yet.
 
-- The router misses the 450 MHz network clock by 520 ps as synthesized and 358 ps after gate sizing without placement (`make synth-router`). This was the third attempt. Allocation now orders every pair of requests before arbitration and checks its candidates from its own flops, with every grant unchanged, which took the allocation stage from -1,578 ps (-1,033 ps sized) to -463 ps (-282 ps sized). The front condition of a candidate's effects and the stop for passing heads then cost 57 ps (76 ps sized) on the same path. The worst path runs from the grant register through the candidate check, the offered flit, both arbitration stages and the rotation keep logic. The setup-request outputs (885 ps against a 556 ps budget) and the link paths (four-link traversal -657 ps, setup across three links -372 ps, both measured before the injection-time tier with `make synth-bypass`) also miss. The router document (Timing) lists what is left. A new pipeline that sends setup requests from flops and ranks by a registered priority per VC is planned and reviewed (router document, Pipeline for the network clock, and design review, seventh review) but not built, and the two directed cases of that review run on today's router.
+- The router misses the 450 MHz network clock by 520 ps as synthesized and 358 ps after gate sizing without placement (`make synth-router`). This was the third attempt. Allocation now orders every pair of requests before arbitration and checks its candidates from its own flops, with every grant unchanged, which took the allocation stage from -1,578 ps (-1,033 ps sized) to -463 ps (-282 ps sized). The front condition of a candidate's effects and the stop for passing heads then cost 57 ps (76 ps sized) on the same path. The worst path runs from the grant register through the candidate check, the offered flit, both arbitration stages and the rotation keep logic. The setup-request outputs (910 ps against a 556 ps budget), the flit launch (597 ps against 555 ps) and the flit feedthrough (171 ps against 170 ps) also miss (`make synth-router`), as does the setup path across three links (-474 ps with `make synth-bypass`). The link drivers took the four-link traversal from -568 ps to +246 ps (`make synth-bypass`), and the router has not been sized since. The router document (Timing) lists what is left. A new pipeline that sends setup requests from flops and ranks by a registered priority per VC is planned and reviewed (router document, Pipeline for the network clock, and design review, seventh review) but not built, and the two directed cases of that review run on today's router.
 - Uniform random saturation meets its target with little margin, at 0.355 flits per node per cycle for seed 1 (`make test`, test-top). It was 0.347 before node storage moved into RAM wrappers, which changed the timing of both interfaces. The router did not change, and how the interface timing raised the figure has not been analysed. The breakdown that `figure_uniform` prints places the remaining losses in the routers: node injection waits for a router credit in 37% of node cycles, while an interface holds back ejection in 0.4%. The east and west links carry 0.37 to 0.39 flits per cycle against 0.42 on north and south, and in 3 to 4% of their setup cycles they stay idle while an eligible flit for them waits at an input without a candidate (no candidate at all 1.7%, bulk flits kept out by a latency hint 0.8%, a candidate without credit or token 0.8%, a candidate behind an unqualified one 0.4%). Offering nothing behind a candidate without its resource gave 0.345 in a scratch build.
-- The router is 100,647 cells against an estimate of about 60,000. Clock-gating every input buffer entry in synthesis took it from 153,532. Most of the rest is the read multiplexers of the input units and the arbiters.
+- The router is 102,735 cells against an estimate of about 60,000, 2,088 of them link buffers (`make synth-router`). Clock-gating every input buffer entry in synthesis took it from 153,532. Most of the rest is the read multiplexers of the input units and the arbiters.
 - Of the `make pnr` blocks only `router_credit` has been placed and routed, with `make gate` passing on its netlist. The layout of `rob_ram` has not finished, and no other block has been laid out, so the mesh has no layout figures and no tile-clock check after layout has been run (synthesis document, Layout). Block timing of `make synth` is taken on synthesized netlists, sized without placement.
 - The first phase of the target testbench case `fence_age_limit` (300 requests taken at once must not fence at a stall limit of 100) fails at seeds 2, 7 and 9 of seeds 1 to 11 (`make test-ni_targ SEED=2`, listed in `dv/known_failures.txt`), where a request waits 102 cycles at its stream. Seed 7 failed before the response buffers moved to RAM. Seeds 2 and 9 fail since the two class sequencers share one buffer read port, which gives the target one response flit per cycle, the rate of the node's injection, while the testbench accepts up to 0.8 flits per cycle on each class stream. The case leaves the stall limit too little margin over the queueing of its own traffic.
 - Formal (`make formal`): no flit at a full buffer, exactly-once delivery (counted per VC) and the order of a watched packet are proved by k-induction on the 1x4 row and the 2x2 mesh at hop limits 1 and 3, bypass agreement on both at hop limit 3, and the head-of-line bound at hop limit 1. Most rows at hop limit 3 ran on the router before the stop for passing heads at an aged head and the front condition of allocation, and only `buffer_mesh2x2_hop3` and `delivery_mesh2x2_hop3` were rerun after both (formal document, Results). The head-of-line bound at hop limit 3 is not proved, and the claim checks are bounded far short of their depth.
