@@ -342,8 +342,8 @@ than one link are checked as a whole by ``make synth-bypass`` below. The
 router SDC gives each distance of a mesh flit input its own virtual clock, so
 that the capture of a flit from each distance is timed on its own. It loads
 each mesh flit output with 74 fF, one node pitch of M6 wire and the pins of
-the next router, and gives each mesh flit input the slew at the far end of
-that wire (398 ps).
+the next router at the pitch of 384 um that the estimates assume, and gives
+each mesh flit input the slew at the far end of that wire (398 ps).
 
 A flit that bypasses a router enters on one link and leaves on another in the
 same cycle. The router SDC gives this path a feedthrough budget of 170 ps

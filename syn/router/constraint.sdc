@@ -23,8 +23,9 @@ set ssr_link 178
 set ssr_repeat 50
 set arrival_margin 50
 
-# Load each mesh flit output with one node pitch of M6 wire (384 um) and the pins of the next
-# router, and give each mesh flit input the slew at the far end of that wire
+# Load each mesh flit output with one node pitch of M6 wire and the pins of the next router, and
+# give each mesh flit input the slew at the far end of that wire, both at the pitch of 384 um
+# that the estimates assume
 set link_load 74
 set link_slew [expr 2.2 * $flit_link]
 
