@@ -21,6 +21,33 @@ gate:
 	$(VVP) -n $(GATE_BUILD)/tb_gate_credit | tee $(GATE_BUILD)/run.log
 	@grep -q "^gate: PASS" $(GATE_BUILD)/run.log
 
+# Sequential cell models of the netlist harness build, in a flop chain and against the PDK cells
+GATE_CELLS_BUILD := build/gate/cells
+GATE_CELLS_PDK = $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v
+
+.PHONY: gate-cells
+gate-cells:
+	@test -n "$(FLOW_HOME)" || { echo "gate-cells: FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
+	@mkdir -p $(GATE_CELLS_BUILD)
+	@echo "gate-cells: flop chain on the models in Verilator"
+	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+	  --top-module tb_gate_cells_chain dv/gate/asap7_seq_cells.sv dv/gate/tb_gate_cells_chain.sv \
+	  --Mdir $(GATE_CELLS_BUILD)/chain > $(GATE_CELLS_BUILD)/chain_build.log 2>&1 || \
+	  { tail -n 20 $(GATE_CELLS_BUILD)/chain_build.log; exit 1; }
+	$(GATE_CELLS_BUILD)/chain/Vtb_gate_cells_chain | tee $(GATE_CELLS_BUILD)/chain.log
+	@grep -q "^gate-cells: PASS" $(GATE_CELLS_BUILD)/chain.log
+	@echo "gate-cells: the same chain on the PDK cells in Icarus"
+	$(IVERILOG) -g2012 -s tb_gate_cells_chain -o $(GATE_CELLS_BUILD)/chain_pdk \
+	  $(GATE_CELLS_PDK) dv/gate/tb_gate_cells_chain.sv > $(GATE_CELLS_BUILD)/chain_pdk_build.log 2>&1
+	$(VVP) -n $(GATE_CELLS_BUILD)/chain_pdk | tee $(GATE_CELLS_BUILD)/chain_pdk.log
+	@grep -q "^gate-cells: PASS" $(GATE_CELLS_BUILD)/chain_pdk.log
+	@echo "gate-cells: models against the PDK cells in Icarus"
+	sed 's/\(_ASAP7_75t_R\)\b/\1_model/' dv/gate/asap7_seq_cells.sv > $(GATE_CELLS_BUILD)/cells_model.sv
+	$(IVERILOG) -g2012 -s tb_gate_cells_pdk -o $(GATE_CELLS_BUILD)/compare $(GATE_CELLS_PDK) \
+	  $(GATE_CELLS_BUILD)/cells_model.sv dv/gate/tb_gate_cells_pdk.sv > $(GATE_CELLS_BUILD)/compare_build.log 2>&1
+	$(VVP) -n $(GATE_CELLS_BUILD)/compare | tee $(GATE_CELLS_BUILD)/compare.log
+	@grep -q "^gate-cells: PASS" $(GATE_CELLS_BUILD)/compare.log
+
 # One harness case of the 2x2 minimum build with every router replaced by its synthesized netlist
 GATE_TOP_WORK := $(CURDIR)/build/gate/syn
 GATE_TOP_RESULTS := asap7/wp_router_2x2_min/base
@@ -35,6 +62,9 @@ GATE_TOP_PARAMS := MESH_X=2 MESH_Y=2 HOP_LIMIT=1 HAS_REGULATORS=0 HAS_CDC=0
 GATE_TOP_RTL := $(filter-out rtl/router/wp_router.sv,$(foreach file,$(filter-out -f,$(shell cat $(RTL_F))),\
   $(if $(filter %.f,$(file)),$(shell cat $(file)),$(file))))
 GATE_TOP_SVA := $(filter-out dv/sva/wp_router_%,$(sort $(wildcard dv/sva/*.sv)))
+# The combinational cells of the PDK, and flop and clock gate models that clock on their own pin
+GATE_TOP_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(GATE_CELL_DIR)/*RVT*.v)) \
+  dv/gate/asap7_seq_cells.sv
 GATE_TOP_VFLAGS := $(filter-out --coverage-line --coverage-user,$(VERILATOR_TB_FLAGS)) \
   -Wno-SPECIFYIGN -Wno-PINNOTFOUND -Wno-TIMESCALEMOD --output-groups $(JOBS) \
   -MAKEFLAGS OPT_FAST=-O1 --hierarchical dv/gate/gate_top.vlt
@@ -66,7 +96,7 @@ gate-top-build: gate-top-synth
 	@echo "gate-top: building the harness with the router netlist and the ASAP7 cell models"
 	prlimit --as=$(GATE_TOP_MEMORY) /usr/bin/time -v $(VERILATOR) $(GATE_TOP_VFLAGS) --cc --exe --build \
 	  --top-module wp_noc $(addprefix -G,$(GATE_TOP_PARAMS)) $(GATE_TOP_RTL) $(GATE_TOP_SVA) \
-	  $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_TOP_NETLIST) \
+	  $(GATE_TOP_CELLS) $(GATE_TOP_NETLIST) \
 	  $(foreach param,$(GATE_TOP_PARAMS),-CFLAGS -DWP_$(param)) -CFLAGS -I$(CURDIR)/dv/harness \
 	  --Mdir $(GATE_TOP_BUILD) -o wp_harness $(abspath $(sort $(wildcard dv/harness/*.cpp))) \
 	  > $(GATE_TOP_BUILD)/build.log 2>&1 || { tail -n 30 $(GATE_TOP_BUILD)/build.log; exit 1; }
