@@ -956,12 +956,59 @@ with the platform settings of ``syn/asap7.mk`` and the router SDC
 the place of the RTL router. The nodes, the register block and the top stay
 RTL, with their bound checkers, and the router checker is left out because it
 names signals that synthesis removes. Verilator builds the netlist over the
-ASAP7 cell models of the flow (``asap7sc7p5t_*_RVT``), whose sequential cells
-are user-defined primitives, and verilates it once as a hierarchical block
-(``dv/gate/gate_top.vlt``), which the four routers share. The case is
-``random_traffic`` with its own scoreboard and reference model, at most 8,000
-cycles of traffic (``GATE_TOP_CASE`` and ``GATE_TOP_CYCLES`` select another
-case or length). Every step runs under an address space limit of 8 GB.
+combinational ASAP7 cell models of the flow (``asap7sc7p5t_*_RVT``) and
+verilates it once as a hierarchical block (``dv/gate/gate_top.vlt``), which the
+four routers share. The case is ``random_traffic`` with its own scoreboard and
+reference model, at most 8,000 cycles of traffic (``GATE_TOP_CASE`` and
+``GATE_TOP_CYCLES`` select another case or length). Every step runs under an
+address space limit of 8 GB. The netlist case runs with random initial flop
+values (``+verilator+rand+reset+2``), because Verilator has no unknown value.
+The reset check from unknown values is ``make gate`` in Icarus.
+
+The sequential cells of the netlist come from ``dv/gate/asap7_seq_cells.sv``
+instead of the PDK file, which the build leaves out. The PDK models clock their
+user-defined primitives through the delayed clock and data of ``$setuphold``.
+Verilator 5.052 does not delay these signals, so in a chain of PDK flops on one
+clock the second flop takes the new value of the first at the same edge, and
+flop-to-flop paths lose a cycle. The replacement models clock directly on
+``CLK`` with the function of the PDK cell.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cell
+     - Instances per router
+     - Function
+   * - ``DFFHQx4_ASAP7_75t_R``
+     - 22,480
+     - ``Q`` takes ``D`` at the rising edge of ``CLK``
+   * - ``DFFASRHQNx1_ASAP7_75t_R``
+     - 1,035
+     - ``QN`` takes the inverse of ``D`` at the rising edge, goes low while
+       ``SETN`` is low and high while ``RESETN`` alone is low
+   * - ``ICGx1_ASAP7_75t_R``
+     - 80
+     - ``GCLK`` is ``CLK`` and a latch of ``ENA`` or ``SE``, open while ``CLK``
+       is low
+
+In every instance one of ``SETN`` and ``RESETN`` is tied high. The model does
+not cover the release of ``SETN`` while ``RESETN`` is still low, where the PDK
+cell resets, and it reports an error if both are low at a clock edge. A
+netlist with any other sequential cell fails to build, because its module is
+missing.
+
+``make gate-cells`` checks the models in two testbenches. The first drives
+four-flop chains of both flops, with set and reset stages and an asynchronous
+reset pulse, and a flop behind a clock gate whose enable comes from a flop,
+and checks every stage against the history of its inputs (4,783 checks). It
+runs on the models in Verilator and on the PDK cells in Icarus, which honours
+the delayed signals, and passes on both. Run by hand on the PDK cells in
+Verilator, it fails 602 checks. The second runs the PDK cells and the models side by side in Icarus
+for 5,000 cycles of random data, enables and set and reset pulses away from
+the clock edges, and compares the outputs every 10 ps. Every sample matches
+(1,109,889 samples, 1,004 set and reset pulses). In hand runs, a model with
+the output not inverted, the reset value swapped, the latch open on the wrong
+phase, ``SE`` left out or the wrong clock edge failed this comparison.
 
 The 2x2 mesh is the smallest that the harness runs. The minimum build is used
 because it has no clock crossings, bypass or regulators, so a node is smaller
@@ -973,7 +1020,7 @@ kernel when the machine ran out of memory, after 12 min 38 s at a peak of
 block counts of the 6x6 build suggest about a million cells for the 2x2
 minimum top. A flat Verilator build of the four router netlists inside the
 top was stopped the same way after 15 min 33 s at 6.5 GB, before it had
-written any C++, so the router is now verilated once.
+written any C++, so the router is verilated once.
 
 .. list-table::
    :header-rows: 1
@@ -982,53 +1029,34 @@ written any C++, so the router is now verilated once.
      - Figure
      - Wall-clock time, peak memory
    * - Router synthesis (``gate-top-synth``)
-     - 79,403 cells (22,480 flops, 1,035 flops with reset, 80 clock gates),
-       14,578 um2
-     - 4 min 50 s, 0.52 GB
+     - 79,403 cells (22,480 flops, 1,035 flops with set or reset, 80 clock
+       gates), 14,578 um2
+     - 4 min 40 s, 0.52 GB
    * - Router netlist verilated (``gate-top-build``)
-     - 206 MB of C++ in 200 files
-     - 16 min 16 s, 2.63 GB
+     - 39.6 MB of C++ in 47 files
+     - 2 min 12 s, 1.63 GB
    * - RTL of the top verilated (``gate-top-build``)
-     - 22.5 MB of C++
-     - 31 s, 0.64 GB
-   * - C++ compile and link (``gate-top-build``)
+     - 22.5 MB of C++ in 34 files
+     - 20 s, 0.63 GB
+   * - Whole build with C++ compile and link (``gate-top-build``)
      - two fast-path groups (``-O1``) and two slow-path groups (``-O0``) per
-       model, 32 MB executable
-     - about 28 min, 2.7 GB per compiler (45 min 21 s for the whole build)
+       model, 7.8 MB executable
+     - 4 min 27 s, 1.67 GB
    * - ``random_traffic``, seed 1 (``gate-top``)
-     - fails at network cycle 50
-     - 1.3 s
+     - passes, 1,156 transactions in 8,038 cycles of traffic, no scoreboard
+       mismatch
+     - 2.5 s, 17 MB
 
-The case fails. At network cycle 50, shortly after the traffic starts, the
-node checker of node 2 reports packets interleaved on ejected VC 2
-(``a_eject_contiguous``) and the run stops. A second run with the assertions
-switched off (``+verilator+noassert``), taken only to see what the
-scoreboard finds, reported read requests with address 0 at the targets of
-nodes 0, 2 and 3 and completed no transaction in 2,038 cycles, so flits lose
-their contents.
+The case passes with no failed assertion and no scoreboard mismatch. The traffic
+delivered 0.276 flits per node per cycle over 8,430 cycles, with node 1 (the
+HBM node, which has no initiator) at none. Seeds 2 and 3, run with the
+executable of the same build and the seed arguments of ``make gate-top``, also
+pass (1,093 and 1,064 transactions). The netlist is unchanged from the
+run on the PDK sequential models, which failed at network cycle 50, so that
+failure came from the models.
 
-The failure comes from the cell models in Verilator rather than from the
-netlist, as far as a small check shows. In a testbench of three flops on one
-clock (``DFFHQx4_ASAP7_75t_R`` twice and ``DFFASRHQNx1_ASAP7_75t_R``, the flops
-of the router netlist), each fed by the first, Verilator 5.052 gives the second
-and third flop the new value of the first at the same clock edge, where they
-must take the old one. The models clock their primitives through the delayed
-clock and data of ``$setuphold``, which Verilator appears to update only after
-the first flop has changed. A flop behind an ``ICGx1_ASAP7_75t_R`` took the old
-value correctly in a similar check. Flop-to-flop paths of the netlist
-therefore lose a cycle, and no result of the case is valid. The
-remedy is a set of Verilator models for the three sequential cells of the
-netlist that clock directly on ``CLK``, as the flow's own ``dff.v`` does for
-``DFFHQNx1_ASAP7_75t_R``, and a new build of about 45 minutes. Neither was
-done. The case is listed in ``dv/known_failures.txt``.
-
-The run was started directly with the command of ``make gate-top``
-(``build/gate/top/wp_harness --test random_traffic --cycles 8000 --seed 1``
-with the seed arguments), because the target verilates the netlist again
-before every run. The times were taken on a machine shared with other jobs at
-a load average of 24 to 33 on 8 cores, so they are longer than on an idle
-machine. The netlist
-case runs with random initial flop values (``+verilator+rand+reset+2``),
-because Verilator has no unknown value. The reset check from unknown values is
-``make gate`` in Icarus.
+The C++ of the netlist is a fifth of its size over the PDK sequential models
+(206 MB in 200 files), and the whole build took 4 min 27 s against 45 min 21 s.
+The times were taken on a machine shared with other jobs at a load average of
+11 to 15 on 8 cores.
 
