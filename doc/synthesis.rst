@@ -1059,6 +1059,38 @@ cores), so it is longer than on an idle machine.
      - 0, 0
      - 5.2 min, 1.5 GB
      - ``pnr-router_credit``
+   * - ``node_inject``
+     - 1,935, 3,081
+     - 361.6, 66.3%
+     - -238.5, -113.6
+     - +22.7, +18.9
+     - 0, 0
+     - 13.0 min, 1.9 GB
+     - ``pnr-node_inject``
+   * - ``tgt_issue``
+     - 1,097, 1,881
+     - 230.4, 78.9%
+     - -276.5, -134.0
+     - 0.0, 0.0
+     - 0, 0
+     - 8.7 min, 1.6 GB
+     - ``pnr-tgt_issue``
+   * - ``tgt_wgen``
+     - 2,515, 3,321
+     - 405.5, 60.1%
+     - -115.9, -56.6
+     - +23.5, +20.5
+     - 0, 0
+     - 9.1 min, 2.8 GB
+     - ``pnr-tgt_wgen``
+   * - ``ini_rd_chunk``
+     - 11,659, 12,444 (4 macros)
+     - 2,081.4, 53.0%
+     - -278.0, -134.4
+     - +21.1, -7.3
+     - 0, 0
+     - 27.5 min, 4.2 GB
+     - ``pnr-ini_rd_chunk``
 
 The hold slack of zero in ``router_credit`` is the path from
 ``alloc_input_grant_q`` to ``rtr_link_credit``, a wire through the unit whose
@@ -1066,7 +1098,29 @@ minimum input and output delays cancel. ``make gate`` passes on the routed
 credit unit. Every output is unknown before the reset and known in the last
 reset cycle and in the ten cycles after it.
 
-Only the blocks in the table were laid out. The second layout of
+The four node units after ``router_credit`` route completely and without DRC
+violations, but each misses setup on a path from an input port to an output
+port: ``init_node_req_valid`` to ``node_targ_rsp_ready`` in ``node_inject``,
+``slot_valid`` to ``wr_alloc_info`` in ``tgt_issue``, ``tile_ni_w_ready`` to
+``wgen_release_valid`` in ``tgt_wgen`` and ``halt`` to ``link_valid`` in
+``ini_rd_chunk``. Each of these ports takes half the cycle on either side of
+the unit boundary, so a path that runs through the unit from one port to
+another has no time for its own logic. The same paths meet timing in the
+synthesis of the whole node (``make synth-node_hbm``, +133 ps), so the budgets
+of the ports between units, not the RTL, are at fault. They need a split of
+the cycle per port that follows where each path spends its time in the node,
+measured on the node netlist. In ``ini_rd_chunk`` the write address of one
+register file macro also misses hold by 7.3 ps at the BC corner.
+
+Three more blocks of the same run have no result. The detailed route of
+``tgt_rdata`` at its full size (four ``fakeregfile_128x64`` macros) was stopped
+by the kernel when the shared machine ran out of memory, after global route
+had left it at -487 ps on the same kind of path (``rd_buf`` to ``rd_codes``).
+The pin placement of ``tgt_inject`` failed at 50 percent utilization because
+its 6,136 pins need a die perimeter of 295 um (``PPL-0024``), and the block now
+starts at 20 percent, which has not been run.
+
+The second layout of
 ``router_setup``, at 15 percent, was stopped in global placement to give the
 machine to ``rob_ram`` and has no result. The first layout of ``rob_ram``, at
 a core utilization of 40 percent, stopped in the detailed placement of clock
@@ -1087,7 +1141,8 @@ What was not run
 ~~~~~~~~~~~~~~~~
 
 * Every block missing from the results table. ``make pnr`` has not been run
-  over the whole list, so the mesh has no layout figures yet.
+  over the whole list, so the mesh has no layout figures yet. The last run
+  took 12 of the 29 blocks in turn, on a machine shared with other jobs.
 * A layout at the 40,000-cell size. No run has shown the memory and run time
   of the largest blocks.
 * KLayout DRC and LVS of the final GDS. The DRC count is that of the

@@ -81,6 +81,7 @@ PNR_UTILIZATION_router_setup = 15
 PNR_UTILIZATION_router_xbar = 15
 PNR_UTILIZATION_ini_stat = 20
 PNR_UTILIZATION_rob_ram = 25
+PNR_UTILIZATION_tgt_inject = 20
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_BLOCK)),50)
 
 # Place pins one track apart, twice as dense as the default
