@@ -983,6 +983,34 @@ time tier favoured the older packet. The hotspot share is measured at the
 priority register step. If it falls, the wait tier takes a coarse age carried
 in the head flit instead, a 3-bit log2 of the cycles since injection.
 
+**First builds of steps 3 and 5.** Both steps were built and measured apart,
+each on the router with the injection-time tier, and neither is in the RTL,
+because each misses targets that the router meets now (6x6 harness, seed 1):
+
+============================ ========= ========== ========= ==================
+Build                        Uniform   Hotspot    Isolation Allocation, sized
+============================ ========= ========== ========= ==================
+Router as built              0.355     6.3%       9 cycles  -358 ps
+Priority register (step 3)   0.341     49.4%      10 cycles -76 ps
+Setup from flops (step 5)    0.342     not run    not run   -521 ps
+============================ ========= ========== ========= ==================
+
+The priority register took the router to 81,340 cells and moved the worst
+path to the setup-request output. An age since injection formed at the
+router in place of the wait class (a 5-bit code saturating at 512 cycles, and
+a 6-bit code over the whole injection time) left the hotspot share at 50.4%
+and 52.4%, so the shortfall of the initiators beside the HBM port is not the
+local reach of the wait class alone, and its cause is not known. Setup from
+flops needed the fallback of the saturation paragraph above, and a due token
+that does not come falls back to one hop on a credit, because with the base
+rules one VC streamed only 0.428 flits per cycle (``chain_stream``). Its
+setup-request output then left at 683 ps against 556 ps, and the case
+``mesh_pass_two_stream_starve`` failed at hop limits 4 and 3. In both builds
+the east and west links stood idle with a candidate that had no credit or
+token in 11 to 14% of their setup cycles, against 0.8% in the router as
+built. The same symptom in two unrelated changes points to a common cause
+outside the key and the grant check, which has not been found.
+
 **Cells.** The router synthesized to 100,647 cells before the link drivers
 (``make synth-router``). Logic is counted at four cells per multiplexed bit,
 the ratio of the input units, and the link buffers row is measured.
