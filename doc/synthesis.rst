@@ -1266,6 +1266,10 @@ pass (1,093 and 1,064 transactions). The netlist is unchanged from the
 run on the PDK sequential models, which failed at network cycle 50, so that
 failure came from the models.
 
+These runs used the router before its link drivers (``wp_link_buf``) were
+added. In the minimum build the drivers sit only on the four mesh outputs, and
+the case has not been rerun with them.
+
 The C++ of the netlist is a fifth of its size over the PDK sequential models
 (206 MB in 200 files), and the whole build took 4 min 27 s against 45 min 21 s.
 The times were taken on a machine shared with other jobs at a load average of
