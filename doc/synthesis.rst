@@ -1091,6 +1091,14 @@ cores), so it is longer than on an idle machine.
      - 0, 0
      - 27.5 min, 4.2 GB
      - ``pnr-ini_rd_chunk``
+   * - ``tgt_wr_table``
+     - 11,248, 13,769
+     - 1,973.9, 58.3%
+     - -600.4, -304.1
+     - +12.5, +15.8
+     - 0, 0
+     - 36.1 min, 4.8 GB
+     - ``pnr-tgt_wr_table``
 
 The hold slack of zero in ``router_credit`` is the path from
 ``alloc_input_grant_q`` to ``rtr_link_credit``, a wire through the unit whose
@@ -1098,12 +1106,12 @@ minimum input and output delays cancel. ``make gate`` passes on the routed
 credit unit. Every output is unknown before the reset and known in the last
 reset cycle and in the ten cycles after it.
 
-The four node units after ``router_credit`` route completely and without DRC
+The five node units after ``router_credit`` route completely and without DRC
 violations, but each misses setup on a path from an input port to an output
 port: ``init_node_req_valid`` to ``node_targ_rsp_ready`` in ``node_inject``,
 ``slot_valid`` to ``wr_alloc_info`` in ``tgt_issue``, ``tile_ni_w_ready`` to
-``wgen_release_valid`` in ``tgt_wgen`` and ``halt`` to ``link_valid`` in
-``ini_rd_chunk``. Each of these ports takes half the cycle on either side of
+``wgen_release_valid`` in ``tgt_wgen``, ``halt`` to ``link_valid`` in
+``ini_rd_chunk`` and ``rsp_id`` to ``rsp_answered`` in ``tgt_wr_table``. Each of these ports takes half the cycle on either side of
 the unit boundary, so a path that runs through the unit from one port to
 another has no time for its own logic. The same paths meet timing in the
 synthesis of the whole node (``make synth-node_hbm``, +133 ps), so the budgets
@@ -1142,7 +1150,8 @@ What was not run
 
 * Every block missing from the results table. ``make pnr`` has not been run
   over the whole list, so the mesh has no layout figures yet. The last run
-  took 12 of the 29 blocks in turn, on a machine shared with other jobs.
+  took 8 of the 29 blocks in turn on a machine shared with other jobs, and it
+  was stopped in the layout of ``rob_ram``.
 * A layout at the 40,000-cell size. No run has shown the memory and run time
   of the largest blocks.
 * KLayout DRC and LVS of the final GDS. The DRC count is that of the
