@@ -151,22 +151,20 @@ These work and are tested in `make test`:
 | Nodes, synthesized and sized, worst path of each clock with the RAM macros | no negative slack | network clock +133 ps and tile clock +1,565 ps at compute, host and HBM nodes, +133 ps and +1,594 ps at peripheral nodes. Cells: compute and host 289,414 (387,654 before node storage moved into RAM macros), HBM 156,284 (438,207), peripheral 262,994 (359,460) | | `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph` |
 | Whole 6x6 mesh, sum of the blocks | | 13,070,194 cells (17.8 million before node storage moved into RAM macros) | | `make synth-router`, `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph`, `make synth-regs` |
 | RTL line and branch coverage of every test of both builds, 6x6 cases included, with the exclusions of `cov/exclusions.tsv` | 90% | 99.6% lines (94.8% without exclusions), 99.6% branch arms (95.0% without), 38 of 38 cover points | | `make coverage` |
-| Per-landing `.ci/run` on 8 cores, clean clone | about 30 minutes | 26 minutes (1,540 s), 257 passed, 0 failed | | `.ci/run` |
-| Per-landing `.ci/run` on 2 cores | under 90 minutes | not measured, estimated at 85 to 115 minutes | | processor time of the parts, below |
+| Per-landing `.ci/run` on 8 cores, clean clone | about 30 minutes | 26 minutes (1,540 s), 257 passed, 0 failed, on the tree before the link drivers and the new mesh cases; not rerun on 8 cores since | | `.ci/run` |
+| Per-landing `.ci/run` on 2 cores | under 90 minutes | 91 minutes (5,437 s) to the end of `make test`, which failed on one mutant row past its time limit, so coverage and `formal-ci` did not run after it (below) | | `.ci/run` under `taskset -c` on two cores |
 
-The CI time on 2 cores is estimated from the processor time of its parts, which
-were measured one at a time with `JOBS=2` on a shared machine at a load of 25
-to 50, so the wall-clock times of those runs are not usable. Coverage
-instrumentation took the router testbench build from 50 to 60 s of processor
-time and its `router_random` case from 1.4 to 2.0 s. The seven unit test runs
-took 409 s together and the 2x2 mesh variant of the minimum build 113 s, all
-instrumented. `buffer_mesh2x2_hop1` passed with 720 s of processor time (1,099 s
-wall-clock time, above the limit of 900 s that it had then, with that limit
-raised for the measurement), and `hol_row1x4_hop1` with 706 s (1,296 s wall-clock time). The rest of the estimate, mostly the four 6x6 builds,
-the 6x6 figure runs, the mutant rows and elaboration, comes from the 8-core run
-before this change, less the separate coverage build (about 54 minutes of
-processor time) and the head-of-line proof on the 2x2 mesh (about 15), plus the
-buffer proof (12) and the instrumentation.
+The CI time on 2 cores was measured with `.ci/run` on a clean clone under
+`taskset -c` on two cores of a shared machine, while other jobs used the other
+six. Lint and elaboration were clean, and `make test` ended after 5,437 s with
+262 passed and one failed: mutant row 18, whose test was the whole 2x2
+top-level list, ran past the mutant time limit of 900 s and is no kill. Its
+test is now the case that catches it (`top_drain_status`). The 6x6 top-level
+cases took 4,400 s as one make job, `figure_aggressor` the longest at 573 s
+against the case limit of 900 s. Coverage and `formal-ci`, which wait for the
+tests on fewer than four cores, did not run. Their last 8-core figures (381 s
+and 244 s for the two proofs) give an estimate, not measured, of about 100
+minutes for the whole run.
 
 ## Known issues
 
@@ -189,5 +187,5 @@ Each line is a failing test, a missed target or a feature not built yet.
 - The cover points of review findings T1 and T2 rest on their unit and top-level cases alone, without a cover property, because the issue order of same-ID requests and the wait of a request at the intake are internal to the target interface's command queues.
 - The flat latch, loop and net check of `make elab` runs on the 2x2 mesh, which holds every module and node kind. On the 6x6 mesh Yosys reads and elaborates the whole design, but the flat check did not finish within 20 minutes.
 - The head-of-line proof on the 2x2 mesh at hop limit 1 (`hol_mesh2x2_hop1`, 936 s in its last proved run, and one later run stopped at 1,500 s without a verdict) left the per-landing CI to save time and runs in `make formal` only. In its place `make formal-ci` proves no flit at a full buffer on the 2x2 mesh (`buffer_mesh2x2_hop1`, proved on the router as it stands with 720 s of processor time), beside the head-of-line proof on the 1x4 row (`hol_row1x4_hop1`, 914 s). Per landing, the head-of-line bound on the 2x2 mesh is therefore checked only in simulation.
-- The per-landing CI time has not been measured on 2 cores. The figure in the measured results is an estimate from the processor time of its parts, and a 2-core run may also meet the wall-clock limits of single cases (900 s for a top-level case, 300 s for a unit or mesh case), which were set on 8 cores. The per-landing proofs stop at the limits of the SymbiYosys file (1,800 s for `buffer_mesh2x2_hop1`, 3,600 s for `hol_row1x4_hop1`), and on a shared machine at a load of 30 to 50 the buffer proof reached its limit while Yosys was still preparing the model. On fewer than four cores they therefore start after the tests, and on more the tests run beside them at a lower priority.
+- The per-landing CI on 2 cores misses its aim of 90 minutes: `make test` alone took 91 minutes (5,437 s, measured results), and coverage and the proofs come after it. The wall-clock limits of single cases (900 s for a top-level case, 300 s for a unit or mesh case) were set on 8 cores; on 2 cores the longest 6x6 case took 573 s. The per-landing proofs stop at the limits of the SymbiYosys file (1,800 s for `buffer_mesh2x2_hop1`, 3,600 s for `hol_row1x4_hop1`), and on a shared machine at a load of 30 to 50 the buffer proof reached its limit while Yosys was still preparing the model. On fewer than four cores they therefore start after the tests, and on more the tests run beside them at a lower priority.
 - At peripheral nodes the width converter keeps at most four reads and four writes outstanding per direction, and a FIXED read wider than 8 bytes waits until no other read is outstanding.
