@@ -405,19 +405,24 @@ begin
   return has_resource(k, r) & vc_ok(k, r, WEST);
 end;
 
+-- Registered candidate that was sent and stands at the front of its VC
+function sent_front(k: sender_t): boolean;
+var c: candidate_t;
+begin
+  c := east_candidate[k];
+  if !c.valid | !c.sent then
+    return false;
+  end;
+  return c.offset = 0 & buffers[k][c.port][c.vc].count != 0;
+end;
+
 -- Effects of this cycle's candidate on the allocation view: it is the front flit of its VC,
 -- finds the registered owner as it needs and sends a request
 function view_applies(k: sender_t): boolean;
 var c: candidate_t;
 begin
   c := east_candidate[k];
-  if !c.valid then
-    return false;
-  end;
-  if !c.sent then
-    return false;
-  end;
-  if c.offset != 0 | buffers[k][c.port][c.vc].count = 0 then
+  if !sent_front(k) then
     return false;
   end;
   if c.head then
@@ -541,13 +546,7 @@ begin
   end;
   r := no_request();
   c := east_candidate[k];
-  if !c.valid then
-    return r;
-  end;
-  if !c.sent then
-    return r;
-  end;
-  if c.offset != 0 | buffers[k][c.port][c.vc].count = 0 then
+  if !sent_front(k) then
     return r;
   end;
   r.valid := true;
