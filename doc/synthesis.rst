@@ -1249,8 +1249,8 @@ written any C++, so the router is verilated once.
      - Figure
      - Wall-clock time, peak memory
    * - Router synthesis (``gate-top-synth``)
-     - 79,403 cells (22,480 flops, 1,035 flops with set or reset, 80 clock
-       gates), 14,578 um2
+     - 80,228 cells (22,480 flops, 1,035 flops with set or reset, 80 clock
+       gates, 1,044 link buffers), 14,824 um2
      - 4 min 40 s, 0.52 GB
    * - Router netlist verilated (``gate-top-build``)
      - 39.6 MB of C++ in 47 files
@@ -1275,9 +1275,11 @@ pass (1,093 and 1,064 transactions). The netlist is unchanged from the
 run on the PDK sequential models, which failed at network cycle 50, so that
 failure came from the models.
 
-These runs used the router before its link drivers (``wp_link_buf``) were
-added. In the minimum build the drivers sit only on the four mesh outputs, and
-the case has not been rerun with them.
+The figures are from the router with its link drivers (``wp_link_buf``),
+which in the minimum build sit only on the four mesh outputs (4 x 261
+buffers). The times and memory of the table are from the first run, on the
+router without them (79,403 cells, 14,578 um2), which passed the same three
+seeds with the same transaction counts.
 
 The C++ of the netlist is a fifth of its size over the PDK sequential models
 (206 MB in 200 files), and the whole build took 4 min 27 s against 45 min 21 s.
