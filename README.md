@@ -145,7 +145,7 @@ These work and are tested in `make test`:
 | Hotspot, worst deviation from the configured share | at most 10% | 6.3% (5.7% without escalation) | no regulators | `make test` (test-top) |
 | Slow target, other tenant's worst latency beside it, stall limit 300 | at most its unloaded worst plus 4 x 300 + 256 cycles | 677 cycles (99 alone, bound 1,555) | 674 cycles (76 alone, bound 1,532) | `make test` (test-top) |
 | One VC streaming through a row of routers | 1 flit per cycle | 1.000 | 1.000 | `make test` (test-mesh) |
-| Router, ASAP7 slow corner, 2,222 ps, synthesized and sized without placement | no negative slack | -520 ps synthesized, 102,735 cells with clock-gated input buffers and link drivers (-358 ps sized and 100,647 cells before the link drivers) | | `make synth-router`, `make size-router` |
+| Router, ASAP7 slow corner, 2,222 ps, synthesized and sized without placement | no negative slack | -520 ps synthesized and -358 ps sized, 102,735 cells with clock-gated input buffers and link drivers | | `make synth-router`, `make size-router` |
 | Four-link traversal with 348 um links, synthesized | no negative slack | +246 ps (-568 ps before the link drivers) | | `make synth-bypass` |
 | Setup path across three links, synthesized | no negative slack | -474 ps (-563 ps across four) | | `make synth-bypass` |
 | Nodes, synthesized and sized, worst path of each clock with the RAM macros | no negative slack | network clock +133 ps and tile clock +1,565 ps at compute, host and HBM nodes, +133 ps and +1,594 ps at peripheral nodes. Cells: compute and host 289,414 (387,654 before node storage moved into RAM macros), HBM 156,284 (438,207), peripheral 262,994 (359,460) | | `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph` |
@@ -170,7 +170,7 @@ minutes for the whole run.
 
 Each line is a failing test, a missed target or a feature not built yet.
 
-- The router misses the 450 MHz network clock by 520 ps as synthesized and 358 ps after gate sizing without placement (`make synth-router`). This was the third attempt. Allocation now orders every pair of requests before arbitration and checks its candidates from its own flops, with every grant unchanged, which took the allocation stage from -1,578 ps (-1,033 ps sized) to -463 ps (-282 ps sized). The front condition of a candidate's effects and the stop for passing heads then cost 57 ps (76 ps sized) on the same path. The worst path runs from the grant register through the candidate check, the offered flit, both arbitration stages and the rotation keep logic. The setup-request outputs (910 ps against a 556 ps budget), the flit launch (597 ps against 555 ps) and the flit feedthrough (171 ps against 170 ps) also miss (`make synth-router`), as does the setup path across three links (-474 ps with `make synth-bypass`). The link drivers took the four-link traversal from -568 ps to +246 ps (`make synth-bypass`), and the router has not been sized since. The router document (Timing) lists what is left. A new pipeline that sends setup requests from flops and ranks by a registered priority per VC is planned and reviewed (router document, Pipeline for the network clock, and design review, seventh review) but not in the RTL. First builds of its priority register and of setup from flops each missed the uniform figure (0.341 and 0.342) and the first also the hotspot share (49.4%), so neither was kept (router document, Pipeline for the network clock, Effects). The two directed cases of that review and the three mesh cases of its setup step run on today's router, and the Murphi bypass model checks the planned pipeline (`make model-bypass`) beside the router as built (`make model-bypass-qualify-at-setup`).
+- The router misses the 450 MHz network clock by 520 ps as synthesized and 358 ps after gate sizing without placement (`make synth-router`). This was the third attempt. Allocation now orders every pair of requests before arbitration and checks its candidates from its own flops, with every grant unchanged, which took the allocation stage from -1,578 ps (-1,033 ps sized) to -463 ps (-282 ps sized). The front condition of a candidate's effects and the stop for passing heads then cost 57 ps (76 ps sized) on the same path. The worst path runs from the grant register through the candidate check, the offered flit, both arbitration stages and the rotation keep logic. After sizing, the setup-request outputs miss by 239 ps on the path from an incoming token and the flit feedthrough by 1 ps, while the flit launch meets its budget by 1 ps (`make size-router`), and the setup path across three links misses by 474 ps as synthesized (`make synth-bypass`). The link drivers took the four-link traversal from -568 ps to +246 ps (`make synth-bypass`, unsized). The router document (Timing) lists what is left. A new pipeline that sends setup requests from flops and ranks by a registered priority per VC is planned and reviewed (router document, Pipeline for the network clock, and design review, seventh review) but not in the RTL. First builds of its priority register and of setup from flops each missed the uniform figure (0.341 and 0.342) and the first also the hotspot share (49.4%), so neither was kept (router document, Pipeline for the network clock, Effects). The two directed cases of that review and the three mesh cases of its setup step run on today's router, and the Murphi bypass model checks the planned pipeline (`make model-bypass`) beside the router as built (`make model-bypass-qualify-at-setup`).
 - Uniform random saturation meets its target with little margin, at 0.355 flits per node per cycle for seed 1 (`make test`, test-top). It was 0.347 before node storage moved into RAM wrappers, which changed the timing of both interfaces. The router did not change, and how the interface timing raised the figure has not been analysed. The breakdown that `figure_uniform` prints places the remaining losses in the routers: node injection waits for a router credit in 37% of node cycles, while an interface holds back ejection in 0.4%. The east and west links carry 0.37 to 0.39 flits per cycle against 0.42 on north and south, and in 3 to 4% of their setup cycles they stay idle while an eligible flit for them waits at an input without a candidate (no candidate at all 1.7%, bulk flits kept out by a latency hint 0.8%, a candidate without credit or token 0.8%, a candidate behind an unqualified one 0.4%). Offering nothing behind a candidate without its resource gave 0.345 in a scratch build.
 - The router is 102,735 cells against an estimate of about 60,000, 2,088 of them link buffers (`make synth-router`). Clock-gating every input buffer entry in synthesis took it from 153,532. Most of the rest is the read multiplexers of the input units and the arbiters.
 - Of the `make pnr` blocks only `router_credit` meets timing after layout, with `make gate` passing on its netlist. `node_inject`, `tgt_issue`, `tgt_wgen`, `ini_rd_chunk` and `tgt_wr_table` route with every net and no DRC violation but miss setup by 116 to 600 ps at the WC corner, each on a path that runs through the unit from one port to another, because the ports between the units of a node take half the cycle on each side. The same paths meet timing in the node synthesis, so the budgets of those ports must follow the node's paths (synthesis document, Layout). `ini_rd_chunk` also misses hold by 7.3 ps at the BC corner on the write address of a register file macro. `tgt_rdata` was stopped for memory in detailed route, `rob_ram` has not finished a layout, `tgt_inject` failed pin placement and now starts at a lower utilization (not run), and the other blocks have not been laid out, so the mesh has no layout figures and no tile-clock check after layout has been run. Block timing of `make synth` is taken on synthesized netlists, sized without placement.
