@@ -146,9 +146,9 @@ First review
      - ``make synth-router`` (the router alone at the slow corner, without
        wires) and ``make synth-bypass`` (four-link traversal and setup paths
        with link wires). ``make pnr`` has no 1x5 row.
-     - not rerun. Last synth-router, router of c872d6d: -520 ps, -358 ps
-       sized. Last synth-bypass, before the injection-time tier: -657 ps
-       traversal, -372 ps setup. No 1x5 layout, a gap.
+     - synth-router on the router with its link drivers: -520 ps, -358 ps
+       sized. synth-bypass on the same router, unsized: +246 ps traversal
+       over four links, -474 ps setup over three. No 1x5 layout, a gap.
    * - R10
      - A router is about 60,000 cells and the 6x6 routers about 2.1 million, too
        many for flat synthesis, and a router block needs about 18 GB to lay
@@ -497,8 +497,8 @@ of the router design and the pipeline rules of the Murphi models document.
      - ``make synth-router``; a simulation observer compared the registered
        front with the allocator's front check over 603,705 candidates of the
        formal simulations without a mismatch (not part of the testbench)
-     - synth-router not rerun, last -520 ps, -358 ps sized, on the router of
-       c872d6d. No testbench check compares the registered front with the
+     - synth-router on the router with its link drivers: -520 ps, -358 ps
+       sized. No testbench check compares the registered front with the
        front check, a gap.
    * - H2
      - A front head that finds its output VC owned by another input still

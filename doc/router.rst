@@ -1137,7 +1137,7 @@ cost 57 ps as synthesized and 76 ps after sizing, on the same worst path.
    * - Link drivers and write buffers of the mesh inputs
      - 102,735
      - the same as the row below
-     - -520 ps, not sized
+     - -520 ps, -358 ps
    * - Allocation as arranged above, front condition of the candidate's
        effects, stop for passing heads where an aged head waits
      - 100,647
@@ -1164,7 +1164,9 @@ output and input arbiters, and the next path is the setup request
 556 ps as synthesized. A credit or token that arrives at 378 ps reaches the
 same output at 894 ps. With the link drivers the flit launch leaves at 597 ps
 against 555 ps and a passing flit crosses the router in 171 ps against 170 ps,
-with the link load and the slew at the end of the wire. The synthesis document
+with the link load and the slew at the end of the wire. After sizing the flit
+launch meets its budget by 1 ps, the feedthrough misses by 1 ps, and the setup
+request misses by 239 ps on the path from an incoming token. The synthesis document
 (Results) lists every link path group of ``make synth-router``.
 
 The link paths below were measured with ``make synth-bypass`` on the

@@ -431,8 +431,8 @@ The router row is the router with the multi-hop bypass at a hop limit of four,
 its coordinates as inputs, allocation one cycle ahead of setup, the
 injection-time tier of local allocation, the pair-ordered allocation of the
 Router design page (Timing), clock-gated input buffers and the link drivers.
-It was not sized after the link drivers were added, and before them it had
-100,647 cells, 16,871 um2 and -520 ps (-358 ps sized) on the same path. The
+Sized with the link drivers, it keeps -358 ps on the same path. Before them it
+had 100,647 cells, 16,871 um2 and the same slack as synthesized and sized. The
 gates take an
 input unit from 24,051 cells to 13,612 (four arrays of 1,165 cells, 1,160 of
 them flops, and 8,952 cells of multiplexers and control) with the same 4,640
@@ -799,10 +799,7 @@ What was not run
 
 * The whole ``make synth`` run, which also times the bypass paths of a row of
   routers.
-* Gate sizing of the router with the link drivers (``make size-router``). A
-  run on the router before them was stopped at iteration 1,050 of 2,000 on a
-  machine at a load of 30, at -356 ps, and its sized figure of -358 ps is from
-  the earlier run. The compute node was not synthesized again for the pitch of
+* The compute node was not synthesized again for the pitch of
   ``make synth-bypass``. Each block was synthesized on its own after the node arrays moved
   into RAM macros, and the mesh total is the sum of those runs.
 * Wires inside a block for the figures of this section. Every block figure
