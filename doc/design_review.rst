@@ -589,6 +589,10 @@ need the new RTL name the step of that section (RTL changes) that adds them.
        synth-router`` reports the worst path of every link port group against
        them, and ``make synth-bypass`` the paths over three and four links
        (Router design, Timing).
+     - misses. Sized (``make synth-router``): setup-request output -239 ps
+       from an incoming token, flit feedthrough -1 ps, flit launch +1 ps.
+       ``make synth-bypass``, unsized: setup over three links -474 ps, over
+       four -563 ps, four-link traversal +246 ps.
    * - N3
      - At a merge where a west VC and a local VC of equal class and urgency
        are eligible in every cycle, the wait class lets them alternate
