@@ -272,25 +272,45 @@ begin
   return v;
 end;
 
--- Output VC owner after this cycle's candidate, as if it were granted. A
--- candidate that is not the front flit of its VC, or that finds the registered
--- owner wrong, cannot qualify and is ignored, because assuming its claim or
--- release can hide the real owner from its body flits for good.
-function forecast_owner(k: sender_t; vc: vc_t): owner_t;
+-- Effects of this cycle's candidate on the allocation view (the front condition): it is the
+-- front flit of its VC, finds the registered owner as it needs and, with setup from flops,
+-- sends a request
+function view_applies(k: sender_t): boolean;
 var c: candidate_t;
-var fits: boolean;
 begin
   c := east_candidate[k];
-  if c.valid & c.vc = vc & c.offset = 0 & buffers[k][c.port][vc].count > 0 then
-    if c.head then
-      fits := owner[k][vc] = OWNER_FREE;
-    else
-      fits := owner[k][vc] = owner_of(c.port);
-    end;
-  else
-    fits := false;
+  if !c.valid | c.offset != 0 | buffers[k][c.port][c.vc].count = 0 then
+    return false;
   end;
-  if fits then
+  if SETUP_FROM_FLOPS & !c.sent then
+    return false;
+  end;
+  if c.head then
+    return owner[k][c.vc] = OWNER_FREE;
+  end;
+  return owner[k][c.vc] = owner_of(c.port);
+end;
+
+-- Resource that the candidate takes in the view. The router as built takes the token where the
+-- plan passes the next router and the token is registered, and a credit otherwise.
+function view_takes_token(k: sender_t): boolean;
+var c: candidate_t;
+begin
+  c := east_candidate[k];
+  if SETUP_FROM_FLOPS then
+    return c.hops_stop > k + 1;
+  end;
+  return c.stop > k + 1 & token[k][c.vc];
+end;
+
+-- Output VC owner after this cycle's candidate, as if it were granted. Only a candidate that
+-- takes effect in the view claims or releases, because assuming the claim or release of any
+-- other candidate can hide the real owner from its body flits for good.
+function forecast_owner(k: sender_t; vc: vc_t): owner_t;
+var c: candidate_t;
+begin
+  c := east_candidate[k];
+  if view_applies(k) & c.vc = vc then
     if c.head & !c.tail then
       return owner_of(c.port);
     end;
@@ -416,28 +436,11 @@ begin
   return c.offset = 0 & buffers[k][c.port][c.vc].count != 0;
 end;
 
--- Effects of this cycle's candidate on the allocation view: it is the front flit of its VC,
--- finds the registered owner as it needs and sends a request
-function view_applies(k: sender_t): boolean;
-var c: candidate_t;
-begin
-  c := east_candidate[k];
-  if !sent_front(k) then
-    return false;
-  end;
-  if c.head then
-    return owner[k][c.vc] = OWNER_FREE;
-  end;
-  return owner[k][c.vc] = owner_of(c.port);
-end;
-
 -- Credit held in the view: the count with this cycle's returns, less the candidate's spend
 function credit_held(k: sender_t; vc: vc_t): boolean;
 begin
-  if view_applies(k) then
-    if east_candidate[k].vc = vc & east_candidate[k].hops_stop = k + 1 then
-      return credit[k][vc] > 1;
-    end;
+  if view_applies(k) & east_candidate[k].vc = vc & !view_takes_token(k) then
+    return credit[k][vc] > 1;
   end;
   return credit[k][vc] > 0;
 end;
@@ -445,10 +448,7 @@ end;
 -- Token taken in the view by this cycle's candidate, so its straight-back return is due
 function token_taken(k: sender_t; vc: vc_t): boolean;
 begin
-  if view_applies(k) then
-    return east_candidate[k].vc = vc & east_candidate[k].hops_stop > k + 1;
-  end;
-  return false;
+  return view_applies(k) & east_candidate[k].vc = vc & view_takes_token(k);
 end;
 
 -- Qualify a winner in allocation and give the planned stop of its request, or k when it sends
@@ -1156,6 +1156,62 @@ begin
   end;
 end;
 
+-- Check that allocation offers every eligible front flit with its credit or token, unless this
+-- cycle's candidate can be granted and takes them. The exception is worked out from the registered
+-- state, apart from the view under check.
+procedure check_view(k: router_t);
+var c: candidate_t;
+var effective: boolean;
+var f: flit_t;
+var head: boolean;
+var suits: boolean;
+var holds: boolean;
+begin
+  if k = ROUTERS - 1 then
+    return;
+  end;
+
+  -- Decide whether the candidate can be granted
+  c := east_candidate[k];
+  effective := false;
+  if c.valid then
+    if c.offset = 0 & buffers[k][c.port][c.vc].count > 0 & (c.sent | !SETUP_FROM_FLOPS) then
+      if c.head then
+        effective := owner[k][c.vc] = OWNER_FREE;
+      else
+        effective := owner[k][c.vc] = owner_of(c.port);
+      end;
+    end;
+  end;
+
+  -- Compare every other eligible front flit routed east with its view
+  for port: port_t do
+    for vc: vc_t do
+      if (port = LOCAL | k > 0) & buffers[k][port][vc].count > 0 then
+        f := buffers[k][port][vc].slot[0];
+        if f.route = ROUTE_EAST & !(c.valid & c.port = port & c.vc = vc & c.offset = 0) then
+          head := f.index = 0;
+          if head then
+            suits := owner[k][vc] = OWNER_FREE;
+          else
+            suits := owner[k][vc] = owner_of(port);
+          end;
+          holds := credit[k][vc] > 0 | (f.stop > k + 1 & token[k][vc]);
+          if suits & holds then
+            if !east_ok(k, port, vc) & !(effective & c.vc = vc & c.head & !c.tail & head) then
+              error "allocation hides an eligible front flit";
+            end;
+            if !credit_held(k, vc) & !(f.stop > k + 1 & token[k][vc] & !token_taken(k, vc))
+               & !(effective & c.vc = vc) then
+              error "allocation shows an eligible front flit without its credit or token";
+            end;
+          end;
+        end;
+      end;
+    end;
+  end;
+end;
+
 -- Register router k's allocation for the next cycle
 procedure allocate(k: router_t; to_east: boolean; port: port_t; vc: vc_t; hops_aged: boolean;
                    age: boolean; wait: wait_choice_t);
@@ -1163,6 +1219,7 @@ var v: view_t;
 var found: boolean;
 var stop: router_t;
 begin
+  check_view(k);
   cover "forecast ignores a candidate behind the front of its VC" front_ignored(k);
   east_choice[k] := no_candidate();
   local_choice[k] := no_candidate();
@@ -1419,6 +1476,13 @@ invariant "landing token is held, reserved or occupied exactly once"
       (token[k - 1][vc] ? 1 : 0) + (reserve_used[k][vc] ? 1 : 0)
       + ((grant[k - 1].kind != GRANT_NONE & grant[k - 1].vc = vc & grant[k - 1].resource = USE_TOKEN
           & !grant[k - 1].returned) ? 1 : 0) = 1
+    end
+  end;
+
+invariant "a credit counted due belongs to a flit stored at the next router"
+  forall k: sender_t do
+    forall vc: vc_t do
+      spent_before[k][vc] -> buffers[k + 1][WEST][vc].count > 0
     end
   end;
 

@@ -38,9 +38,10 @@ endef
 model:
 	@$(MAKE) --no-print-directory -k $(MODEL_RUNS) && echo "PASS model" || { echo "FAIL model"; exit 1; }
 
-# Stuttering is allowed because a drained row repeats its own state, and
-# liveness covers a row that stops moving
-BYPASS_OPTIONS := --threads 2 --deadlock-detection stuck
+# One thread, so that the five-minute limit holds on one core. Stuttering is
+# allowed because a drained row repeats its own state, and liveness covers a
+# row that stops moving
+BYPASS_OPTIONS := --threads 1 --deadlock-detection stuck
 
 model-bypass:
 	@$(call model_check,bypass,bypass,$(BYPASS_OPTIONS),-e '')
