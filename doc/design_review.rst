@@ -515,8 +515,12 @@ of the router design and the pipeline rules of the Murphi models document.
        stated the spend without the front condition.
      - medium
      - Both state it, and the bypass model checks its forecast rule with it.
+       The model applies the condition to the credit, token, claim and
+       release of a candidate and checks that allocation offers every
+       eligible front flit with its resource.
      - ``make model``
-     - the six runs pass, make model
+     - the seven runs pass, make model. The view check stops the planted
+       faults B12, B13 and B17 to B19.
    * - H4
      - The directed case only printed a trace and relied on the router's
        assertion.
@@ -623,8 +627,12 @@ need the new RTL name the step of that section (RTL changes) that adds them.
      - ``pipe_handback_stream`` (test-mesh) on the current router: a stream
        started right after a handed-back last credit keeps one flit per
        cycle and every flit is delivered. Step 5 adds the checker assertion
-       that no return is due for a handed-back grant.
+       that no return is due for a handed-back grant. The bypass model
+       requires every credit counted as due to belong to a flit stored at the
+       next router, which stops the planted fault B15.
      - passes on the current router, make test-mesh. Step 5 not built.
+       make model-bypass passes, and B15 fails it (Murphi models document,
+       Planted faults).
    * - N6
      - ``front_q`` and ``next_q`` have 19 bits each and ``prio_q`` 6, so the
        new registers are 880 flops and about 4,400 cells, not 2,000, and the

@@ -54,6 +54,16 @@ request wants, because only there can the bit change a ranking. A router with a 
 every VC whose local front flit is a head, whether that head is aged and stops
 passing heads of its VC, whenever a router upstream sends a request. A flit in
 the west buffer stops them anyway, so only the local input needs the choice.
+
+Allocation sees every input VC, credit counter, landing token and output VC
+as they will be if the current candidate is granted. The current candidate
+changes this view only where it takes effect (rule 5), and the view holds
+every effect that the router applies: the flit behind it is offered, its
+credit or token is spent, and a head claims or a tail releases the output VC.
+The model checks this view in every allocation step (Bypass properties). In
+the run of the router as built the spend feeds only that check, because the
+model leaves the ranking among offered flits free.
+
 A packet that has been delivered is cleared to fixed values, so that states
 that differ only in the history of delivered packets are one state. The state
 holds these tables:
@@ -130,24 +140,27 @@ and of the bypass additions to ``wp_router_credit``.
    flit is described by its setup request, with the route and planned stop
    registered with the decision for a head and the held route and planned stop
    of the VC for a body flit.
-#. Allocation sees the output VC owner as registered, changed by the current
-   candidate (a head claims it, a tail releases it) only if that candidate
-   is the front flit of its VC and finds the registered owner as
-   qualification requires. The candidate is the front flit when it names
-   position 0 and its VC holds a flit, so a candidate behind one that was not
-   granted, and a landing flit that did not arrive, change nothing. A head is
-   offered when the output VC is then free, a body flit when its own input
-   holds it.
+#. Allocation sees the output VC owner, the credit counter and the landing
+   token as registered, changed by the current candidate only where it takes
+   effect: it is the front flit of its VC, finds the registered owner as
+   qualification requires (free for a head, held by its own input for a body
+   flit) and, with setup from flops, sends a request. The candidate is the
+   front flit when it names position 0 and its VC holds a flit, so a
+   candidate behind one that was not granted, and a landing flit that did not
+   arrive, change nothing. A head that takes effect claims the output VC, a
+   tail releases it, and the spend of rule 6 is taken. The router as built
+   spends the token where the plan passes the next router and the token is
+   registered, and a credit otherwise. A head is offered when the output VC
+   is then free, a body flit when its own input holds it.
 #. In its allocation cycle ``t`` the east winner is qualified against the
    view of rule 5. A credit is held when the counter less the spend of the
    candidate of ``t`` is at least one, and due when the output VC spent a
    credit at the end of ``t - 2`` and that grant was not handed back. The
    token is held when it is registered or returned in ``t`` and the candidate
    of ``t`` does not take it, and due when that candidate takes it with a stop
-   beyond the next router. The candidate of ``t`` spends only when it is the
-   front flit of its VC, finds the registered owner as it needs and sends a
-   request. A winner that stops at the next router is sent on a credit held
-   or due. A winner that is not aged and plans to pass the next router is
+   beyond the next router. The candidate of ``t`` spends only where it takes
+   effect (rule 5). A winner that stops at the next router is sent on a
+   credit held or due. A winner that is not aged and plans to pass the next router is
    sent with its planned stop on a token held or due, and otherwise with a
    stop at the next router on a credit held or due. An aged winner is sent
    with its planned stop on a held token, or on a due token when it holds no
@@ -193,13 +206,16 @@ and of the bypass additions to ``wp_router_credit``.
 Note that rule 11's refill order is not needed for safety (planted fault B6
 passes). It is kept because it restores the landing token, and with it
 bypass, as soon as possible. The check for a registered write in rule 2 is
-necessary once requests are sent on a due token (B4, Counterexamples). A
-request sent on the token of a flit that was cut short at the next router is
-withheld, and without the check the next router lets it pass while that flit
-is still on its way to the landing slot, so the straight-back return would
-give the sender a second token. In the router as built the check is still
-implied by the landing token and output VC rules (B4 passes
-``model-bypass-qualify-at-setup``).
+necessary in both pipelines (B4). With setup from flops, a request sent on the
+token of a flit that was cut short at the next router is withheld, and
+without the check the next router lets it pass while that flit is still on
+its way to the landing slot, so the straight-back return would give the
+sender a second token (Counterexamples). In the router as built, router 0
+sends A to router 3, router 1 lets A pass on its own token and returns router
+0's token straight back, and router 2 cuts A short. In the next cycle router 0
+sends B to router 3 on that token. Router 1 stops B, because A holds its
+token, and without the check router 2 lets B pass while A is still on the
+link and returns to router 1 the token that A holds.
 
 Bypass properties
 ~~~~~~~~~~~~~~~~~
@@ -219,19 +235,39 @@ A message that a state does not expect stops the run with an error:
   into an open packet,
 * a flit is delivered at the wrong router, out of order within its packet,
   ahead of an earlier packet of the same source and VC, or interleaved with
-  another packet at the sink.
+  another packet at the sink,
+* allocation does not offer an eligible front flit, or offers it without the
+  credit or token it holds, unless the current candidate takes effect on the
+  same output VC.
+
+A front flit is eligible here when it is routed east, is not its VC's own
+candidate, finds its output VC free (head) or held by its own input (body
+flit), and holds a credit, or the landing token where its plan passes the
+next router. The exception covers a lost claim: a head that takes effect may
+hide the other heads of its output VC, and a candidate that takes effect may
+take the last credit or the token. This is the allocation step of the
+head-of-line bound (Router design, Head-of-line bound, step 3), which the
+front condition exists for. The check works out the exception from the
+registered state itself, not through the view that it checks.
 
 The straight-back check runs at registration, so a return that coincides with
 a refill of the same token is counted once, as the one token wire of the link
 carries it.
 
-Three invariants hold in every state: for every link and VC the credits, the
-landing token, the buffer count and the outstanding reservation add up to the
-number of slots; the landing token is held, in use or reserved exactly once;
-and every injected flit that has not been delivered is in exactly one buffer or
-traversal register. A liveness property requires that from every state all
-packets can still be delivered, which rules out deadlock. Cover points confirm
-that each listed case is reached.
+Four invariants hold in every state:
+
+* for every link and VC the credits, the landing token, the buffer count and
+  the outstanding reservation add up to the number of slots,
+* the landing token is held, in use or reserved exactly once,
+* every injected flit that has not been delivered is in exactly one buffer or
+  traversal register,
+* a credit that the spend history shows as due belongs to a flit stored at
+  the next router, whose grant will return it. The router as built counts
+  no credit as due, so this invariant holds trivially in its run.
+
+A liveness property requires that from every state all packets can still be
+delivered, which rules out deadlock. Cover points confirm that each listed
+case is reached.
 
 Reorder buffer model
 --------------------
@@ -340,14 +376,17 @@ What the models leave out
    * - Bypass
      - Westward and Y traffic (a turn is an exit to the local output); packets
        longer than two flits; more than four flits in a run; buffers of four
-       slots (runs use two and three); ejection backpressure; latency hints,
+       slots (runs use two and three); ejection backpressure and the credits of
+       the local output, so a local candidate spends nothing in the view;
+       latency hints,
        traffic classes, urgency, round robin, the wait class and the
        resource ranks of allocation (any east candidate whose output VC suits
        it, the lowest VC on the local output, and any aged bit); the
        one-candidate limit per input; reset; the minimum build and its
-       allocation in the setup cycle; the head-of-line bound (liveness only
-       asks that the row can drain, so the aged row of the ``hops`` rule is
-       checked for safety only)
+       allocation in the setup cycle; the count of cycles in the head-of-line
+       bound (the view check holds only its allocation step, and liveness
+       only asks that the row can drain, so the aged row of the ``hops`` rule
+       is checked for safety only)
    * - Reorder buffer
      - Beats and cycle timing (a chunk is walked, sent and delivered in one
        step each); the write table, write chunks, B merging and the choice
@@ -380,48 +419,53 @@ Runs
    * - ``bypass``
      - 4 routers, hop limit 3, 2 slots per VC (1 credit), 3 packets, 4
        flits
-     - 100,695
-     - 72 s (2 threads)
+     - 100,389
+     - 87 s
    * - ``bypass_three_slots``
      - as above with 3 slots per VC (2 credits)
-     - 76,609
-     - 56 s (2 threads)
+     - 76,597
+     - 63 s
    * - ``bypass_row_of_five``
      - 5 routers, hop limit 4, 2 slots per VC, 2 packets
-     - 27,918
-     - 17 s (2 threads)
+     - 27,902
+     - 21 s
    * - ``bypass_qualify_at_setup``
      - as ``bypass``, qualified in the setup cycle as the router is built
      - 67,013
-     - 108 s (2 threads)
+     - 49 s
    * - ``reorder``
      - 3 entries, 4 slots, 2 classes, 2 IDs, 3 reads, 1 refused chunk, 1
        class hold
      - 471,523
-     - 146 s (1 thread)
+     - 42 s
    * - ``reorder_tile_reset``
      - as above with 1 tile reset
      - 601,117
-     - 188 s (1 thread)
+     - 55 s
    * - ``reorder_two_entries``
      - as ``reorder`` with 2 entries
      - 97,123
-     - 32 s (1 thread)
+     - 6 s
 
-Times were measured with ``make model`` on a shared machine at a load of 25 to
-40 on eight cores, and they vary with its load. The four bypass runs were
-measured after the model took up the setup from flops, at a load of 10 to 28,
-each with its own ``make`` target, and the reorder runs were not run again.
-The run of the router as built reaches exactly the states of the model before
-that change. With three packets of up to
-two flits each, six flits in all, the four-router run took 265 s without the
-front condition of rule 5 and ran past five minutes with it. The runs
-therefore inject at most four flits, which is enough for every counterexample
-below, and they clear delivered packets and choose the aged bit only where it
-can change a ranking. The liveness proof after the search runs on one thread
-and takes about half of the time of the bypass runs. Deadlock detection is
-limited to states with no enabled rule, because a drained row repeats its own
-state. Liveness still fails a row that stops moving.
+Every run uses one thread. The times are those that ``make model`` printed for
+the search and the liveness proof of each run, measured together on a shared
+machine at a load of 15 to 18 on eight cores, and they vary with its load. The
+whole ``make model``, which also generates and compiles the seven models, took
+691 s. The front condition of every effect changed the states of the runs with
+setup from flops only slightly, because a candidate that sends no request now
+also leaves the output VC forecast alone. The run of the router as built
+reaches exactly the states of the model before the setup from flops. With
+three packets of up to two flits each, six flits in all, the four-router run
+took 265 s without the front condition of rule 5 and ran past five minutes
+with it. With the front condition of every effect, five flits (three
+packets) were tried once on one thread: the search passed 310,000 states in
+103 s, and the liveness proof after it did not finish within five minutes.
+The runs therefore inject at most four flits, which reaches every
+counterexample below and every planted fault that the table lists as caught.
+They clear delivered packets and choose the aged bit only where it can change
+a ranking. Deadlock detection is limited to states with no enabled rule,
+because a drained row repeats its own state. Liveness still fails a row that
+stops moving.
 
 Three reads in three entries never fill the read table, so one reorder run
 has two entries. Its slots cannot run out, so it drops the cover point of a
@@ -535,12 +579,14 @@ from planted fault B4.
 
 Rule 5 is the model's form of the output VC forecast of the microarchitecture
 specification (Router pipeline), with the front condition of the router design
-(Allocation). A cover point confirms that the forecast leaves out the claim or
-release of a candidate behind the front of its VC. The model does not check
-credits at allocation, so it holds only the output VC part of the condition,
-and it leaves out the head-of-line bound that the condition exists for. The
-runs show that every rule and property still holds and every row still drains
-with the condition, not that the bound holds. The directed case
+(Allocation) applied to every effect of a candidate: the flit offered behind
+it, the credit or token it spends, and the claim or release of its output VC.
+A cover point confirms that the forecast leaves out the claim or release of a
+candidate behind the front of its VC. The view check of the bypass properties
+holds the allocation step of the head-of-line bound, so a fault in any of
+these effects that hides an eligible flit, or shows it without its credit or
+token, stops the run (planted faults B12, B13 and B17 to B19). The model does
+not count cycles, so it still leaves out the bound itself. The directed case
 ``hol_pending_candidate`` of the formal testbench checks the bound (Router
 design, Head-of-line bound).
 
@@ -556,15 +602,14 @@ can see must not pass its link to the next request.
 Planted faults
 --------------
 
-Each fault was applied by hand to a copy of a model and run once. The table
-gives the property that stopped it. B1 to B9 were run before allocation moved
-one cycle ahead of setup, B10 and B11 before the front condition of rule 5 and
-the limit of four flits, B12 and B13 before the model took up the setup from
-flops, and B4 again and B14 to B16 on the model described here, in the
-``bypass`` run. O1 to
-O8 were run on the reorder model described here with its cover points
+Each fault was applied by hand to a copy of a model with its cover points
 removed, because a cover point that is not reached stops a run before the
-liveness check. O7 was run with one tile reset.
+liveness check, and run once on one thread. The table gives the property that
+stopped it. Every B fault was run on the ``bypass`` run as described here. B5
+and B6 were also run on the row of five, and B4, B11, B12, B13 and B17 to B19
+also with ``SETUP_FROM_FLOPS`` false (the router as built). B17 to B19 test
+the front condition of the credit and token effects. O1 to O8 were run on the
+reorder model described here, O7 with one tile reset.
 
 .. list-table::
    :header-rows: 1
@@ -583,22 +628,23 @@ liveness check. O7 was run with one tile reset.
      - body flit written with no held route
    * - B3
      - Bypass with a non-empty input buffer
-     - packet delivered ahead of an earlier packet on its VC
+     - straight-back landing token for a request that the sender did not
+       grant, while its token is lent
    * - B4
      - Ignore the write registered for the current cycle in the empty check
      - straight-back landing token for a request that the sender did not
-       grant, while its token is lent (Counterexamples). Not caught with
-       ``SETUP_FROM_FLOPS`` false, see Bypass rules
+       grant, while its token is lent, in both pipelines (Bypass rules)
    * - B5
      - Hand the landing token back on an unused link after it came back
-     - landing token handed back while held (row of five)
+     - landing token handed back while held (row of five). Not caught in the
+       row of four, where a link whose token came straight back never goes
+       unused (What the models leave out)
    * - B6
      - Return a credit before refilling the landing reserve
-     - not caught, see Bypass rules
+     - not caught in either row, see Bypass rules
    * - B7
      - Spend the credit when the flit arrives, not at the setup decision
-     - slot conservation invariant. With the invariants removed and saturating
-       counters, flit written into a full buffer
+     - slot conservation invariant
    * - B8
      - Keep the output VC claimed when the granted link goes unused
      - liveness (the row cannot drain)
@@ -606,36 +652,54 @@ liveness check. O7 was run with one tile reset.
      - Do not advance the local buffer head at the setup decision
      - every injected flit is in exactly one place
    * - B10
-     - Qualify a candidate without checking that it names the front of its VC
-     - candidate names a flit that has left. With that check also removed,
-       flit arrived in place of the expected one
+     - Send the request of a candidate without checking that it names the
+       front of its VC
+     - candidate names a flit that has left
    * - B11
      - Cut the planned stop to one hop without checking the credit
-     - range check on the credit counter (a credit spent at zero)
+     - not caught with setup from flops, where it is harmless: the request
+       goes out with ``hops`` of 1 and fails the grant check, so the VC loses
+       the two setup cycles of a withheld candidate, which a winner without a
+       resource also loses. The router as built has no grant check apart from
+       qualification. With the model's grant check also removed from that
+       run, which leaves its 67,013 states unchanged, the fault is caught by
+       the range check on the credit counter (a credit spent at zero).
    * - B12
      - Apply the current candidate's claim or release to the output VC
        forecast even when it finds the owner wrong
-     - not caught. Before the front condition it failed liveness (the
-       forecast case under Counterexamples). With the condition the tail
-       candidate behind its own head changes nothing, so every other
-       allocation sees the real owner and offers the cut-short tail. The owner
-       check is kept because a front head that finds its output VC owned by
-       another input would otherwise take the credit in the allocation view
-       (Design review, Sixth review).
+     - allocation hides an eligible front flit, in both pipelines. The trace
+       is the forecast case under Counterexamples with the inputs swapped.
+       Router 1's local packet holds its east VC 0 and its tail waits at the
+       front, while the head of a packet from router 0, cut short at router
+       1, is the east candidate. The forecast lets that head claim the VC and
+       hides the tail.
    * - B13
      - B12 without the front condition of rule 5
-     - liveness (the forecast case under Counterexamples), which shows that
-       four flits still reach it
+     - allocation hides an eligible front flit, in both pipelines
    * - B14
      - Grant check without the credit or token
      - range check on the credit counter (a credit spent at zero)
    * - B15
      - A handed-back grant keeps its bit in the spend history
-     - not caught. A credit due that never comes only withholds a request
-       (Design review, Seventh review, N5)
+     - a credit counted due belongs to a flit stored at the next router
    * - B16
      - Grant check without the output VC
      - head flit interleaved into an open packet
+   * - B17
+     - Spend the credit in the view for every candidate, without the front
+       condition
+     - allocation shows an eligible front flit without its credit or token,
+       in both pipelines
+   * - B18
+     - Take the token in the view for every candidate, without the front
+       condition
+     - allocation shows an eligible front flit without its credit or token,
+       in both pipelines
+   * - B19
+     - Spend the credit in the view for a front candidate that finds its
+       owner wrong
+     - allocation shows an eligible front flit without its credit or token,
+       in both pipelines
    * - O1
      - Start a new read while the chunk queue of its class holds chunks
      - a class holds slots for the unsent chunks of one read at most. With

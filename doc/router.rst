@@ -747,9 +747,10 @@ starts with a wait class of 0. Equal keys go to the arbiter pointers.
 
 A VC offers ``front_q`` or ``next_q`` depending on whether its front flit is
 this cycle's candidate (``own``), and the candidate's effects apply to the
-view only where it passes its output VC check (``applies``). Both bits come
-late, so the requests, ranks, keys and views are formed for both values and
-the bits only select. The rotation keep is decided at the start of the next
+view only where it is the front flit of its VC, passes its output VC check
+and was sent with a valid ``ssr_q`` (``applies``, Murphi models document,
+Bypass rules, rule 5). Both bits come late, so the requests, ranks, keys and
+views are formed for both values and the bits only select. The rotation keep is decided at the start of the next
 cycle from the registered picks.
 
 **Qualification.** The winner of each output is qualified in the same cycle
@@ -823,8 +824,8 @@ the cycle (rule 2 of the bypass rules). If the token was taken at the end of
 ``t``, the flit that took it either passed the next router, whose return
 arrives in ``t + 1``, or was cut short there, which registers a write on that
 VC and stops the withheld request. A return to a sender that holds the token
-is absorbed. The check for a registered write, implied in the router as
-built, becomes necessary here. The Murphi model shows it (Murphi models
+is absorbed. The check for a registered write is necessary here and in the
+router as built, which has it. The Murphi model shows both (Murphi models
 document, planted fault B4).
 
 The spend history behind the due rule is two stages per output VC. A bypass

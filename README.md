@@ -179,7 +179,7 @@ Each line is a failing test, a missed target or a feature not built yet.
 - Formal (`make formal`): no flit at a full buffer, exactly-once delivery (counted per VC) and the order of a watched packet are proved by k-induction on the 1x4 row and the 2x2 mesh at hop limits 1 and 3, bypass agreement on both at hop limit 3, and the head-of-line bound at hop limit 1. Most rows at hop limit 3 ran on the router before the stop for passing heads at an aged head and the front condition of allocation, and only `buffer_mesh2x2_hop3` and `delivery_mesh2x2_hop3` were rerun after both (formal document, Results). The head-of-line bound at hop limit 3 is not proved, and the claim checks are bounded far short of their depth.
 - With a hop limit above 1 the head-of-line bound (T(c) + 43 lost cycles, router document) is argued and checked in simulation (`hol_pending_candidate` of `make formal-ci` and the random runs), not proved. The hol tasks at hop limit 3 have no invariants for allocation one cycle ahead and fail their induction step. Before allocation applied only the effects of candidates at the front of their VC, that directed case broke the bound.
 - An aged head loses no output VC claim to passing packets (router document, Lost claims). The limit of four claims that it can lose to the heads of other inputs of its own router is tested in the router and mesh cases at every hop limit, not proved. The claim tasks of `make formal` run BMC and stop far short of their depth of 48 cycles.
-- The Murphi bypass model injects at most four flits per run and models only the output VC part of the front condition of allocation, so it no longer catches the removal of the owner check from its forecast (planted fault B12, models document). The registered front bit of the allocator is compared with the allocator's own front check only by a simulation run outside the testbench (design review, sixth review).
+- The Murphi bypass model injects at most four flits per run. It holds the front condition of every allocation effect and checks the allocation step of the head-of-line bound, but it counts no cycles, so the bound itself rests on `hol_pending_candidate` and the random runs (models document, Planted faults). The registered front bit of the allocator is compared with the allocator's own front check only by a simulation run outside the testbench (design review, sixth review).
 - A held regulator class can still stall the other class through the port's shared W order and tables, as the interface specification states.
 - One traffic class on its own sends reads of one chunk at one request every second cycle (32 in 62 cycles in the throughput case of `make test-ni_init`), because a chunk walk starts a new read only once its class's chunk queue is empty. The rule keeps the unsent chunks of a class to one read, so the other class can always gather the slots of its largest read. Both classes together send one request per cycle.
 - Mutants: rows 45 and 47 are waived as equivalent without an eqy proof.
