@@ -750,8 +750,8 @@ this cycle's candidate (``own``), and the candidate's effects apply to the
 view only where it is the front flit of its VC, passes its output VC check
 and was sent with a valid ``ssr_q`` (``applies``, Murphi models document,
 Bypass rules, rule 5). Both bits come late, so the requests, ranks, keys and
-views are formed for both values and the bits only select. The rotation keep is decided at the start of the next
-cycle from the registered picks.
+views are formed for both values and the bits only select. The rotation keep
+is decided at the start of the next cycle from the registered picks.
 
 **Qualification.** The winner of each output is qualified in the same cycle
 and ``ssr_q`` is loaded with its request. A winner qualifies when its output
