@@ -35,3 +35,40 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	$(call pnr_flow,$*) RUN_SCRIPT=$(CURDIR)/syn/pnr/timing.tcl RUN_LOG_NAME_STEM=pnr_timing run \
 	  > $(PNR_WORK)/$*_timing.log 2>&1 || { tail -n 20 $(PNR_WORK)/$*_timing.log; exit 1; }
 	python3 syn/pnr/report.py $(PNR_WORK) $*
+
+# Budgets of the ports between units, measured on the hierarchical netlists of make synth
+STA ?= sta
+BUDGET_DESIGNS ?= router node_compute node_host node_periph node_hbm
+BUDGET_WORK := $(PNR_WORK)/budget
+BUDGET_DIR := $(CURDIR)/syn/pnr/budget
+BUDGET_TOP_router := wp_router
+BUDGET_SDC_router := $(CURDIR)/syn/router/constraint.sdc
+$(foreach design,$(filter node_%,$(BUDGET_DESIGNS)),\
+  $(eval BUDGET_TOP_$(design) := wp_node)\
+  $(eval BUDGET_SDC_$(design) := $(CURDIR)/syn/node/constraint.sdc))
+
+budget_libs = $(shell $(MAKE) -s --no-print-directory -C $(FLOW_HOME) \
+  DESIGN_CONFIG=$(CURDIR)/syn/router/config.mk print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+
+.PHONY: pnr-budgets
+pnr-budgets:
+	@test -n "$(FLOW_HOME)" || { echo "pnr-budgets: FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
+	@mkdir -p $(BUDGET_WORK)
+	@libs="$(budget_libs)"; \
+	test -n "$$libs" || { echo "pnr-budgets: no slow corner libraries from the flow"; exit 1; }; \
+	for design in $(BUDGET_DESIGNS); do \
+	  netlist=$(SYN_WORK)/results/asap7/wp_$$design/base/1_2_yosys.v; \
+	  test -f $$netlist || { echo "pnr-budgets: no netlist $$netlist (make synth-$$design)"; exit 1; }; \
+	done; \
+	$(foreach design,$(BUDGET_DESIGNS),\
+	  echo "pnr-budgets: measuring the unit pins of $(design)"; \
+	  BUDGET_LIBS="$$libs" BUDGET_DESIGN=wp_$(design) BUDGET_TOP=$(BUDGET_TOP_$(design)) \
+	  BUDGET_SDC=$(BUDGET_SDC_$(design)) \
+	  BUDGET_NETLIST=$(SYN_WORK)/results/asap7/wp_$(design)/base/1_2_yosys.v \
+	  BUDGET_TABLE=$(BUDGET_WORK)/$(design).tsv \
+	  $(STA) -no_splash -exit syn/pnr/budget.tcl > $(BUDGET_WORK)/$(design).log 2>&1 || \
+	  { tail -n 20 $(BUDGET_WORK)/$(design).log; exit 1; }; \
+	  grep "^budget: .*\(slack\|error\)" $(BUDGET_WORK)/$(design).log;)
+	@echo "pnr-budgets: writing one fragment per block to syn/pnr/budget"
+	BUDGET_TABLES="$(foreach design,$(BUDGET_DESIGNS),$(BUDGET_WORK)/$(design).tsv)" \
+	  BUDGET_DIR=$(BUDGET_DIR) $(STA) -no_splash -exit syn/pnr/budget.tcl

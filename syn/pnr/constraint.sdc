@@ -20,8 +20,9 @@ if {[llength $tile_ports] > 0} {
 # output. The first pattern that matches the bus name of a port sets its budget. Ports on a
 # block boundary of the mesh keep the budgets of the block constraints, with a link allowance of
 # 5 percent and a register block allowance of 10 percent. A port between two units of one block
-# gets half the cycle on each side, and a flop output of the neighbouring unit (suffix _q)
-# arrives by 5 percent, which is its clock-to-output delay and a short wire.
+# takes its measured budget from the fragment of the block under budget/, and without one gets
+# half the cycle on each side, or 5 percent for a flop output of the neighbouring unit (suffix
+# _q), which is its clock-to-output delay and a short wire.
 set input_budgets {
   router_x*          clk_noc  0.00
   router_y*          clk_noc  0.00
@@ -39,8 +40,8 @@ set input_budgets {
   apb_regs_*         clk_noc  0.40
   mgr_*              tile_clk 0.40
   rst_*              clk_noc  0.20
-  *_q                clk_noc  0.05
-  *                  clk_noc  0.50
+  *_q                clk_noc  unit
+  *                  clk_noc  unit
 }
 set output_budgets {
   rtr_link_flit*     clk_noc  0.70
@@ -56,26 +57,71 @@ set output_budgets {
   ni_regs_*          clk_noc  0.50
   tgt_regs_*         clk_noc  0.50
   mgr_*              tile_clk 0.40
-  *                  clk_noc  0.50
+  *                  clk_noc  unit
+}
+set unit_fraction(*_q,input) 0.05
+set unit_fraction(*,input) 0.50
+set unit_fraction(*,output) 0.50
+
+# Read the measured budgets of the unit ports, written by budget.tcl
+set unit_budgets {}
+set budget_file [file join [file dirname $::env(SDC_FILE)] budget $::env(DESIGN_NICKNAME).sdc]
+if {[file exists $budget_file]} {
+  source $budget_file
+} else {
+  puts "constraint: no measured budgets for $::env(DESIGN_NICKNAME)"
+}
+set measured_budgets [dict create]
+foreach {direction delay ranges} $unit_budgets {
+  foreach range $ranges {
+    if {[regexp {^(.*)\[([0-9]+):([0-9]+)\]$} $range -> bus first last]} {
+      for {set index $first} {$index <= $last} {incr index} {
+        dict set measured_budgets $direction "$bus\[$index\]" $delay
+      }
+    } else {
+      dict set measured_budgets $direction $range $delay
+    }
+  }
 }
 
 proc clock_period {clock_name} {
   return [get_property [get_clocks $clock_name] period]
 }
 
-# Sort ports into the rows of a budget table by the name of their bus
-proc sort_ports {ports budgets} {
+# Sort ports into the rows of a budget table by the name of their bus. A unit port takes its
+# measured delay in ps, or else the fraction of its row.
+proc sort_ports {ports budgets direction} {
+  global measured_budgets unit_fraction unit_counts unit_defaults
   set groups [dict create]
   foreach port $ports {
-    regsub {\[[0-9]+\]$} [get_name $port] {} name
+    set port_name [get_name $port]
+    regsub {\[[0-9]+\]$} $port_name {} name
     foreach {pattern clock_name fraction} $budgets {
-      if {[string match $pattern $name]} {
-        dict lappend groups "$clock_name $fraction" $port
-        break
+      if {![string match $pattern $name]} {
+        continue
       }
+      if {$fraction ne "unit"} {
+        dict lappend groups [list $clock_name fraction $fraction] $port
+      } elseif {[dict exists $measured_budgets $direction $port_name]} {
+        dict lappend groups [list $clock_name ps [dict get $measured_budgets $direction $port_name]] \
+          $port
+        dict incr unit_counts measured
+      } else {
+        dict lappend groups [list $clock_name fraction $unit_fraction($pattern,$direction)] $port
+        dict incr unit_counts default
+        dict set unit_defaults $name 1
+      }
+      break
     }
   }
   return $groups
+}
+
+proc budget_delay {clock_name kind value} {
+  if {$kind eq "ps"} {
+    return $value
+  }
+  return [expr {[clock_period $clock_name] * $value}]
 }
 
 # Leave the clock ports out of the data ports
@@ -100,23 +146,27 @@ proc reference_args {clock_name} {
 }
 
 # Apply the input budgets. Tie-offs arrive with the clock edge and get no hold margin.
-dict for {key ports} [sort_ports $data_inputs $input_budgets] {
-  lassign $key clock_name fraction
-  set max_delay [expr {[clock_period $clock_name] * $fraction}]
-  set min_delay [expr {$fraction > 0 ? $hold_margin : 0}]
+set unit_counts [dict create measured 0 default 0]
+set unit_defaults [dict create]
+dict for {key ports} [sort_ports $data_inputs $input_budgets input] {
+  lassign $key clock_name kind value
+  set max_delay [budget_delay $clock_name $kind $value]
+  set min_delay [expr {$max_delay > 0 ? $hold_margin : 0}]
   set reference [reference_args $clock_name]
   set_input_delay -max $max_delay -clock $clock_name {*}$reference $ports
   set_input_delay -min $min_delay -clock $clock_name {*}$reference $ports
 }
 
 # Apply the output budgets
-dict for {key ports} [sort_ports [all_outputs] $output_budgets] {
-  lassign $key clock_name fraction
+dict for {key ports} [sort_ports [all_outputs] $output_budgets output] {
+  lassign $key clock_name kind value
   set reference [reference_args $clock_name]
-  set_output_delay -max [expr {[clock_period $clock_name] * $fraction}] -clock $clock_name \
+  set_output_delay -max [budget_delay $clock_name $kind $value] -clock $clock_name \
     {*}$reference $ports
   set_output_delay -min [expr {-$hold_margin}] -clock $clock_name {*}$reference $ports
 }
+puts "constraint: [dict get $unit_counts measured] unit ports with measured budgets,\
+  [dict get $unit_counts default] with the default fractions ([lsort [dict keys $unit_defaults]])"
 
 # A bypassed flit crosses the router inputs on its way to a later link, so the flit-to-flit path
 # takes a feedthrough budget of 10 percent of the cycle instead of a full cycle less both link

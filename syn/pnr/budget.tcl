@@ -1,0 +1,316 @@
+# Unit port budgets from block netlists
+
+set network_period 2222
+
+# Round every delay up to 10 ps, which costs a path at most 20 ps and keeps the fragments short
+set budget_grid 10
+
+# Layout blocks of syn/pnr/config.mk, the block netlists that hold them, and the module
+# instances that they stand for, matched on the module name that synthesis gives each instance.
+# The target interface units are laid out with the parameters of an HBM node.
+set block_instances {
+  router_input  wp_router       {wp_router_input$*}
+  router_alloc  wp_router       {wp_router_alloc$*}
+  router_setup  wp_router       {wp_router_setup$*}
+  router_bypass wp_router       {wp_router_bypass$*}
+  router_credit wp_router       {wp_router_credit$*}
+  router_xbar   wp_router       {wp_router_xbar$*}
+  ini_rd_table  wp_node_*       {wp_ni_rob_rd_table$*}
+  ini_rd_chunk  wp_node_*       {wp_ni_rob_rd_chunk$*}
+  ini_slots     wp_node_*       {wp_ni_rob_slots$*}
+  ini_wr_table  wp_node_*       {wp_ni_rob_wr_table$*}
+  ini_wbuf      wp_node_*       {wp_ni_init_wbuf$*}
+  ini_inject    wp_node_*       {wp_ni_init_inject$*}
+  ini_qos       wp_node_*       {wp_qos_reg$*}
+  ini_rsp       wp_node_*       {wp_ni_rob_rsp$*}
+  ini_rpath     wp_node_*       {wp_ni_rob_rpath$*}
+  ini_stat      wp_node_*       {wp_ni_init_stat$*}
+  rob_ram       wp_node_*       {wp_ram_1r1w$*.u_ni_init.data_ram_i}
+  tgt_intake    wp_node_hbm     {wp_ni_targ_intake$*}
+  tgt_issue     wp_node_hbm     {wp_ni_targ_issue$*}
+  tgt_wgen      wp_node_hbm     {wp_ni_targ_wgen$*}
+  tgt_rd_table  wp_node_hbm     {wp_ni_targ_table$*.u_rd_table}
+  tgt_wr_table  wp_node_hbm     {wp_ni_targ_table$*.u_wr_table}
+  tgt_rdata     wp_node_hbm     {wp_ni_targ_rdata$*}
+  tgt_inject    wp_node_hbm     {wp_ni_targ_inject$*}
+  node_inject   wp_node_*       {wp_node_inject$*}
+  node_eject    wp_node_*       {wp_node_eject$*}
+  cdc           wp_node_*       {wp_axi_cdc$*.g_ini_wide.*}
+  dwc           wp_node_*       {wp_axi_dwc$*}
+}
+
+# Clocks and resets keep their own constraints
+proc budgeted_port {name} {
+  return [expr {![regexp {^(clk|rst_|.*_clk$|.*_rst_n$|.*_rst_sync_n$)} $name]}]
+}
+
+# Find the leaf driver of the net on a hierarchical pin, or nothing when the net reaches a port
+# of the block or has no driver
+proc net_driver {pin} {
+  set net [get_nets -quiet -of_objects $pin]
+  if {$net eq ""} {
+    return {}
+  }
+  set driver {}
+  set iterator [$net connected_pin_iterator]
+  while {[$iterator has_next]} {
+    set other [$iterator next]
+    if {[$other is_top_level_port]} {
+      set driver {}
+      break
+    }
+    if {[$other is_leaf] && [get_property $other direction] eq "output"} {
+      set driver $other
+    }
+  }
+  $iterator finish
+  return $driver
+}
+
+# Take the latest arrival and the worst slack of a pin over both transitions
+proc pin_timing {pin} {
+  set arrival {}
+  set slack {}
+  foreach transition {rise fall} {
+    set value [get_property $pin arrival_max_$transition]
+    if {$value ne "-INF" && ($arrival eq "" || $value > $arrival)} {
+      set arrival $value
+    }
+    set value [get_property $pin slack_max_$transition]
+    if {$value ne "INF" && ($slack eq "" || $value < $slack)} {
+      set slack $value
+    }
+  }
+  return [list $arrival $slack]
+}
+
+# Measure every unit pin of one block netlist
+proc measure {} {
+  global block_instances
+
+  set design $::env(BUDGET_DESIGN)
+  puts "budget: $design reading the netlist"
+  foreach library $::env(BUDGET_LIBS) {
+    read_liberty $library
+  }
+  read_verilog $::env(BUDGET_NETLIST)
+  link_design $::env(BUDGET_TOP)
+  read_sdc $::env(BUDGET_SDC)
+  set ::sta_recovery_removal_checks_enabled 0
+  puts "budget: $design worst setup slack [format %.1f [worst_slack -max]] ps"
+
+  # Match the hierarchical instances to layout blocks
+  set units {}
+  foreach cell [get_cells -hierarchical -filter "is_hierarchical == 1" *] {
+    set module [string map {\\ {}} [get_property $cell ref_name]]
+    foreach {block designs pattern} $block_instances {
+      if {[string match $designs $design] && [string match $pattern $module]} {
+        lappend units $block $cell
+        break
+      }
+    }
+  }
+
+  # Write one row per pin with a timed driver: block, pin, direction, arrival, slack, driver
+  set table [open $::env(BUDGET_TABLE) w]
+  set rows 0
+  foreach {block cell} $units {
+    set prefix "[get_full_name $cell]/"
+    set measured 0
+    foreach pin [get_pins -of_objects $cell] {
+      set port [get_name $pin]
+      if {![budgeted_port $port]} {
+        continue
+      }
+      set driver [net_driver $pin]
+      if {$driver eq ""} {
+        continue
+      }
+      lassign [pin_timing $driver] arrival slack
+      if {$arrival eq "" || $slack eq ""} {
+        continue
+      }
+      set direction [get_property $pin direction]
+      set feedthrough [expr {$direction eq "output" && \
+        ![string equal -length [string length $prefix] $prefix [get_full_name $driver]]}]
+      puts $table [format "%s %s %s %.2f %.2f %s %s %d" $block $port $direction $arrival $slack \
+        $design [get_full_name $driver] $feedthrough]
+      incr measured
+    }
+    puts "budget: $design $block [get_full_name $cell] $measured pins"
+    incr rows $measured
+  }
+  close $table
+
+  # Check the worst pin of every block against a path search through its driver
+  set worst [dict create]
+  set input [open $::env(BUDGET_TABLE) r]
+  while {[gets $input line] >= 0} {
+    lassign $line block port direction arrival slack design driver
+    if {![dict exists $worst $block] || $slack < [lindex [dict get $worst $block] 1]} {
+      dict set worst $block [list $arrival $slack $driver]
+    }
+  }
+  close $input
+  set mismatches 0
+  dict for {block entry} $worst {
+    lassign $entry arrival slack driver
+    set path [lindex [find_timing_paths -through [get_pins $driver] -path_delay max \
+      -group_path_count 1] 0]
+    set path_slack [get_property $path slack]
+    set state ok
+    if {abs($path_slack - $slack) > 1.0} {
+      set state MISMATCH
+      incr mismatches
+    }
+    puts [format "budget: %s %s worst slack %.1f ps, path search %.1f ps, %s" $design $block \
+      $slack $path_slack $state]
+  }
+  puts "budget: $design $rows pins written to $::env(BUDGET_TABLE)"
+  if {$mismatches > 0} {
+    puts "budget: error $mismatches blocks disagree with the path search"
+    exit 1
+  }
+}
+
+# Split the slack of the worst path through a net in proportion to the delay on each side, so
+# that the driving side may take its arrival times the period over the path delay
+proc split_budget {arrival slack} {
+  global network_period
+  set budget [expr {$arrival * $network_period / ($network_period - $slack)}]
+  return [expr {min(max($budget, 0.0), $network_period)}]
+}
+
+# Write the bits of each bus as ranges of consecutive indices (name[first:last])
+proc bit_ranges {ports} {
+  set indices [dict create]
+  foreach port $ports {
+    if {[regexp {^(.*)\[([0-9]+)\]$} $port -> bus index]} {
+      dict lappend indices $bus $index
+    } else {
+      dict set indices $port {}
+    }
+  }
+  set ranges {}
+  foreach bus [lsort -dictionary [dict keys $indices]] {
+    set bits [lsort -integer [dict get $indices $bus]]
+    if {$bits eq ""} {
+      lappend ranges $bus
+      continue
+    }
+    set first [lindex $bits 0]
+    set last $first
+    foreach index [lrange $bits 1 end] {
+      if {$index != $last + 1} {
+        lappend ranges [expr {$first == $last ? "$bus\[$first\]" : "$bus\[$first:$last\]"}]
+        set first $index
+      }
+      set last $index
+    }
+    lappend ranges [expr {$first == $last ? "$bus\[$first\]" : "$bus\[$first:$last\]"}]
+  }
+  return $ranges
+}
+
+# Merge the tables of every netlist and write one fragment per block
+proc write_fragments {} {
+  global network_period budget_grid block_instances
+
+  # Keep per port the latest input budget and the earliest output budget over all instances
+  set budgets [dict create]
+  set sources [dict create]
+  set feedthroughs [dict create]
+  foreach path $::env(BUDGET_TABLES) {
+    set input [open $path r]
+    while {[gets $input line] >= 0} {
+      lassign $line block port direction arrival slack design driver feedthrough
+      set budget [split_budget $arrival $slack]
+      set key [list $block $direction $port]
+      if {![dict exists $budgets $key]} {
+        dict set budgets $key [list $budget $arrival $slack]
+      } else {
+        lassign [dict get $budgets $key] old_budget
+        if {($direction eq "input") == ($budget > $old_budget)} {
+          dict set budgets $key [list $budget $arrival $slack]
+        }
+      }
+      if {$feedthrough} {
+        dict set feedthroughs $block $port 1
+      }
+      dict set sources $block $design 1
+    }
+    close $input
+  }
+
+  # Round input and output delays up to the grid, and group ports of equal delay
+  file mkdir $::env(BUDGET_DIR)
+  foreach {block designs pattern} $block_instances {
+    set groups [dict create]
+    set worst {}
+    dict for {key entry} $budgets {
+      lassign $key key_block direction port
+      if {$key_block ne $block} {
+        continue
+      }
+      lassign $entry budget arrival slack
+      if {$direction eq "output"} {
+        set budget [expr {$network_period - $budget}]
+      }
+      set delay [expr {int(ceil($budget / $budget_grid - 0.001)) * $budget_grid}]
+      dict lappend groups [list $direction $delay] $port
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    set designs {}
+    if {[dict exists $sources $block]} {
+      set designs [lsort [dict keys [dict get $sources $block]]]
+    }
+    set path [file join $::env(BUDGET_DIR) $block.sdc]
+    set output [open $path w]
+    puts $output "# Measured port budgets of $block"
+    puts $output ""
+    puts $output "# Generated by syn/pnr/budget.tcl (make pnr-budgets) from the synthesized netlists"
+    puts $output "# of [join $designs {, }]. Do not edit."
+    puts $output "# Each row gives the input or output delay in ps of clk_noc and the port bits it\
+      applies to"
+    puts $output "# (name\[first:last\] for a range)."
+    if {$worst ne ""} {
+      puts $output [format "# Worst slack through a port of the unit in those netlists: %.1f ps" \
+        $worst]
+    }
+    if {[dict exists $feedthroughs $block]} {
+      puts $output "# Outputs driven from outside the unit: [lsort [dict keys \
+        [dict get $feedthroughs $block]]]"
+    }
+    puts $output "set unit_budgets \{"
+    foreach key [lsort -dictionary [dict keys $groups]] {
+      lassign $key direction delay
+      set line "  $direction $delay \{"
+      foreach range [bit_ranges [dict get $groups $key]] {
+        if {[string length $line] + [string length $range] > 96} {
+          puts $output $line
+          set line "   "
+        }
+        append line " $range"
+      }
+      puts $output "$line \}"
+    }
+    puts $output "\}"
+    close $output
+    puts "budget: $block [dict size $groups] groups written to $path"
+    if {$designs eq ""} {
+      puts "budget: error no netlist has an instance of $block"
+      set missing 1
+    }
+  }
+  if {[info exists missing]} {
+    exit 1
+  }
+}
+
+if {[info exists ::env(BUDGET_NETLIST)]} {
+  measure
+} else {
+  write_fragments
+}
