@@ -90,3 +90,12 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # Raise the buffer limit of timing repair after clock tree synthesis and global route
 export PRE_CTS_TCL = $(SYN_DIR)/pnr/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr/repair.tcl
+
+# Mark the link drivers of router_xbar dont-touch before the floorplan removes buffers
+export PRE_FLOORPLAN_TCL = $(SYN_DIR)/pnr/dont_touch.tcl
+
+# Repair hold to 20 ps above zero in ini_rd_chunk. Its macro write address comes straight from
+# the block inputs, and the repair after global route left it at zero on estimated wires, so
+# the detailed route took it to -7.3 ps at the BC corner.
+PNR_HOLD_MARGIN_ini_rd_chunk = 20
+export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(PNR_BLOCK)),0)
