@@ -173,12 +173,13 @@ proc measure {} {
   }
 }
 
-# Split the slack of the worst path through a net in proportion to the delay on each side, so
-# that the driving side may take its arrival times the period over the path delay
-proc split_budget {arrival slack} {
+# Scale every arrival of a netlist by one factor, the period over the delay of its worst path
+# through a unit port. A unit then gets its own delay on every path times that factor, and
+# every port keeps at least the delay behind it. A factor per net would not add up along a path
+# through a unit whose input and output lie on paths of different slack.
+proc scale_factor {worst_slack} {
   global network_period
-  set budget [expr {$arrival * $network_period / ($network_period - $slack)}]
-  return [expr {min(max($budget, 0.0), $network_period)}]
+  return [expr {double($network_period) / ($network_period - $worst_slack)}]
 }
 
 # Write the bits of each bus as ranges of consecutive indices (name[first:last])
@@ -216,6 +217,23 @@ proc bit_ranges {ports} {
 proc write_fragments {} {
   global network_period budget_grid block_instances
 
+  # Find the worst slack of each netlist
+  set worst_slack [dict create]
+  foreach path $::env(BUDGET_TABLES) {
+    set input [open $path r]
+    while {[gets $input line] >= 0} {
+      lassign $line block port direction arrival slack design
+      if {![dict exists $worst_slack $design] || $slack < [dict get $worst_slack $design]} {
+        dict set worst_slack $design $slack
+      }
+    }
+    close $input
+  }
+  dict for {design slack} $worst_slack {
+    puts [format "budget: %s worst slack through a unit port %.1f ps, factor %.3f" $design \
+      $slack [scale_factor $slack]]
+  }
+
   # Keep per port the latest input budget and the earliest output budget over all instances
   set budgets [dict create]
   set sources [dict create]
@@ -224,7 +242,8 @@ proc write_fragments {} {
     set input [open $path r]
     while {[gets $input line] >= 0} {
       lassign $line block port direction arrival slack design driver feedthrough
-      set budget [split_budget $arrival $slack]
+      set budget [expr {min(max($arrival, 0.0) * [scale_factor [dict get $worst_slack $design]], \
+        $network_period)}]
       set key [list $block $direction $port]
       if {![dict exists $budgets $key]} {
         dict set budgets $key [list $budget $arrival $slack]
@@ -275,9 +294,12 @@ proc write_fragments {} {
     puts $output "# Each row gives the input or output delay in ps of clk_noc and the port bits it\
       applies to"
     puts $output "# (name\[first:last\] for a range)."
+    foreach design $designs {
+      puts $output [format "# %s: worst slack through a unit port %.1f ps, arrivals scaled by %.3f" \
+        $design [dict get $worst_slack $design] [scale_factor [dict get $worst_slack $design]]]
+    }
     if {$worst ne ""} {
-      puts $output [format "# Worst slack through a port of the unit in those netlists: %.1f ps" \
-        $worst]
+      puts $output [format "# Worst slack through a port of this unit: %.1f ps" $worst]
     }
     if {[dict exists $feedthroughs $block]} {
       puts $output "# Outputs driven from outside the unit: [lsort [dict keys \

@@ -4,51 +4,29 @@
 # of wp_node_compute, wp_node_host. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# Worst slack through a port of the unit in those netlists: 1328.9 ps
+# wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# Worst slack through a port of this unit: 1328.9 ps
 set unit_budgets {
-  input 490 { sub_rsp[271] sub_rsp[275] sub_rsp[277:278] }
-  input 550 { sub_rsp[272] sub_rsp[276] }
-  input 560 { sub_rsp[274] }
-  input 640 { sub_rsp[273] }
-  input 1040 { sub_rsp[0] }
-  input 1050 { sub_rsp[267] }
-  input 1130 { sub_rsp[269:270] }
-  input 1330 { sub_rsp[279] }
-  input 1410 { sub_rsp[268] sub_rsp[281] }
-  input 1560 { sub_rsp[280] }
-  input 1790 { sub_rsp[265] }
-  input 1810 { sub_rsp[183:264] sub_rsp[266] }
-  input 1820 { sub_rsp[1:182] }
-  output 360 { sub_req[27:55] sub_req[57] sub_req[392:420] sub_req[422] }
-  output 400 { sub_req[58:59] sub_req[62] sub_req[73] sub_req[423:424] sub_req[427] sub_req[438] }
-  output 410 { sub_req[1:26] sub_req[56] sub_req[60:61] sub_req[366:391] sub_req[421]
-    sub_req[425:426] }
-  output 420 { sub_req[67:68] sub_req[432:433] }
-  output 430 { sub_req[63:66] sub_req[69:72] sub_req[428:431] sub_req[434:437] }
-  output 710 { sub_req[144:148] sub_req[229:236] sub_req[245:252] sub_req[333:343] }
-  output 720 { sub_req[141:143] sub_req[344:348] }
-  output 730 { sub_req[244] }
-  output 760 { sub_req[151:188] sub_req[197:228] sub_req[253:284] sub_req[293:300]
-    sub_req[309:316] sub_req[325:332] }
-  output 770 { sub_req[109:124] sub_req[149:150] sub_req[349:356] }
-  output 780 { sub_req[133:140] sub_req[189:196] sub_req[237:243] sub_req[285:292]
-    sub_req[301:308] sub_req[317:324] }
-  output 790 { sub_req[125:132] sub_req[357:364] }
-  output 880 { sub_req[93] }
-  output 930 { sub_req[98] }
-  output 940 { sub_req[84] }
-  output 960 { sub_req[108] }
-  output 980 { sub_req[82] sub_req[90] sub_req[102] }
-  output 990 { sub_req[85:86] }
-  output 1000 { sub_req[81] sub_req[92] sub_req[95] sub_req[100] }
-  output 1010 { sub_req[83] sub_req[91] }
-  output 1020 { sub_req[79] sub_req[87] sub_req[89] sub_req[99] sub_req[101] }
-  output 1030 { sub_req[74] sub_req[77] sub_req[103] sub_req[105:106] sub_req[439] }
-  output 1040 { sub_req[96:97] }
-  output 1050 { sub_req[80] sub_req[88] sub_req[107] }
-  output 1070 { sub_req[0] }
-  output 1090 { sub_req[78] sub_req[104] }
-  output 1120 { sub_req[94] }
-  output 1310 { sub_req[75] }
-  output 1340 { sub_req[365] }
+  input 130 { sub_rsp[269:278] }
+  input 390 { sub_rsp[250] sub_rsp[252:253] }
+  input 400 { sub_rsp[265] }
+  input 420 { sub_rsp[183:249] sub_rsp[251] sub_rsp[254:264] sub_rsp[266] }
+  input 440 { sub_rsp[0:182] }
+  input 450 { sub_rsp[267] }
+  input 480 { sub_rsp[268] sub_rsp[279] sub_rsp[281] }
+  input 610 { sub_rsp[280] }
+  output 1720 { sub_req[0] }
+  output 1740 { sub_req[93] }
+  output 1750 { sub_req[151:160] }
+  output 1760 { sub_req[77] sub_req[83:84] sub_req[86] sub_req[91:92] sub_req[95] sub_req[98]
+    sub_req[102] sub_req[106:107] sub_req[144:150] sub_req[161:348] }
+  output 1770 { sub_req[78:82] sub_req[85] sub_req[87:90] sub_req[94] sub_req[96:97]
+    sub_req[99:101] sub_req[103:105] sub_req[108:143] sub_req[349:364] }
+  output 1810 { sub_req[27:55] sub_req[57] sub_req[365] sub_req[392:420] sub_req[422] }
+  output 1820 { sub_req[75] }
+  output 1850 { sub_req[74] sub_req[439] }
+  output 1860 { sub_req[1:26] sub_req[58:59] sub_req[61:66] sub_req[69:73] sub_req[366:391]
+    sub_req[423:424] sub_req[426:431] sub_req[434:438] }
+  output 1870 { sub_req[56] sub_req[60] sub_req[67:68] sub_req[421] sub_req[425] sub_req[432:433] }
 }

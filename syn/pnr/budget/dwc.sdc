@@ -4,155 +4,95 @@
 # of wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# Worst slack through a port of the unit in those netlists: 792.0 ps
+# wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# Worst slack through a port of this unit: 792.0 ps
 set unit_budgets {
-  input 200 { ni_dwc_tgt_req[13:14] ni_dwc_tgt_req[17] }
-  input 300 { ni_dwc_tgt_req[21] }
-  input 310 { ni_dwc_tgt_req[18] }
-  input 320 { ni_dwc_tgt_req[15] }
-  input 330 { ni_dwc_tgt_req[16] ni_dwc_tgt_req[19:20] ni_dwc_tgt_req[385] ni_dwc_tgt_req[390] }
-  input 340 { ni_dwc_tgt_req[22] ni_dwc_tgt_req[384] ni_dwc_tgt_req[386] ni_dwc_tgt_req[389]
-    ni_dwc_tgt_req[391] }
-  input 350 { ni_dwc_tgt_req[387:388] ni_dwc_tgt_req[392] }
-  input 370 { ni_dwc_tgt_req[393] }
-  input 380 { ni_dwc_tgt_req[23] }
-  input 390 { ni_dwc_tgt_req[24] ni_dwc_tgt_req[29:30] ni_dwc_tgt_req[401] }
-  input 400 { ni_dwc_tgt_req[394] }
-  input 410 { ni_dwc_tgt_req[400] }
-  input 420 { ni_dwc_tgt_req[25] }
-  input 440 { ni_dwc_tgt_req[395] }
-  input 470 { ni_dwc_ini_rsp[275] ni_dwc_ini_rsp[277] }
-  input 480 { ni_dwc_ini_rsp[271] ni_dwc_ini_rsp[278] tile_dwc_tgt_rsp[92] }
-  input 490 { tile_dwc_tgt_rsp[93] }
-  input 510 { ni_dwc_tgt_req[396] tile_dwc_tgt_rsp[86] tile_dwc_tgt_rsp[88:89] }
-  input 520 { tile_dwc_tgt_rsp[87] tile_dwc_tgt_rsp[94] tile_dwc_tgt_rsp[97:98] }
-  input 530 { tile_dwc_tgt_rsp[91] tile_dwc_tgt_rsp[95] }
-  input 540 { ni_dwc_ini_rsp[272] ni_dwc_ini_rsp[276] tile_dwc_tgt_rsp[85] tile_dwc_tgt_rsp[90]
-    tile_dwc_tgt_rsp[96] }
-  input 550 { ni_dwc_ini_rsp[274] }
-  input 620 { ni_dwc_ini_rsp[273] }
-  input 640 { tile_dwc_tgt_rsp[68] tile_dwc_tgt_rsp[74] tile_dwc_tgt_rsp[76] }
-  input 650 { tile_dwc_tgt_rsp[69] tile_dwc_tgt_rsp[71:73] tile_dwc_tgt_rsp[75]
+  input 120 { ni_dwc_ini_rsp[269:278] ni_dwc_tgt_req[1:13] ni_dwc_tgt_req[18] ni_dwc_tgt_req[21]
+    ni_dwc_tgt_req[31:65] ni_dwc_tgt_req[82:370] ni_dwc_tgt_req[372:385] ni_dwc_tgt_req[402:436] }
+  input 130 { ni_dwc_tgt_req[14:17] ni_dwc_tgt_req[19:20] ni_dwc_tgt_req[22:30]
+    ni_dwc_tgt_req[66:79] ni_dwc_tgt_req[386:399] ni_dwc_tgt_req[401] ni_dwc_tgt_req[437:450] }
+  input 140 { ni_dwc_tgt_req[400] }
+  input 350 { tile_dwc_tgt_rsp[92:93] }
+  input 360 { tile_dwc_ini_req[56] tile_dwc_ini_req[60] tile_dwc_ini_req[67:68]
+    tile_dwc_ini_req[205] tile_dwc_ini_req[209] tile_dwc_ini_req[216:217] }
+  input 370 { tile_dwc_ini_req[1:26] tile_dwc_ini_req[58:59] tile_dwc_ini_req[61:66]
+    tile_dwc_ini_req[69:73] tile_dwc_ini_req[150:161] tile_dwc_ini_req[207:208]
+    tile_dwc_ini_req[210:215] tile_dwc_ini_req[218:222] }
+  input 380 { ni_dwc_ini_rsp[250] ni_dwc_ini_rsp[252:253] ni_dwc_ini_rsp[265]
+    tile_dwc_ini_req[74] tile_dwc_ini_req[162:175] tile_dwc_ini_req[223] tile_dwc_tgt_rsp[83:84]
+    tile_dwc_tgt_rsp[86] tile_dwc_tgt_rsp[88] tile_dwc_tgt_rsp[97] }
+  input 390 { tile_dwc_tgt_rsp[85] tile_dwc_tgt_rsp[87] tile_dwc_tgt_rsp[89:90]
+    tile_dwc_tgt_rsp[94] tile_dwc_tgt_rsp[96] tile_dwc_tgt_rsp[98:99] }
+  input 400 { ni_dwc_ini_rsp[183:249] ni_dwc_ini_rsp[251] ni_dwc_ini_rsp[254:264]
+    ni_dwc_ini_rsp[266] tile_dwc_tgt_rsp[91] tile_dwc_tgt_rsp[95] }
+  input 410 { tile_dwc_ini_req[75] }
+  input 420 { ni_dwc_ini_rsp[1:182] tile_dwc_ini_req[27:55] tile_dwc_ini_req[57]
+    tile_dwc_ini_req[180:204] tile_dwc_ini_req[206] tile_dwc_tgt_rsp[81] }
+  input 430 { ni_dwc_ini_rsp[0] tile_dwc_ini_req[149] tile_dwc_ini_req[176:179] }
+  input 440 { tile_dwc_ini_req[76] }
+  input 450 { ni_dwc_tgt_req[81] tile_dwc_ini_req[77:148] tile_dwc_tgt_rsp[0:1] }
+  input 460 { ni_dwc_ini_rsp[267] tile_dwc_tgt_rsp[2:66] }
+  input 470 { tile_dwc_tgt_rsp[68] tile_dwc_tgt_rsp[71:74] tile_dwc_tgt_rsp[76]
     tile_dwc_tgt_rsp[78] tile_dwc_tgt_rsp[82] tile_dwc_tgt_rsp[101] }
-  input 660 { tile_dwc_tgt_rsp[67] tile_dwc_tgt_rsp[70] tile_dwc_tgt_rsp[77]
-    tile_dwc_tgt_rsp[79:80] }
-  input 730 { ni_dwc_tgt_req[82] }
-  input 810 { ni_dwc_tgt_req[83:98] ni_dwc_tgt_req[107:242] ni_dwc_tgt_req[307:370] }
-  input 830 { tile_dwc_ini_req[149] }
-  input 890 { ni_dwc_tgt_req[99:106] ni_dwc_tgt_req[243:306] }
-  input 900 { tile_dwc_ini_req[75] }
-  input 960 { ni_dwc_ini_rsp[269:270] }
-  input 970 { ni_dwc_tgt_req[26:28] }
-  input 1020 { ni_dwc_ini_rsp[0] ni_dwc_tgt_req[451] }
-  input 1060 { ni_dwc_ini_rsp[267] ni_dwc_tgt_req[80] tile_dwc_ini_req[82] }
-  input 1080 { tile_dwc_ini_req[0] }
-  input 1090 { tile_dwc_ini_req[78] tile_dwc_ini_req[83] }
-  input 1100 { tile_dwc_ini_req[79] }
-  input 1110 { tile_dwc_ini_req[77] }
-  input 1120 { tile_dwc_tgt_rsp[100] }
-  input 1130 { tile_dwc_ini_req[80] }
-  input 1140 { tile_dwc_ini_req[81] }
-  input 1150 { tile_dwc_ini_req[84] tile_dwc_tgt_rsp[0] tile_dwc_tgt_rsp[81] }
-  input 1160 { tile_dwc_ini_req[74] tile_dwc_ini_req[223] }
-  input 1190 { tile_dwc_tgt_rsp[99] }
-  input 1250 { ni_dwc_tgt_req[371] ni_dwc_tgt_req[402:403] }
-  input 1260 { ni_dwc_tgt_req[4] ni_dwc_tgt_req[7] ni_dwc_tgt_req[11:12] ni_dwc_tgt_req[65]
-    ni_dwc_tgt_req[375] ni_dwc_tgt_req[378] ni_dwc_tgt_req[382:383] ni_dwc_tgt_req[436] }
-  input 1270 { ni_dwc_tgt_req[1:3] ni_dwc_tgt_req[5:6] ni_dwc_tgt_req[8:10] ni_dwc_tgt_req[31:64]
-    ni_dwc_tgt_req[372:374] ni_dwc_tgt_req[376:377] ni_dwc_tgt_req[379:381]
-    ni_dwc_tgt_req[397:399] ni_dwc_tgt_req[404:435] }
-  input 1280 { ni_dwc_tgt_req[66:79] ni_dwc_tgt_req[437:450] }
-  input 1290 { ni_dwc_ini_rsp[279] }
-  input 1320 { ni_dwc_tgt_req[81] }
-  input 1340 { ni_dwc_tgt_req[0] }
-  input 1350 { tile_dwc_ini_req[85:124] tile_dwc_ini_req[141:147] }
-  input 1360 { tile_dwc_ini_req[148] }
-  input 1370 { ni_dwc_ini_rsp[268] ni_dwc_ini_rsp[281] tile_dwc_ini_req[125:140] }
-  input 1430 { tile_dwc_tgt_rsp[83] }
-  input 1470 { tile_dwc_ini_req[76] }
-  input 1480 { ni_dwc_ini_rsp[280] }
-  input 1490 { tile_dwc_tgt_rsp[84] }
-  input 1500 { ni_dwc_ini_rsp[250] ni_dwc_ini_rsp[252:253] }
-  input 1550 { ni_dwc_ini_rsp[194] ni_dwc_ini_rsp[258] }
-  input 1560 { ni_dwc_ini_rsp[183:193] }
-  input 1570 { ni_dwc_ini_rsp[195:249] ni_dwc_ini_rsp[251] ni_dwc_ini_rsp[254:257] }
-  input 1590 { ni_dwc_ini_rsp[67:129] }
-  input 1600 { ni_dwc_ini_rsp[3:65] ni_dwc_ini_rsp[130:182] }
-  input 1620 { ni_dwc_ini_rsp[66] }
-  input 1630 { ni_dwc_ini_rsp[265] tile_dwc_tgt_rsp[1] }
-  input 1650 { ni_dwc_ini_rsp[259:264] ni_dwc_ini_rsp[266] }
-  input 1670 { ni_dwc_ini_rsp[1:2] tile_dwc_tgt_rsp[63] tile_dwc_tgt_rsp[65] }
-  input 1680 { tile_dwc_ini_req[63:72] tile_dwc_ini_req[212:221] }
-  input 1690 { tile_dwc_ini_req[162:175] }
-  input 1700 { tile_dwc_ini_req[1:26] tile_dwc_ini_req[61] tile_dwc_ini_req[150:161]
-    tile_dwc_ini_req[210] }
-  input 1710 { tile_dwc_ini_req[56] tile_dwc_ini_req[58:60] tile_dwc_ini_req[62]
-    tile_dwc_ini_req[73] tile_dwc_ini_req[205] tile_dwc_ini_req[207:209] tile_dwc_ini_req[211]
-    tile_dwc_ini_req[222] }
-  input 1720 { tile_dwc_tgt_rsp[2] }
-  input 1760 { tile_dwc_ini_req[176:179] tile_dwc_tgt_rsp[3:62] tile_dwc_tgt_rsp[64]
-    tile_dwc_tgt_rsp[66] }
-  input 1770 { tile_dwc_ini_req[27:55] tile_dwc_ini_req[57] tile_dwc_ini_req[180:204]
-    tile_dwc_ini_req[206] }
-  output 130 { dwc_ni_tgt_rsp[0] }
-  output 140 { dwc_ni_tgt_rsp[7:66] dwc_ni_tgt_rsp[71:130] dwc_ni_tgt_rsp[135:194]
-    dwc_ni_tgt_rsp[196:254] dwc_ni_tgt_rsp[256] }
-  output 150 { dwc_ni_tgt_rsp[3:6] dwc_ni_tgt_rsp[67:70] dwc_ni_tgt_rsp[131:134]
-    dwc_ni_tgt_rsp[195] dwc_ni_tgt_rsp[258] }
-  output 170 { dwc_ni_tgt_rsp[275:276] }
-  output 200 { dwc_ni_tgt_rsp[255] dwc_ni_tgt_rsp[257] }
-  output 250 { dwc_tile_tgt_req[93:152] }
-  output 270 { dwc_tile_tgt_req[83:89] dwc_tile_tgt_req[91:92] dwc_tile_tgt_req[153] }
-  output 290 { dwc_ni_tgt_rsp[259] dwc_ni_tgt_rsp[262] dwc_ni_tgt_rsp[269] dwc_ni_tgt_rsp[271]
-    dwc_tile_tgt_req[90] dwc_tile_tgt_req[154] }
-  output 300 { dwc_ni_tgt_rsp[1] dwc_ni_tgt_rsp[260:261] dwc_ni_tgt_rsp[263:268]
-    dwc_ni_tgt_rsp[270] dwc_ni_tgt_rsp[272] }
-  output 310 { dwc_ni_tgt_rsp[2] }
-  output 330 { dwc_ni_ini_req[392:395] dwc_tile_tgt_req[82] }
-  output 340 { dwc_ni_ini_req[27:55] dwc_ni_ini_req[57] dwc_ni_ini_req[396:420]
+  input 480 { ni_dwc_tgt_req[451] tile_dwc_ini_req[0] tile_dwc_tgt_rsp[67]
+    tile_dwc_tgt_rsp[69:70] tile_dwc_tgt_rsp[75] tile_dwc_tgt_rsp[80] tile_dwc_tgt_rsp[100] }
+  input 490 { ni_dwc_ini_rsp[268] ni_dwc_ini_rsp[279] ni_dwc_ini_rsp[281] tile_dwc_tgt_rsp[77]
+    tile_dwc_tgt_rsp[79] }
+  input 520 { ni_dwc_tgt_req[80] }
+  input 550 { ni_dwc_tgt_req[0] }
+  input 560 { ni_dwc_tgt_req[371] }
+  input 620 { ni_dwc_ini_rsp[280] }
+  output 860 { dwc_tile_tgt_req[81] }
+  output 870 { dwc_ni_tgt_rsp[291] }
+  output 880 { dwc_ni_tgt_rsp[0] }
+  output 950 { dwc_ni_tgt_rsp[135:194] }
+  output 970 { dwc_ni_tgt_rsp[71:130] }
+  output 1000 { dwc_ni_tgt_rsp[7:66] dwc_ni_tgt_rsp[196:254] dwc_ni_tgt_rsp[256]
+    dwc_ni_tgt_rsp[273] }
+  output 1010 { dwc_tile_tgt_req[0] }
+  output 1020 { dwc_ni_tgt_rsp[67:70] dwc_ni_tgt_rsp[131:134] }
+  output 1060 { dwc_ni_tgt_rsp[3:6] dwc_ni_tgt_rsp[195] dwc_ni_tgt_rsp[255]
+    dwc_ni_tgt_rsp[257:258] }
+  output 1240 { dwc_ni_tgt_rsp[275] }
+  output 1270 { dwc_ni_tgt_rsp[276] }
+  output 1470 { dwc_ni_tgt_rsp[274] }
+  output 1480 { dwc_ni_tgt_rsp[293] }
+  output 1550 { dwc_tile_tgt_req[93:152] }
+  output 1570 { dwc_tile_ini_rsp[88] }
+  output 1590 { dwc_tile_tgt_req[83:89] dwc_tile_tgt_req[91:92] dwc_tile_tgt_req[153] }
+  output 1600 { dwc_tile_tgt_req[90] dwc_tile_tgt_req[154] }
+  output 1640 { dwc_tile_tgt_req[155] }
+  output 1660 { dwc_ni_tgt_rsp[292] dwc_tile_tgt_req[82] }
+  output 1670 { dwc_ni_ini_req[77] dwc_ni_ini_req[84] }
+  output 1680 { dwc_ni_ini_req[78:83] }
+  output 1690 { dwc_ni_tgt_rsp[269] dwc_ni_tgt_rsp[271] }
+  output 1700 { dwc_ni_ini_req[95] dwc_ni_ini_req[98] dwc_ni_tgt_rsp[1] dwc_ni_tgt_rsp[259]
+    dwc_ni_tgt_rsp[262] dwc_ni_tgt_rsp[267] }
+  output 1710 { dwc_ni_ini_req[85:94] dwc_ni_ini_req[96:97] dwc_ni_ini_req[99:100]
+    dwc_ni_tgt_rsp[260:261] dwc_ni_tgt_rsp[263:266] dwc_ni_tgt_rsp[268] dwc_ni_tgt_rsp[270]
+    dwc_ni_tgt_rsp[272] dwc_tile_ini_rsp[76] dwc_tile_ini_rsp[87] dwc_tile_ini_rsp[89] }
+  output 1720 { dwc_ni_ini_req[0] dwc_ni_ini_req[101] dwc_ni_ini_req[105:108] }
+  output 1730 { dwc_ni_ini_req[102:104] }
+  output 1740 { dwc_ni_ini_req[109:364] dwc_ni_tgt_rsp[2] dwc_tile_ini_rsp[3:66] }
+  output 1750 { dwc_tile_ini_rsp[75] }
+  output 1760 { dwc_tile_ini_rsp[0] }
+  output 1770 { dwc_ni_ini_req[365] dwc_ni_ini_req[392:395] dwc_tile_ini_rsp[1:2] }
+  output 1780 { dwc_ni_ini_req[27:55] dwc_ni_ini_req[57] dwc_ni_ini_req[396:420]
     dwc_ni_ini_req[422] }
-  output 350 { dwc_ni_tgt_rsp[277] dwc_ni_tgt_rsp[279] dwc_ni_tgt_rsp[282:283]
-    dwc_ni_tgt_rsp[286:288] dwc_ni_tgt_rsp[290] }
-  output 360 { dwc_ni_tgt_rsp[278] dwc_ni_tgt_rsp[280:281] dwc_tile_ini_rsp[3:66] }
-  output 370 { dwc_ni_ini_req[378:391] dwc_ni_tgt_rsp[289] dwc_tile_tgt_req[81] }
-  output 380 { dwc_ni_ini_req[1:26] dwc_ni_ini_req[58:59] dwc_ni_ini_req[61:62]
-    dwc_ni_ini_req[73] dwc_ni_ini_req[366:377] dwc_ni_ini_req[423:424] dwc_ni_ini_req[426:427]
-    dwc_ni_ini_req[438] dwc_ni_tgt_rsp[284:285] dwc_tile_ini_rsp[0] }
-  output 390 { dwc_ni_ini_req[56] dwc_ni_ini_req[60] dwc_ni_ini_req[421] dwc_ni_ini_req[425]
-    dwc_ni_tgt_rsp[291] dwc_tile_ini_rsp[1:2] }
-  output 400 { dwc_ni_ini_req[63:66] dwc_ni_ini_req[69:72] dwc_ni_ini_req[428:431]
-    dwc_ni_ini_req[434:437] dwc_tile_ini_rsp[67:72] dwc_tile_ini_rsp[74] dwc_tile_tgt_req[0] }
-  output 410 { dwc_ni_ini_req[67:68] dwc_ni_ini_req[432:433] }
-  output 420 { dwc_tile_ini_rsp[73] }
-  output 450 { dwc_ni_tgt_rsp[273] }
-  output 640 { dwc_tile_ini_rsp[88] }
-  output 690 { dwc_ni_ini_req[109:116] dwc_ni_ini_req[181:188] dwc_ni_ini_req[293:300] }
-  output 740 { dwc_ni_ini_req[133:180] dwc_ni_ini_req[197:268] dwc_ni_ini_req[277:292]
-    dwc_ni_ini_req[333:356] }
-  output 760 { dwc_ni_ini_req[117:132] dwc_ni_ini_req[189:196] dwc_ni_ini_req[269:276]
-    dwc_ni_ini_req[301:332] dwc_ni_ini_req[357:364] }
-  output 770 { dwc_tile_ini_rsp[89] }
-  output 780 { dwc_tile_ini_rsp[76] }
-  output 860 { dwc_tile_ini_rsp[87] }
-  output 880 { dwc_ni_ini_req[84] dwc_ni_ini_req[98] }
-  output 890 { dwc_ni_ini_req[80:82] dwc_ni_ini_req[92] }
-  output 900 { dwc_tile_tgt_req[155] }
-  output 910 { dwc_ni_ini_req[78:79] dwc_ni_ini_req[96] dwc_ni_ini_req[100] dwc_ni_ini_req[108] }
-  output 920 { dwc_ni_ini_req[85] dwc_ni_ini_req[87] dwc_ni_ini_req[94:95] }
-  output 930 { dwc_ni_ini_req[77] dwc_ni_ini_req[83] dwc_ni_ini_req[93] dwc_ni_ini_req[105] }
-  output 940 { dwc_ni_ini_req[88] dwc_ni_ini_req[91] dwc_ni_ini_req[99] }
-  output 950 { dwc_ni_ini_req[89:90] }
-  output 960 { dwc_ni_tgt_rsp[292] }
-  output 970 { dwc_ni_ini_req[86] dwc_ni_ini_req[97] dwc_ni_ini_req[439] dwc_tile_ini_rsp[79:86] }
-  output 980 { dwc_ni_ini_req[74] dwc_ni_ini_req[102] dwc_ni_ini_req[104] dwc_tile_ini_rsp[77:78] }
-  output 1000 { dwc_ni_ini_req[101] dwc_tile_tgt_req[1:79] dwc_tile_tgt_req[156:234] }
-  output 1010 { dwc_ni_ini_req[103] dwc_ni_ini_req[107] }
-  output 1050 { dwc_ni_ini_req[106] dwc_tile_ini_rsp[75] }
-  output 1070 { dwc_ni_ini_req[0] }
-  output 1170 { dwc_ni_tgt_rsp[274] }
-  output 1180 { dwc_ni_tgt_rsp[293] }
-  output 1270 { dwc_ni_ini_req[75] }
-  output 1330 { dwc_ni_ini_req[365] }
-  output 1570 { dwc_tile_tgt_req[80] }
-  output 1610 { dwc_tile_tgt_req[235] }
+  output 1790 { dwc_tile_ini_rsp[67:72] dwc_tile_ini_rsp[74] }
+  output 1800 { dwc_ni_ini_req[75] dwc_ni_tgt_rsp[277] dwc_ni_tgt_rsp[279]
+    dwc_ni_tgt_rsp[282:283] dwc_ni_tgt_rsp[286:288] dwc_ni_tgt_rsp[290] }
+  output 1810 { dwc_ni_tgt_rsp[278] dwc_ni_tgt_rsp[280:281] dwc_tile_ini_rsp[73] }
+  output 1820 { dwc_ni_ini_req[74] dwc_ni_ini_req[378:391] dwc_ni_ini_req[439]
+    dwc_ni_tgt_rsp[289] }
+  output 1830 { dwc_ni_ini_req[1:26] dwc_ni_ini_req[58:59] dwc_ni_ini_req[61:66]
+    dwc_ni_ini_req[69:73] dwc_ni_ini_req[366:377] dwc_ni_ini_req[423:424] dwc_ni_ini_req[426:431]
+    dwc_ni_ini_req[434:438] }
+  output 1840 { dwc_ni_ini_req[56] dwc_ni_ini_req[60] dwc_ni_ini_req[67:68] dwc_ni_ini_req[421]
+    dwc_ni_ini_req[425] dwc_ni_ini_req[432:433] dwc_ni_tgt_rsp[284:285] }
+  output 2070 { dwc_tile_ini_rsp[77:86] }
+  output 2080 { dwc_tile_tgt_req[80] }
+  output 2090 { dwc_tile_tgt_req[235] }
+  output 2100 { dwc_tile_tgt_req[25] }
+  output 2110 { dwc_tile_tgt_req[1:24] dwc_tile_tgt_req[26:79] dwc_tile_tgt_req[156:234] }
 }

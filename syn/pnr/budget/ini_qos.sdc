@@ -4,24 +4,22 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# Worst slack through a port of the unit in those netlists: 316.8 ps
+# wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# Worst slack through a port of this unit: 316.8 ps
 set unit_budgets {
-  input 840 { ni_reg_wait[1] }
-  input 1010 { ni_reg_bytes[9:10] }
-  input 1020 { ni_reg_bytes[0] }
-  input 1030 { ni_reg_bytes[6] ni_reg_bytes[8] }
-  input 1040 { ni_reg_wait[0] }
-  input 1050 { ni_reg_bytes[2] ni_reg_bytes[11] }
-  input 1060 { ni_reg_bytes[1] }
-  input 1070 { ni_reg_bytes[3] }
-  input 1080 { ni_reg_bytes[4:5] ni_reg_bytes[13] }
-  input 1100 { ni_reg_bytes[12] }
-  input 1110 { ni_reg_bytes[14] }
-  input 1120 { ni_reg_bytes[7] }
-  input 1140 { ni_reg_bytes[15] }
+  input 510 { ni_reg_wait[1] }
+  input 540 { ni_reg_wait[0] }
+  input 890 { ni_reg_bytes[13] }
+  input 900 { ni_reg_bytes[10] }
+  input 910 { ni_reg_bytes[4] ni_reg_bytes[6] }
+  input 920 { ni_reg_bytes[2] }
+  input 930 { ni_reg_bytes[5] ni_reg_bytes[11:12] ni_reg_bytes[14] }
+  input 940 { ni_reg_bytes[0] ni_reg_bytes[3] ni_reg_bytes[8:9] ni_reg_bytes[15] }
+  input 960 { ni_reg_bytes[1] ni_reg_bytes[7] }
+  input 1400 { ni_reg_spend[0] }
   input 1440 { ni_reg_spend[1] }
-  input 1540 { ni_reg_spend[0] }
-  output 1130 { reg_ni_urgency[0:1] }
-  output 1260 { reg_ni_urgency[2:3] }
-  output 2000 { reg_ni_pass[0:1] }
+  output 2050 { reg_ni_pass[0:1] }
+  output 2120 { reg_ni_urgency[0:3] }
 }

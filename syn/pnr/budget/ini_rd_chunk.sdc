@@ -4,95 +4,73 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# Worst slack through a port of the unit in those netlists: 408.4 ps
+# wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# Worst slack through a port of this unit: 408.4 ps
 set unit_budgets {
-  input 460 { req[8:9] }
-  input 470 { req[10] }
-  input 620 { halt }
-  input 990 { alloc_ready }
-  input 1080 { req[7] req[11] }
-  input 1090 { flush }
-  input 1480 { req[12:32] }
-  input 1510 { alloc_slot[4] }
-  input 1520 { chunk_ready[0] req[33:51] }
-  input 1530 { req[63:65] }
-  input 1550 { alloc_slot[1] req[52:56] req[70:71] req[80] }
-  input 1560 { chunk_ready[1] req[62] req[67] req[73:77] req[79] }
-  input 1570 { req[61] req[66] req[68:69] req[78] }
-  input 1580 { alloc_slot[5] req[72] req_entry[4] }
-  input 1590 { alloc_slot[2:3] req[57] }
-  input 1600 { req[58:60] }
-  input 1620 { req[6] }
-  input 1630 { req_valid }
-  input 1680 { req_entry[0] req_entry[5] }
-  input 1700 { req_entry[1:2] }
-  input 1710 { req_entry[3] }
-  input 1720 { alloc_slot[0] }
-  input 1740 { req[1] req[3:4] }
-  input 1750 { req[2] req[5] }
-  input 1760 { req[0] }
-  output 270 { alloc_desc[6] alloc_desc[25] }
-  output 280 { alloc_desc[21] }
-  output 290 { alloc_desc[19] alloc_desc[23:24] }
-  output 300 { alloc_desc[22] }
-  output 310 { alloc_desc[20] alloc_desc[26:28] }
-  output 320 { alloc_desc[7] alloc_desc[14] }
-  output 330 { alloc_desc[10] }
-  output 340 { alloc_desc[9] alloc_desc[11:13] }
-  output 350 { alloc_desc[8] }
-  output 390 { alloc_owner[0:5] }
-  output 440 { alloc_desc[15] alloc_desc[29:32] }
-  output 450 { alloc_desc[16:18] alloc_desc[33:34] chunk[173] }
-  output 460 { alloc_desc[35] }
-  output 490 { chunk[77] }
-  output 520 { chunk[99:112] chunk[172] chunk[174:177] }
-  output 530 { chunk[97:98] }
-  output 540 { chunk[68:75] chunk[164:171] }
-  output 560 { chunk[0] }
-  output 570 { chunk[1:16] chunk[76] chunk[78:81] }
-  output 580 { alloc_first_valid }
-  output 590 { chunk[37:39] chunk[133:135] }
-  output 600 { alloc_first_entry[1:5] }
-  output 620 { chunk[28:36] chunk[124:132] }
-  output 630 { alloc_first_entry[0] }
-  output 660 { chunk[96] }
-  output 670 { link_valid }
-  output 700 { link_slot[1] }
-  output 710 { link_slot[2] }
-  output 720 { link_slot[0] }
-  output 750 { link_slot[3] }
-  output 760 { link_slot[4:5] }
-  output 830 { alloc_valid }
-  output 870 { alloc_first }
-  output 1090 { req_ready }
-  output 1170 { chunk[179] }
-  output 1180 { chunk[83] }
-  output 1600 { chunk[93:95] chunk[184] }
-  output 1610 { chunk[88] chunk[191] }
-  output 1620 { chunk[189:190] }
-  output 1630 { chunk[183] }
-  output 1640 { chunk[87] }
-  output 1650 { chunk[90:91] }
-  output 1660 { chunk[186:188] }
-  output 1670 { chunk[92] }
-  output 1700 { chunk[182] chunk[185] }
-  output 1710 { chunk[85:86] chunk[89] chunk[181] }
-  output 1750 { chunk[180] }
-  output 1760 { chunk[53] chunk[60] chunk[84] }
-  output 1770 { chunk[54] chunk[57] }
-  output 1780 { chunk[48] chunk[64:65] }
-  output 1790 { chunk[42] chunk[51:52] chunk[55] chunk[59] chunk[61:62] chunk[66:67] chunk[121] }
-  output 1800 { chunk[43] chunk[47] chunk[49:50] chunk[56] chunk[58] chunk[63] chunk[122] }
-  output 1810 { chunk[18] chunk[25] chunk[41] chunk[118] chunk[120] chunk[123] chunk[149:150]
-    chunk[156] }
-  output 1820 { chunk[17] chunk[22] chunk[27] chunk[40] chunk[44:46] chunk[113:114] chunk[119]
-    chunk[144] chunk[153] chunk[161] }
-  output 1830 { chunk[23] chunk[26] chunk[115] chunk[147] chunk[151] chunk[157] chunk[160]
-    chunk[162] }
-  output 1840 { chunk[19] chunk[24] chunk[138:139] chunk[143] chunk[145:146] chunk[148]
-    chunk[152] chunk[154:155] chunk[158:159] chunk[163] chunk[178] }
-  output 1850 { chunk[82] chunk[116:117] chunk[137] }
-  output 1860 { chunk[136] chunk[140:142] }
-  output 1870 { chunk[20:21] }
-  output 1940 { chunk_valid[0:1] }
+  input 380 { req[12:51] }
+  input 390 { req[8:10] req[63:65] }
+  input 400 { req[52:56] req[71] req[80] }
+  input 410 { req[62] req[70] req[73:76] req[79] }
+  input 420 { req[61] req[66:67] req[69] req[77:78] }
+  input 430 { req[68] }
+  input 440 { req[57] req[59:60] req[72] }
+  input 450 { halt req[58] }
+  input 470 { alloc_slot[4] }
+  input 490 { alloc_slot[5] }
+  input 520 { alloc_slot[1] }
+  input 530 { alloc_ready }
+  input 560 { alloc_slot[2:3] }
+  input 640 { req[5] }
+  input 650 { flush req_entry[5] }
+  input 670 { req[0:1] }
+  input 680 { alloc_slot[0] }
+  input 690 { req[3] req[6] }
+  input 710 { req_entry[4] }
+  input 730 { req[4] }
+  input 740 { req[2] }
+  input 750 { req_entry[0:2] }
+  input 760 { req_entry[3] }
+  input 790 { req[11] }
+  input 1030 { req[7] }
+  input 1260 { chunk_ready[0:1] }
+  input 1550 { req_valid }
+  output 740 { alloc_desc[6] }
+  output 860 { alloc_desc[25] }
+  output 910 { alloc_desc[21:22] }
+  output 920 { alloc_desc[19] alloc_desc[23:24] }
+  output 940 { alloc_desc[20] alloc_desc[26] }
+  output 1020 { alloc_desc[27:28] }
+  output 1070 { alloc_desc[12] }
+  output 1080 { alloc_desc[13:14] }
+  output 1090 { alloc_desc[7] alloc_desc[10] }
+  output 1100 { alloc_desc[11] }
+  output 1130 { alloc_desc[8:9] }
+  output 1220 { req_ready }
+  output 1320 { alloc_owner[1:2] }
+  output 1330 { alloc_owner[0] alloc_owner[3:4] }
+  output 1340 { alloc_owner[5] }
+  output 1350 { alloc_first_valid link_valid }
+  output 1370 { alloc_first_entry[0:4] }
+  output 1380 { alloc_first_entry[5] link_slot[1:2] }
+  output 1390 { link_slot[0] }
+  output 1400 { link_slot[3:5] }
+  output 1410 { alloc_desc[16] alloc_desc[33:34] alloc_valid }
+  output 1460 { alloc_desc[15] alloc_desc[29:32] }
+  output 1470 { alloc_desc[17:18] alloc_desc[35] }
+  output 1540 { alloc_first }
+  output 1850 { chunk[53] chunk[57] chunk[60] chunk[149] chunk[153] chunk[156] }
+  output 1860 { chunk[48] chunk[54] chunk[64:65] chunk[144] chunk[150] chunk[160:161] }
+  output 1870 { chunk[47] chunk[49:52] chunk[55:56] chunk[58:59] chunk[61:63] chunk[66:67]
+    chunk[143] chunk[145:148] chunk[151:152] chunk[154:155] chunk[157:159] chunk[162:163] }
+  output 1880 { chunk[42:43] chunk[68:75] chunk[77] chunk[138:139] chunk[164:171] chunk[173] }
+  output 1900 { chunk[37:41] chunk[44:46] chunk[87] chunk[133:137] chunk[140:142] chunk[183] }
+  output 1910 { chunk[22] chunk[85] chunk[118] chunk[178] chunk[181] }
+  output 1920 { chunk[17] chunk[23] chunk[25:26] chunk[82] chunk[113] chunk[119] chunk[121:122] }
+  output 1930 { chunk[18] chunk[24] chunk[27] chunk[84] chunk[86] chunk[88:95] chunk[114]
+    chunk[120] chunk[123] chunk[180] chunk[182] chunk[184:191] }
+  output 1940 { chunk[0:16] chunk[19:21] chunk[28:36] chunk[76] chunk[78:81] chunk[83]
+    chunk[96:112] chunk[115:117] chunk[124:132] chunk[172] chunk[174:177] chunk[179] }
+  output 2000 { chunk_valid[0:1] }
 }

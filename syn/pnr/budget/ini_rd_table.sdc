@@ -4,119 +4,97 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# Worst slack through a port of the unit in those netlists: 408.4 ps
+# wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# Worst slack through a port of this unit: 408.4 ps
 set unit_budgets {
-  input 220 { err_ready }
-  input 330 { finish_entry[0] }
-  input 350 { finish_entry[2] }
-  input 360 { finish_entry[1] }
-  input 370 { finish_entry[3:5] }
-  input 490 { time_now[12] }
-  input 500 { time_now[11] }
-  input 560 { time_now[2] }
-  input 580 { time_now[4:5] time_now[10] }
-  input 590 { time_now[3] }
-  input 600 { time_now[1] time_now[15] }
-  input 610 { time_now[6] time_now[8] }
-  input 620 { halt time_now[7] time_now[14] }
-  input 630 { time_now[0] }
-  input 660 { time_now[13] }
-  input 750 { time_now[9] }
-  input 1090 { flush }
-  input 1180 { req_ready }
-  input 1230 { fw_log_set_entry[0] fw_log_set_entry[8] }
-  input 1260 { sent_entry[11] }
-  input 1270 { fw_log_set_entry[11] }
-  input 1280 { sent_entry[10] }
-  input 1290 { fw_log_set_entry[2] fw_log_set_entry[10] sent_entry[0:2] sent_entry[8] }
-  input 1300 { fw_log_set_entry[6] sent_entry[5:7] }
-  input 1310 { fw_log_set_entry[5] sent_entry[4] }
-  input 1320 { fw_log_set_entry[4] }
-  input 1360 { fw_log_set_entry[1] fw_log_set_entry[7] }
-  input 1380 { sent_entry[9] }
-  input 1390 { fw_log_set_entry[9] }
-  input 1410 { fw_log_set_entry[3] }
-  input 1420 { sent_entry[3] }
-  input 1430 { ar_valid }
-  input 1510 { alloc_first_slot[4] }
-  input 1550 { alloc_first_slot[1] finish_valid }
-  input 1560 { first_filled_entry[6] }
-  input 1580 { alloc_first_slot[5] first_filled_entry[1] }
-  input 1590 { alloc_first_slot[2:3] first_filled_entry[2] pick_take }
-  input 1600 { alloc_first_entry[0] }
-  input 1620 { first_filled_entry[0] first_filled_entry[7] }
-  input 1640 { alloc_first_entry[1:5] first_filled_entry[8] }
-  input 1650 { first_filled_entry[3:5] first_filled_entry[9] }
-  input 1660 { alloc_first_valid }
-  input 1670 { first_filled_entry[11] }
-  input 1680 { first_filled_entry[10] }
-  input 1700 { first_filled_entry[14] first_filled_valid[2] }
-  input 1720 { alloc_first_slot[0] }
-  input 1730 { first_filled_entry[12:13] }
-  input 1790 { first_filled_entry[16] }
-  input 1800 { first_filled_entry[17] }
-  input 1810 { first_filled_entry[15] }
-  input 1820 { ar[66:67] }
-  input 1830 { ar[62:65] ar[68:71] }
-  input 1840 { first_filled_valid[0] }
-  input 1850 { ar[0:25] ar[55] ar[57:61] ar[72] first_filled_valid[1] sent_valid[0:1] }
-  input 1860 { fw_log_set_valid[0:1] }
-  input 1890 { ar[26:54] ar[56] }
-  output 110 { pick_class pick_id[0:1] pick_id[3:7] pick_slot[0:5] pick_time[0] pick_time[2:3]
-    pick_time[5:6] pick_time[8] pick_time[10] pick_time[15] }
-  output 120 { pick_id[2] pick_time[1] pick_time[4] pick_time[7] pick_time[9] pick_time[11:14] }
-  output 220 { pick_entry[3] }
-  output 280 { err_valid }
-  output 300 { pick_entry[4] }
-  output 320 { pick_entry[1] }
-  output 330 { pick_entry[5] }
-  output 350 { pick_entry[0] }
-  output 370 { pick_entry[2] }
-  output 500 { req[1] req[3:4] }
-  output 510 { req[2] }
-  output 520 { req[5] }
-  output 540 { req[0] }
-  output 550 { req_entry[2] }
-  output 560 { req_entry[0] req_entry[3] req_entry[5] }
-  output 570 { req_entry[1] }
-  output 620 { req[6] }
-  output 640 { req[58] req[60] }
-  output 650 { req[59] req_valid }
-  output 660 { req[68] req[72] }
-  output 670 { req[57] req[61:62] req[66:67] req[78:79] req_entry[4] }
-  output 680 { req[52:56] req[70] req[77] req[80] }
-  output 690 { req[69] req[71] req[73:76] }
-  output 700 { req[63:65] }
-  output 710 { req[33:51] }
-  output 750 { req[12:32] }
-  output 940 { err_event[30:34] }
-  output 1010 { err_event[11:29] }
-  output 1170 { req[7] }
-  output 1180 { pick_valid }
-  output 1390 { ar_ready }
-  output 1460 { req[11] }
-  output 1700 { err_event[36] }
-  output 1720 { err_event[44:45] }
-  output 1730 { err_event[37:38] }
-  output 1740 { err_event[35] err_event[46] }
-  output 1760 { err_event[39] }
-  output 1770 { err_event[40:43] err_event[50] }
-  output 1780 { err_event[47] }
-  output 1790 { err_event[48] }
-  output 1800 { err_event[8:9] err_event[49] req[8:10] }
-  output 1810 { err_event[3:7] err_event[10] }
-  output 1930 { fw_logged[9] fw_logged[11] fw_logged[13] fw_logged[15] fw_logged[41]
-    fw_logged[43] fw_logged[45] fw_logged[47] fw_logged[49] fw_logged[51] fw_logged[53]
-    fw_logged[55] fw_logged[57] fw_logged[59] fw_logged[61] fw_logged[63] }
-  output 1940 { fw_logged[8] fw_logged[12] fw_logged[14] fw_logged[17] fw_logged[19]
-    fw_logged[21] fw_logged[23] fw_logged[25] fw_logged[27] fw_logged[33] fw_logged[35]
-    fw_logged[37] fw_logged[39:40] fw_logged[42] fw_logged[44] fw_logged[46] fw_logged[48]
-    fw_logged[50] fw_logged[52] fw_logged[54] fw_logged[56] fw_logged[58] fw_logged[60]
-    fw_logged[62] }
-  output 1950 { fw_logged[0] fw_logged[16] fw_logged[18] fw_logged[20] fw_logged[22]
-    fw_logged[24] fw_logged[26] fw_logged[28] fw_logged[30] fw_logged[32] fw_logged[34]
-    fw_logged[36] fw_logged[38] }
-  output 1970 { fw_logged[1] fw_logged[3] fw_logged[5] fw_logged[7] fw_logged[10] fw_logged[29]
-    fw_logged[31] }
-  output 1980 { fw_logged[2] fw_logged[4] fw_logged[6] }
+  input 110 { err_ready }
+  input 120 { finish_entry[0:1] finish_entry[3:5] }
+  input 130 { finish_entry[2] }
+  input 160 { time_now[11:12] }
+  input 170 { time_now[10] time_now[15] }
+  input 190 { time_now[8] }
+  input 200 { time_now[2] time_now[7] time_now[14] }
+  input 210 { time_now[3:6] time_now[13] }
+  input 220 { time_now[1] }
+  input 230 { time_now[9] }
+  input 240 { time_now[0] }
+  input 340 { fw_log_set_entry[0] fw_log_set_entry[8] sent_entry[5] sent_entry[11] }
+  input 350 { fw_log_set_entry[2] fw_log_set_entry[4:6] fw_log_set_entry[10:11] sent_entry[0]
+    sent_entry[2] sent_entry[4] sent_entry[6] sent_entry[8] sent_entry[10] }
+  input 380 { fw_log_set_entry[1] fw_log_set_entry[7] sent_entry[1] sent_entry[7] }
+  input 390 { ar[55] ar[59] ar[66:67] fw_log_set_entry[9] }
+  input 400 { ar[0:6] ar[57:58] ar[60:65] ar[68:72] fw_log_set_entry[3] sent_entry[3]
+    sent_entry[9] }
+  input 410 { ar[7:25] }
+  input 450 { ar[26:54] ar[56] halt }
+  input 470 { alloc_first_slot[4] }
+  input 490 { alloc_first_slot[5] ar_valid }
+  input 520 { alloc_first_slot[1] }
+  input 560 { alloc_first_slot[2:3] }
+  input 650 { flush }
+  input 680 { alloc_first_slot[0] }
+  input 790 { finish_valid }
+  input 810 { first_filled_entry[2] first_filled_entry[6] }
+  input 820 { first_filled_entry[1] first_filled_entry[8:9] }
+  input 830 { first_filled_entry[3] first_filled_entry[7] first_filled_entry[10:11] }
+  input 840 { first_filled_entry[0] first_filled_entry[4:5] }
+  input 860 { alloc_first_entry[0] alloc_first_entry[4:5] }
+  input 870 { alloc_first_entry[1:3] }
+  input 890 { alloc_first_valid }
+  input 930 { pick_take }
+  input 1120 { req_ready }
+  input 1160 { first_filled_entry[14] }
+  input 1170 { first_filled_valid[2] }
+  input 1180 { first_filled_entry[12] }
+  input 1190 { first_filled_entry[13] first_filled_entry[15:17] }
+  input 1260 { fw_log_set_valid[0:1] }
+  input 1320 { sent_valid[0:1] }
+  input 1490 { first_filled_valid[1] }
+  input 1520 { first_filled_valid[0] }
+  output 610 { pick_slot[2] }
+  output 620 { pick_time[8] }
+  output 630 { pick_id[3:4] pick_id[6] pick_slot[0] pick_slot[3:5] pick_time[0:1] pick_time[4:7]
+    pick_time[9] pick_time[11:12] pick_time[15] }
+  output 640 { pick_class pick_id[0:1] pick_id[5] pick_slot[1] pick_time[2:3] pick_time[10]
+    pick_time[13] }
+  output 650 { pick_id[2] pick_id[7] pick_time[14] }
+  output 810 { pick_entry[2] }
+  output 840 { req_valid }
+  output 880 { err_valid }
+  output 890 { pick_entry[0] }
+  output 900 { pick_entry[5] }
+  output 950 { pick_entry[3] }
+  output 960 { pick_entry[1] }
+  output 980 { pick_entry[4] }
+  output 1300 { req[7] }
+  output 1490 { req_entry[0] req_entry[2] }
+  output 1500 { req[11] req_entry[3] }
+  output 1510 { req_entry[1] }
+  output 1550 { req[3] req_entry[4] }
+  output 1570 { req[4] }
+  output 1580 { req[2] req[6] }
+  output 1590 { req[5] }
+  output 1610 { req[1] }
+  output 1620 { req[0] }
+  output 1630 { req_entry[5] }
+  output 1720 { pick_valid }
+  output 1790 { req[58] req[60] }
+  output 1810 { req[59] req[66:68] req[72] }
+  output 1820 { req[57] req[61:62] req[78:79] }
+  output 1830 { req[52:56] req[69:70] req[73] req[77] req[80] }
+  output 1840 { req[8:10] req[65] req[71] req[74:76] }
+  output 1850 { req[12:51] req[63:64] }
+  output 1870 { err_event[36] err_event[38] }
+  output 1880 { err_event[37] }
+  output 1890 { err_event[35] err_event[40] }
+  output 1900 { err_event[8:9] err_event[30:34] err_event[39] err_event[44:46] err_event[50] }
+  output 1910 { err_event[3] err_event[7] err_event[10] err_event[47:49] }
+  output 1920 { err_event[4:6] err_event[41:43] }
+  output 1930 { err_event[11:29] }
+  output 2010 { ar_ready }
+  output 2090 { fw_logged[0] fw_logged[8:9] fw_logged[11:28] fw_logged[30] fw_logged[32:63] }
+  output 2100 { fw_logged[1] fw_logged[3] fw_logged[5] fw_logged[7] fw_logged[29] fw_logged[31] }
+  output 2110 { fw_logged[2] fw_logged[4] fw_logged[6] fw_logged[10] }
 }

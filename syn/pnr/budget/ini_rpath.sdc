@@ -4,85 +4,52 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# Worst slack through a port of the unit in those netlists: 762.6 ps
+# wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# Worst slack through a port of this unit: 762.6 ps
 set unit_budgets {
-  input 590 { stat_ready[0:1] }
-  input 620 { halt }
-  input 1070 { pick_valid }
-  input 1090 { flush }
-  input 1100 { state_filled }
-  input 1540 { state_local }
-  input 1570 { ram_data[0:253] ram_data[255] }
-  input 1580 { ram_data[254] }
-  input 1680 { r_ready }
-  input 1860 { pick_entry[2] }
-  input 1880 { desc[25] }
-  input 1910 { desc[19] pick_entry[0] pick_entry[5] }
-  input 1920 { desc[20] desc[23] desc[26] pick_entry[1] }
-  input 1930 { desc[22] }
-  input 1940 { desc[21] desc[24] }
-  input 1960 { pick_entry[4] }
-  input 1970 { desc[33] }
-  input 1990 { desc[29] desc[32] }
-  input 2000 { desc[0:18] desc[27:28] desc[31] desc[34] }
-  input 2010 { desc[30] desc[35] }
-  input 2020 { pick_entry[3] }
-  input 2050 { state_local_resp[0:1] }
-  input 2070 { codes[0:15] }
-  input 2120 { pick_class pick_id[0:7] pick_slot[0:5] pick_time[0:15] }
-  output 260 { ram_addr[0:1] }
-  output 350 { ram_addr[4] }
-  output 360 { ram_addr[2:3] ram_addr[5:6] }
-  output 470 { ram_read }
-  output 560 { r[1:2] }
-  output 580 { r[259:264] r[266] }
-  output 610 { r[265] }
-  output 620 { r[66] }
-  output 630 { r[130:182] }
-  output 640 { r[3:65] r[67:129] }
-  output 650 { pick_take }
-  output 660 { r[195:249] r[251] r[254:257] }
-  output 670 { r[183:193] }
-  output 680 { r[194] r[258] release_valid }
-  output 720 { finish_valid }
-  output 730 { r[250] r[252:253] }
-  output 920 { r_time[14] }
-  output 990 { r_time[13] r_time[15] }
-  output 1000 { r_time[9] }
-  output 1050 { r_time[8] }
-  output 1070 { r_time[12] }
-  output 1080 { r_time[7] }
-  output 1100 { r_time[10] }
-  output 1120 { r_time[6] }
-  output 1140 { r_time[11] }
-  output 1180 { desc_slot[5] r_time[5] }
-  output 1190 { r_time[4] }
-  output 1200 { codes_flit[1] r_time[3] }
-  output 1210 { r[0] r_class }
-  output 1220 { r_time[1:2] }
-  output 1230 { r_time[0] }
-  output 1240 { desc_slot[4] }
-  output 1270 { ram_addr[7] }
-  output 1350 { codes_flit[0] desc_slot[3] }
-  output 1400 { desc_slot[2] }
-  output 1420 { release_slot[3] }
-  output 1430 { release_slot[2] }
-  output 1450 { desc_slot[1] }
-  output 1460 { release_slot[1] release_slot[4] }
-  output 1470 { release_slot[5] }
-  output 1480 { desc_slot[0] }
-  output 1520 { release_slot[0] }
-  output 1560 { r_valid }
-  output 1840 { state_slot[5] }
-  output 1870 { finish_entry[1] finish_entry[3:5] state_slot[3] }
-  output 1880 { state_slot[2] }
-  output 1890 { state_slot[4] }
-  output 1910 { finish_entry[0] finish_entry[2] }
-  output 1920 { state_slot[1] }
-  output 1930 { codes_slot[5] }
-  output 1950 { state_slot[0] }
-  output 1960 { codes_slot[4] }
-  output 1970 { codes_slot[2:3] }
-  output 1990 { codes_slot[1] }
-  output 2000 { codes_slot[0] }
+  input 230 { stat_ready[0:1] }
+  input 330 { ram_data[0:255] }
+  input 450 { halt }
+  input 540 { pick_valid }
+  input 560 { r_ready }
+  input 600 { state_filled }
+  input 610 { state_local state_local_resp[0:1] }
+  input 650 { flush }
+  input 700 { codes[0:15] }
+  input 800 { desc[0:18] desc[20:24] desc[26:33] desc[35] }
+  input 810 { desc[19] desc[25] desc[34] }
+  input 1320 { pick_entry[3] }
+  input 1330 { pick_entry[4] }
+  input 1350 { pick_entry[5] }
+  input 1410 { pick_entry[1] }
+  input 1430 { pick_entry[2] }
+  input 1440 { pick_entry[0] }
+  input 1600 { pick_class pick_id[0] pick_id[4] }
+  input 1610 { pick_id[2:3] pick_id[6:7] pick_slot[0] pick_slot[3:5] pick_time[1:2] pick_time[4]
+    pick_time[6:8] pick_time[10:11] pick_time[13:15] }
+  input 1620 { pick_id[1] pick_id[5] pick_slot[1:2] pick_time[0] pick_time[3] pick_time[5]
+    pick_time[9] pick_time[12] }
+  output 1340 { pick_take }
+  output 1380 { ram_read }
+  output 1440 { finish_valid }
+  output 1470 { release_valid }
+  output 1770 { ram_addr[1] }
+  output 1780 { r_time[4] r_time[10:13] }
+  output 1790 { r_time[1:2] r_time[5:9] r_time[14] ram_addr[0] }
+  output 1800 { r_time[0] r_time[3] }
+  output 1810 { r[0:182] r_class r_time[15] }
+  output 1830 { r[183:249] r[251] r[254:264] r[266] }
+  output 1850 { r[265] }
+  output 1860 { r[250] r[252:253] }
+  output 1910 { desc_slot[0:5] ram_addr[4] }
+  output 1920 { ram_addr[2:3] ram_addr[5:6] }
+  output 1940 { codes_flit[1] }
+  output 1980 { codes_flit[0] r_valid }
+  output 2050 { release_slot[2] state_slot[2:3] }
+  output 2060 { release_slot[0:1] release_slot[3:5] state_slot[5] }
+  output 2070 { ram_addr[7] state_slot[0:1] state_slot[4] }
+  output 2100 { codes_slot[0:5] }
+  output 2110 { finish_entry[0:5] }
 }

@@ -4,59 +4,30 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# Worst slack through a port of the unit in those netlists: 906.2 ps
+# wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# Worst slack through a port of this unit: 906.2 ps
 set unit_budgets {
-  input 390 { rsp_valid[1] }
-  input 410 { rsp_valid[0] }
-  input 580 { rsp_flit[517] }
-  input 620 { rsp_flit[20] }
-  input 630 { rsp_flit[21] rsp_flit[257] rsp_flit[280:281] }
-  input 640 { rsp_flit[22] rsp_flit[282] }
-  input 710 { rsp_flit[23] rsp_flit[284] }
-  input 720 { rsp_flit[24:25] rsp_flit[283] rsp_flit[285] }
-  input 790 { rsp_flit[12] rsp_flit[272] }
-  input 800 { rsp_flit[13] rsp_flit[273] }
-  input 900 { rsp_flit[256] }
-  input 920 { rsp_flit[516] }
-  input 980 { rsp_flit[381] }
-  input 1020 { rsp_flit[121] rsp_flit[380] }
-  input 1050 { rsp_flit[120] }
-  input 1260 { rsp_flit[442] }
-  input 1270 { rsp_flit[382:411] }
-  input 1290 { rsp_flit[412:441] rsp_flit[443] }
-  input 1310 { rsp_flit[182] }
-  input 1330 { rsp_flit[122:151] }
-  input 1360 { rsp_flit[152:181] rsp_flit[183] }
-  input 1510 { rsp_flit[260:271] rsp_flit[274:279] rsp_flit[286:379] rsp_flit[499]
-    rsp_flit[501:515] }
-  input 1530 { rsp_flit[444:491] }
-  input 1540 { rsp_flit[492:498] rsp_flit[500] }
-  input 1610 { rsp_flit[0:11] rsp_flit[14:19] rsp_flit[26:119] }
-  input 1630 { rsp_flit[184:255] }
-  output 190 { ram_addr[0:6] }
-  output 200 { ram_data[25] }
-  output 210 { ram_data[12] ram_data[20:24] ram_data[26:255] }
-  output 220 { ram_data[0:11] ram_data[13:19] }
-  output 570 { codes[0:1] ram_addr[7] }
-  output 580 { codes[2:61] codes[63] }
-  output 590 { rsp_ready[1] }
-  output 680 { codes[62] }
-  output 910 { codes_slot[5] wr_resp[0] }
-  output 920 { wr_resp[1] }
-  output 940 { codes_slot[0] codes_slot[3:4] }
-  output 970 { codes_slot[1:2] }
-  output 990 { fill_valid }
-  output 1040 { ram_write }
-  output 1080 { codes_valid }
-  output 1160 { wr_entry[3] }
-  output 1170 { wr_entry[2] }
-  output 1180 { wr_entry[4] }
-  output 1190 { wr_entry[1] wr_valid }
-  output 1220 { fill_slot[3] wr_entry[0] }
-  output 1250 { fill_slot[5] }
-  output 1270 { fill_slot[4] }
-  output 1310 { fill_slot[2] }
-  output 1350 { fill_slot[0] }
-  output 1360 { rsp_ready[0] }
-  output 1380 { fill_slot[1] }
+  input 260 { rsp_valid[0:1] }
+  input 390 { rsp_flit[499] }
+  input 400 { rsp_flit[0:11] rsp_flit[14:19] rsp_flit[26:151] rsp_flit[260:271] rsp_flit[274:279]
+    rsp_flit[286:411] rsp_flit[501:515] rsp_flit[517] }
+  input 410 { rsp_flit[12:13] rsp_flit[20:25] rsp_flit[272:273] rsp_flit[280:285] rsp_flit[516] }
+  input 420 { rsp_flit[152:231] rsp_flit[239] rsp_flit[241:250] rsp_flit[412:491] }
+  input 430 { rsp_flit[232:238] rsp_flit[240] rsp_flit[251:257] rsp_flit[492:498] rsp_flit[500] }
+  output 1580 { ram_addr[6] }
+  output 1590 { fill_slot[2] fill_valid ram_addr[0:5] }
+  output 1600 { fill_slot[3] }
+  output 1630 { codes_valid fill_slot[0] }
+  output 1640 { fill_slot[5] ram_data[20:54] ram_data[65:74] ram_data[120:121] ram_data[125:183] }
+  output 1650 { codes_slot[5] fill_slot[1] ram_data[12] ram_data[55:64] ram_data[75:119]
+    ram_data[122:124] ram_data[184:255] ram_write wr_valid }
+  output 1660 { codes_slot[0] codes_slot[3:4] fill_slot[4] wr_entry[4] }
+  output 1670 { codes[0:1] codes[5:63] codes_slot[1:2] wr_entry[0:3] wr_resp[0:1] }
+  output 1680 { codes[2:4] }
+  output 1690 { ram_data[0:11] ram_data[13:19] }
+  output 1730 { rsp_ready[1] }
+  output 1740 { ram_addr[7] }
+  output 1840 { rsp_ready[0] }
 }

@@ -4,113 +4,78 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# Worst slack through a port of the unit in those netlists: 372.9 ps
+# wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# Worst slack through a port of this unit: 372.9 ps
 set unit_budgets {
-  input 230 { codes_slot[0] }
-  input 250 { codes_slot[1] }
-  input 270 { codes_slot[2:3] }
-  input 280 { codes_slot[4] }
-  input 290 { state_slot[0] }
-  input 300 { codes_slot[5] }
-  input 310 { state_slot[1] }
-  input 350 { state_slot[4] }
-  input 360 { state_slot[2] }
-  input 370 { state_slot[3] }
-  input 410 { state_slot[5] }
-  input 640 { local_slot[2] }
-  input 670 { local_slot[6] }
-  input 680 { local_slot[0] local_slot[7:8] }
-  input 690 { local_slot[1] }
-  input 710 { local_slot[5] release_slot[0] }
-  input 720 { local_slot[4] local_slot[9:10] }
-  input 730 { local_slot[3] local_slot[11] }
-  input 750 { desc_slot[0] }
-  input 760 { release_slot[5] }
-  input 770 { release_slot[1] release_slot[4] }
-  input 780 { desc_slot[1] }
-  input 800 { release_slot[2] }
-  input 810 { release_slot[3] }
-  input 840 { desc_slot[2] }
-  input 870 { rsp_fill_slot[1] }
-  input 880 { codes_flit[0] }
-  input 890 { desc_slot[3] }
-  input 900 { rsp_fill_slot[0] }
-  input 930 { rsp_fill_slot[2] }
-  input 970 { rsp_fill_slot[4] }
-  input 990 { desc_slot[4] rsp_fill_slot[5] }
-  input 1000 { offer_slot[0] }
-  input 1020 { offer_slot[5] rsp_fill_slot[3] }
-  input 1030 { offer_slot[6] }
-  input 1040 { codes_flit[1] offer_slot[7] }
-  input 1050 { desc_slot[5] offer_slot[1] }
-  input 1060 { offer_slot[3] }
-  input 1070 { offer_slot[2] offer_slot[4] offer_slot[10] }
-  input 1080 { offer_slot[8] offer_slot[11] }
-  input 1090 { flush }
-  input 1100 { offer_slot[9] }
-  input 1170 { rsp_codes_valid }
-  input 1250 { rsp_fill_valid }
-  input 1260 { rsp_codes_slot[2] }
-  input 1270 { rsp_codes_slot[1] }
-  input 1290 { local_resp[2] rsp_codes_slot[0] rsp_codes_slot[3:4] }
-  input 1310 { offer_valid[1] }
-  input 1320 { local_resp[0] }
-  input 1330 { rsp_codes_slot[5] }
-  input 1360 { alloc_first }
-  input 1410 { alloc_valid }
-  input 1430 { offer_valid[0] }
-  input 1480 { link_slot[4:5] }
-  input 1490 { link_slot[3] }
-  input 1520 { fw_mark link_slot[0] }
-  input 1530 { link_slot[1:2] }
-  input 1550 { release_valid rsp_codes[62] }
-  input 1560 { link_valid }
-  input 1580 { local_valid[0] }
-  input 1620 { local_valid[1] }
-  input 1650 { rsp_codes[2:61] rsp_codes[63] }
-  input 1660 { rsp_codes[0:1] }
-  input 1770 { alloc_desc[35] }
-  input 1790 { alloc_desc[15:18] alloc_desc[29:34] }
-  input 1840 { alloc_owner[0] alloc_owner[3:5] }
-  input 1850 { alloc_owner[1:2] }
-  input 1880 { alloc_desc[8] }
-  input 1890 { alloc_desc[11:13] }
-  input 1900 { alloc_desc[9:10] }
-  input 1910 { alloc_desc[7] alloc_desc[14] }
-  input 1920 { alloc_desc[20] alloc_desc[26] }
-  input 1930 { alloc_desc[22] alloc_desc[27:28] }
-  input 1940 { alloc_desc[24] }
-  input 1950 { alloc_desc[19] alloc_desc[21] alloc_desc[23] }
-  input 1960 { alloc_desc[6] alloc_desc[25] }
-  output 160 { codes[0:15] }
-  output 180 { state_local_resp[0:1] }
-  output 220 { desc[30] desc[35] }
-  output 230 { desc[0:18] desc[27:28] desc[31] desc[34] }
-  output 240 { desc[29] desc[32] }
-  output 260 { desc[33] }
-  output 290 { desc[21] desc[24] }
-  output 310 { desc[20] desc[22:23] desc[26] }
-  output 320 { desc[19] }
-  output 350 { drain_busy }
-  output 360 { desc[25] }
-  output 410 { first_filled_valid[0] }
-  output 420 { first_filled_entry[15] }
-  output 450 { first_filled_entry[17] first_filled_valid[1] }
-  output 460 { first_filled_entry[16] }
-  output 510 { alloc_slot[0] first_filled_entry[13] }
-  output 520 { first_filled_entry[12] }
-  output 540 { first_filled_entry[14] }
-  output 550 { first_filled_valid[2] }
-  output 560 { first_filled_entry[10:11] }
-  output 580 { first_filled_entry[4:5] first_filled_entry[9] }
-  output 590 { first_filled_entry[3] }
-  output 630 { first_filled_entry[0] }
-  output 640 { alloc_slot[2:3] }
-  output 660 { alloc_slot[5] first_filled_entry[1:2] }
-  output 670 { first_filled_entry[7:8] }
-  output 680 { alloc_slot[1] first_filled_entry[6] }
-  output 690 { state_local }
-  output 720 { alloc_slot[4] }
-  output 1150 { state_filled }
-  output 1240 { alloc_ready }
+  input 130 { codes_slot[0:5] }
+  input 160 { state_slot[0:1] state_slot[4] }
+  input 170 { release_slot[0:1] release_slot[4:5] state_slot[5] }
+  input 180 { release_slot[2:3] state_slot[2:3] }
+  input 250 { codes_flit[0] }
+  input 300 { codes_flit[1] }
+  input 320 { desc_slot[0:4] }
+  input 330 { desc_slot[5] local_slot[2] local_slot[5] offer_slot[6] }
+  input 340 { local_slot[3:4] local_slot[9:11] offer_slot[0] offer_slot[2:3] offer_slot[5]
+    offer_slot[10] }
+  input 350 { local_slot[0:1] local_slot[6:8] offer_slot[1] offer_slot[4] offer_slot[7:9]
+    offer_slot[11] }
+  input 360 { local_resp[0] local_resp[2] }
+  input 560 { fw_mark rsp_codes[0:63] rsp_codes_slot[1:2] }
+  input 570 { rsp_codes_slot[0] rsp_codes_slot[3:4] }
+  input 580 { rsp_codes_slot[5] }
+  input 590 { rsp_fill_slot[4:5] }
+  input 600 { rsp_codes_valid rsp_fill_slot[1] }
+  input 620 { rsp_fill_slot[0] }
+  input 630 { rsp_fill_slot[3] }
+  input 640 { rsp_fill_slot[2] rsp_fill_valid }
+  input 650 { flush }
+  input 700 { alloc_first }
+  input 770 { alloc_desc[17:18] alloc_desc[35] release_valid }
+  input 780 { alloc_desc[15] alloc_desc[29:32] }
+  input 830 { alloc_desc[16] alloc_desc[33:34] alloc_valid }
+  input 840 { link_slot[3:5] }
+  input 850 { link_slot[0] }
+  input 860 { link_slot[1:2] }
+  input 880 { link_valid }
+  input 900 { alloc_owner[5] }
+  input 910 { alloc_owner[0] alloc_owner[3:4] }
+  input 920 { alloc_owner[1:2] }
+  input 1100 { alloc_desc[8:9] }
+  input 1130 { alloc_desc[11] }
+  input 1140 { alloc_desc[7] alloc_desc[10] }
+  input 1150 { alloc_desc[13:14] }
+  input 1160 { alloc_desc[12] }
+  input 1220 { alloc_desc[27:28] }
+  input 1250 { offer_valid[0] }
+  input 1270 { offer_valid[1] }
+  input 1290 { alloc_desc[20] }
+  input 1300 { alloc_desc[26] }
+  input 1310 { alloc_desc[23] local_valid[0:1] }
+  input 1320 { alloc_desc[19] alloc_desc[21:22] alloc_desc[24] }
+  input 1370 { alloc_desc[25] }
+  input 1500 { alloc_desc[6] }
+  output 710 { first_filled_valid[0] }
+  output 750 { first_filled_valid[1] }
+  output 1050 { first_filled_entry[13] first_filled_entry[15:16] }
+  output 1060 { first_filled_entry[17] }
+  output 1070 { first_filled_entry[12] }
+  output 1080 { first_filled_entry[14] first_filled_valid[2] }
+  output 1390 { first_filled_entry[0] first_filled_entry[4:5] }
+  output 1400 { first_filled_entry[3] first_filled_entry[10] }
+  output 1410 { first_filled_entry[1] first_filled_entry[11] }
+  output 1420 { desc[19] desc[25] first_filled_entry[2] first_filled_entry[9] }
+  output 1430 { desc[0:18] desc[20:24] desc[26:35] first_filled_entry[6:7] }
+  output 1440 { first_filled_entry[8] }
+  output 1530 { codes[0:15] }
+  output 1560 { alloc_slot[0] }
+  output 1620 { state_local_resp[0:1] }
+  output 1630 { state_filled state_local }
+  output 1670 { alloc_slot[2:3] }
+  output 1700 { alloc_ready }
+  output 1720 { alloc_slot[1] }
+  output 1740 { alloc_slot[5] }
+  output 1760 { alloc_slot[4] }
+  output 1940 { drain_busy }
 }

@@ -4,42 +4,26 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# Worst slack through a port of the unit in those netlists: 1328.8 ps
+# wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# Worst slack through a port of this unit: 1328.8 ps
 set unit_budgets {
-  input 470 { write_time[11:12] }
-  input 490 { time_now[12] write_time[15] }
-  input 500 { time_now[11] write_time[10] write_time[13] }
-  input 510 { write_time[1] write_time[5] }
-  input 520 { write_time[0] write_time[14] }
-  input 530 { write_time[4] }
-  input 540 { write_time[2:3] }
-  input 550 { write_time[6] }
-  input 560 { time_now[2] write_time[9] }
-  input 580 { time_now[4:5] time_now[10] }
-  input 590 { time_now[3] write_time[7] }
-  input 600 { time_now[1] time_now[15] }
-  input 610 { time_now[6] time_now[8] write_time[8] }
-  input 620 { time_now[7] time_now[14] }
-  input 630 { time_now[0] }
-  input 660 { time_now[13] }
-  input 750 { time_now[9] }
-  input 1000 { read_time[0] }
-  input 1010 { read_time[1] }
-  input 1020 { read_time[2] }
-  input 1030 { read_time[3] }
-  input 1040 { read_time[4] }
-  input 1050 { read_time[5] }
-  input 1090 { read_time[11] }
-  input 1110 { read_time[6] }
-  input 1130 { read_time[10] }
-  input 1150 { read_time[7] }
-  input 1160 { read_time[12] }
-  input 1180 { read_time[8] }
-  input 1230 { read_time[9] }
-  input 1240 { read_time[13] read_time[15] }
-  input 1270 { read_done }
-  input 1310 { read_time[14] }
-  input 1390 { write_done }
-  input 2140 { stall }
-  output 1660 { ready }
+  input 130 { write_time[1:2] write_time[5] write_time[8:12] write_time[15] }
+  input 140 { write_time[0] write_time[3:4] write_time[6:7] write_time[13:14] }
+  input 160 { time_now[11:12] }
+  input 170 { time_now[10] time_now[15] }
+  input 190 { time_now[8] }
+  input 200 { time_now[2] time_now[7] time_now[14] }
+  input 210 { time_now[3:6] time_now[13] }
+  input 220 { time_now[1] }
+  input 230 { time_now[9] }
+  input 240 { time_now[0] }
+  input 430 { read_time[0] read_time[15] }
+  input 440 { read_time[1:3] read_time[6:9] read_time[14] }
+  input 450 { read_time[4:5] read_time[10:13] }
+  input 560 { read_done }
+  input 570 { write_done }
+  input 1010 { stall }
+  output 2000 { ready }
 }

@@ -4,95 +4,63 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# Worst slack through a port of the unit in those netlists: 378.8 ps
+# wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# Worst slack through a port of this unit: 378.8 ps
 set unit_budgets {
-  input 530 { req[8] req[23] req[26:27] req[29] }
-  input 540 { req[25] }
-  input 550 { req[9] req[28] req[31:32] }
-  input 560 { req[10] req[22] }
-  input 580 { req[24] }
-  input 590 { req[30] }
-  input 620 { halt }
-  input 980 { w_valid }
-  input 1080 { req[20] }
-  input 1090 { flush }
-  input 1130 { req[11] req[21] }
-  input 1200 { w[30] }
-  input 1220 { w[27] w[31] }
-  input 1230 { w[25] }
-  input 1250 { w[26] w[28] }
-  input 1260 { w[10] w[21] }
-  input 1280 { w[13:14] }
-  input 1290 { w[12] w[15] w[23] }
-  input 1300 { w[1] w[7] w[29] }
-  input 1310 { w[18:19] }
-  input 1320 { w[2:3] w[9] w[11] w[20] w[24] w[32] }
-  input 1340 { w[5:6] }
-  input 1350 { w[4] w[16:17] w[22] }
-  input 1360 { w[8] }
-  input 1470 { w[41:56] w[113:120] w[193:200] w[225:256] w[281:288] }
-  input 1480 { req[12:19] }
-  input 1490 { w[57:64] w[73:104] w[121:152] w[161:167] w[177:192] w[201:216] w[273:280] }
-  input 1500 { w[168] }
-  input 1520 { w[65:72] w[265:272] }
-  input 1530 { w[153:160] w[169:176] w[257:264] }
-  input 1550 { req[45:51] w[33:40] w[105:112] w[217:224] }
-  input 1560 { req[35] req[41] req[63:65] req[73:75] }
-  input 1570 { req[33:34] req[37] req[39] req[44] req[71] req[76:80] }
-  input 1580 { req[36] req[42] req[70] }
-  input 1590 { req[38] req[40] req[61] req[66:67] }
-  input 1600 { req[68:69] req[72] }
-  input 1610 { req[43] }
-  input 1630 { req[52:56] req_valid }
-  input 1640 { req[62] }
-  input 1660 { req[57:60] }
-  input 1740 { req[0] }
-  input 1750 { req[2] req[5] }
-  input 1760 { req[3:4] req_entry[2] }
-  input 1770 { req[1] }
-  input 1780 { req_entry[3] }
-  input 1790 { req_entry[4] }
-  input 1810 { req[6] }
-  input 1870 { chunk_ready }
-  input 1880 { req_entry[1] }
-  input 1890 { req_entry[0] }
-  input 1920 { req[7] }
-  input 2040 { data_read }
-  input 2120 { data_flit[0:1] }
-  output 410 { chunk_strb[119:126] }
-  output 470 { chunk_strb[127] }
-  output 490 { chunk_strb[6] chunk_strb[8:10] chunk_strb[12:14] chunk_strb[16] chunk_strb[18:19]
-    chunk_strb[24] chunk_strb[26:31] chunk_strb[34] chunk_strb[40] chunk_strb[42]
-    chunk_strb[44:46] chunk_strb[48] chunk_strb[50:51] chunk_strb[56] chunk_strb[58]
-    chunk_strb[60:118] }
-  output 520 { chunk_strb[3] chunk_strb[7] chunk_strb[15] chunk_strb[17] chunk_strb[20:23]
-    chunk_strb[25] chunk_strb[32:33] chunk_strb[35:39] chunk_strb[41] chunk_strb[43]
-    chunk_strb[47] chunk_strb[49] chunk_strb[52:54] }
-  output 530 { chunk_strb[4:5] chunk_strb[11] chunk_strb[55] chunk_strb[57] chunk_strb[59] }
-  output 560 { chunk_strb[0] chunk_strb[2] }
-  output 570 { chunk_strb[1] }
-  output 580 { chunk[1:2] }
-  output 600 { data[13] data[26:27] data[248:255] }
-  output 620 { data[14] }
-  output 630 { chunk[3:16] chunk[76:80] data[101] }
-  output 640 { data[25] data[120:247] }
-  output 660 { chunk[81] }
-  output 680 { chunk[0] }
-  output 690 { chunk[28:39] chunk[68:75] data[6:12] data[15:19] data[104:119] }
-  output 770 { data[20:21] data[24] data[78] data[80:82] data[84:85] }
-  output 780 { data[0:5] data[22:23] data[28:77] data[79] data[83] data[86:100] data[102:103] }
-  output 1170 { w_ready }
-  output 1700 { req_ready }
-  output 1770 { chunk[17] chunk[25] chunk[27] }
-  output 1780 { chunk[26] }
-  output 1790 { chunk[18] chunk[23] chunk[87] }
-  output 1800 { chunk[19] chunk[82] }
-  output 1810 { chunk[24] chunk[85:86] }
-  output 1820 { chunk[22] chunk[53] chunk[57] chunk[60] }
-  output 1830 { chunk[54] }
-  output 1840 { chunk[20:21] chunk[42] chunk[64:65] chunk[83:84] chunk_valid }
-  output 1850 { chunk[43] chunk[48] chunk[61] chunk[66] chunk[88] }
-  output 1860 { chunk[51:52] chunk[55:56] chunk[58:59] chunk[62] chunk[67] }
-  output 1870 { chunk[63] }
-  output 1880 { chunk[40:41] chunk[44:47] chunk[49:50] }
+  input 320 { req[8:10] req[12:19] req[23] req[31:32] }
+  input 330 { req[20:21] req[24:27] req[29] }
+  input 340 { req[22] req[28] req[30] }
+  input 350 { req[35] req[41] req[45:51] req[63:65] }
+  input 360 { req[37] req[39] req[71] req[73:75] req[79:80] }
+  input 370 { req[33:34] req[36] req[42] req[44] req[76:78] }
+  input 380 { req[40] req[52:56] req[61] req[67] req[70] }
+  input 390 { req[38] req[62] req[66] req[68:69] req[72] }
+  input 400 { req[43] req[59] }
+  input 410 { req[57:58] req[60] }
+  input 450 { halt }
+  input 490 { w[33:288] }
+  input 500 { w_valid }
+  input 510 { w[25:32] }
+  input 520 { w[9:15] }
+  input 530 { w[16:24] }
+  input 560 { w[1:8] }
+  input 570 { req_entry[2] }
+  input 580 { req[0] req[5] }
+  input 590 { req[1:2] }
+  input 600 { req[4] req_entry[3] }
+  input 610 { req[6] }
+  input 620 { req[3] req_entry[4] }
+  input 640 { data_read }
+  input 650 { flush }
+  input 740 { req_entry[1] }
+  input 770 { req[11] req_entry[0] }
+  input 860 { req[7] }
+  input 1120 { req_valid }
+  input 1170 { data_flit[1] }
+  input 1190 { data_flit[0] }
+  input 1330 { chunk_ready }
+  output 1670 { w_ready }
+  output 1750 { chunk_strb[119:126] }
+  output 1840 { chunk[53] chunk[57] chunk[60] }
+  output 1850 { chunk[65] chunk[86:87] chunk_strb[127] }
+  output 1860 { chunk[54] chunk[64] chunk[85] }
+  output 1870 { chunk[17] chunk[23] chunk[42:43] chunk[61] chunk[66:67] }
+  output 1880 { chunk[25] chunk[48] chunk[51:52] chunk[55:56] chunk[58:59] chunk[62:63] chunk[82]
+    chunk[84] }
+  output 1890 { chunk[22] chunk[26:27] chunk[68:75] chunk_strb[6] chunk_strb[8:10]
+    chunk_strb[12:14] chunk_strb[16] chunk_strb[18:19] chunk_strb[24] chunk_strb[26:31]
+    chunk_strb[34] chunk_strb[40] chunk_strb[42] chunk_strb[44:46] chunk_strb[48]
+    chunk_strb[50:51] chunk_strb[56] chunk_strb[58] chunk_strb[60:118] }
+  output 1900 { chunk[24] chunk[40:41] chunk[44:47] chunk[49:50] chunk[76:81] chunk[83]
+    chunk_strb[3] chunk_strb[7] chunk_strb[15] chunk_strb[17] chunk_strb[20:23] chunk_strb[25]
+    chunk_strb[32:33] chunk_strb[35:39] chunk_strb[41] chunk_strb[43] chunk_strb[47]
+    chunk_strb[49] chunk_strb[52:54] }
+  output 1910 { chunk[1:2] chunk[18] chunk[20:21] chunk[28:39] chunk[88] chunk_strb[4:5]
+    chunk_strb[11] chunk_strb[55] chunk_strb[57] chunk_strb[59] chunk_valid }
+  output 1920 { chunk[3:16] chunk[19] chunk_strb[0:2] }
+  output 1930 { req_ready }
+  output 1950 { chunk[0] }
+  output 1970 { data[0:255] }
 }

@@ -4,101 +4,71 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# Worst slack through a port of the unit in those netlists: 413.1 ps
+# wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# Worst slack through a port of this unit: 413.1 ps
 set unit_budgets {
-  input 210 { err_ready }
-  input 490 { time_now[12] }
-  input 500 { time_now[11] }
-  input 530 { req_ready }
-  input 560 { time_now[2] }
-  input 580 { time_now[4:5] time_now[10] }
-  input 590 { stat_ready[0:1] time_now[3] }
-  input 600 { time_now[1] time_now[15] }
-  input 610 { time_now[6] time_now[8] }
-  input 620 { halt time_now[7] time_now[14] }
-  input 630 { time_now[0] }
-  input 660 { time_now[13] }
-  input 750 { time_now[9] }
-  input 1010 { rsp_entry[0] }
-  input 1040 { rsp_entry[1] }
-  input 1050 { rsp_entry[4] rsp_valid }
-  input 1060 { rsp_entry[2] }
-  input 1070 { rsp_entry[3] }
-  input 1090 { flush }
-  input 1140 { b_ready }
-  input 1310 { rsp_resp[1] }
-  input 1320 { rsp_resp[0] }
-  input 1430 { aw_valid }
-  input 1510 { drop_entry[1] fail_entry[1] }
-  input 1520 { fw_mark }
-  input 1540 { drop_entry[0] fail_entry[0] }
-  input 1550 { drop_entry[2:3] fail_entry[2:3] }
-  input 1570 { drop_entry[4] fail_entry[4] }
-  input 1580 { offer_entry[1] }
-  input 1590 { drop_valid offer_entry[0] }
-  input 1600 { offer_entry[3] }
-  input 1610 { offer_entry[2] offer_entry[4] }
-  input 1620 { offer_valid }
-  input 1820 { aw[66:67] drop_resp[1] }
-  input 1830 { aw[62:65] aw[68:71] }
-  input 1850 { aw[0:11] aw[55] aw[57:61] aw[72] }
-  input 1860 { aw[12:25] }
-  input 1870 { drop_resp[0] }
-  input 1890 { aw[30:54] aw[56] }
-  input 1900 { aw[26:29] }
-  input 1930 { fail_valid }
-  output 250 { drain_busy }
-  output 310 { req[7] }
-  output 340 { req_entry[0] }
-  output 360 { req_entry[1] }
-  output 400 { err_valid }
-  output 430 { req[6] }
-  output 450 { req_entry[3:4] }
-  output 460 { req[1] }
-  output 470 { req[3:4] req_entry[2] }
-  output 480 { req[2] }
-  output 490 { req[0] req[5] }
-  output 570 { req[57:58] req[60] }
-  output 580 { req[59] }
-  output 590 { req[62] }
-  output 600 { req[52:56] req_valid }
-  output 620 { req[43] }
-  output 630 { req[68] req[72] }
-  output 640 { req[38] req[40] req[61] req[66:67] req[69] }
-  output 650 { req[36] req[70] }
-  output 660 { req[33:34] req[42] req[44] req[71] req[76:80] }
-  output 670 { req[37] req[39] req[73:75] }
-  output 680 { req[35] req[41] req[45:51] req[63:65] }
-  output 750 { req[12:19] }
-  output 780 { err_event[30:34] }
-  output 860 { err_event[23:29] }
-  output 1100 { req[11] req[21] }
-  output 1150 { req[20] }
-  output 1270 { b[0:1] }
-  output 1400 { err_event[21:22] }
-  output 1410 { aw_ready }
-  output 1500 { err_event[20] }
-  output 1540 { err_event[14] }
-  output 1550 { err_event[16] err_event[18] }
-  output 1570 { err_event[17] }
-  output 1610 { b[4] err_event[15] }
-  output 1620 { b_time[8] err_event[11:12] err_event[19] }
-  output 1640 { req[30] }
-  output 1650 { b_time[7] req[24] }
-  output 1660 { b_valid }
-  output 1670 { b_time[9] err_event[36] req[10] }
-  output 1680 { b_time[6] err_event[13] err_event[35] req[9] req[22] req[28] req[32] }
-  output 1690 { b[3] b[5] b[7] b_time[2:3] req[25] req[31] }
-  output 1700 { b_time[4] err_event[44:45] req[8] req[23] req[26:27] req[29] }
-  output 1710 { b_class b_time[0] b_time[14] }
-  output 1720 { b_time[1] b_time[5] err_event[37:38] err_event[46] }
-  output 1730 { err_event[40] err_event[50] }
-  output 1740 { b_time[10] b_time[13] b_time[15] err_event[39] }
-  output 1750 { b[9] err_event[41:43] err_event[47:48] }
-  output 1760 { b[2] b[6] b[8] b_time[11:12] err_event[7] err_event[10] }
-  output 1770 { err_event[3:6] err_event[8:9] err_event[49] }
-  output 2040 { fw_failed[1:2] fw_failed[4] fw_failed[6] fw_failed[9] fw_failed[15] fw_failed[18]
-    fw_failed[20] fw_failed[22] fw_failed[26] fw_failed[29] fw_failed[31] }
-  output 2050 { fw_failed[0] fw_failed[3] fw_failed[5] fw_failed[7:8] fw_failed[10:14]
-    fw_failed[16:17] fw_failed[19] fw_failed[21] fw_failed[23:25] fw_failed[27:28] fw_failed[30] }
+  input 100 { err_ready }
+  input 160 { time_now[11:12] }
+  input 170 { time_now[10] time_now[15] }
+  input 190 { time_now[8] }
+  input 200 { time_now[2] time_now[7] time_now[14] }
+  input 210 { time_now[3:6] time_now[13] }
+  input 220 { time_now[1] }
+  input 230 { stat_ready[0:1] time_now[9] }
+  input 240 { time_now[0] }
+  input 300 { req_ready }
+  input 390 { aw[55] aw[59] aw[66:67] }
+  input 400 { aw[0:6] aw[57:58] aw[60:65] aw[68:72] }
+  input 410 { aw[7:11] }
+  input 420 { aw[12:25] }
+  input 450 { aw[30:54] aw[56] halt }
+  input 460 { aw[26:29] }
+  input 490 { aw_valid }
+  input 510 { b_ready }
+  input 560 { fw_mark rsp_entry[0:3] rsp_resp[0:1] }
+  input 570 { rsp_entry[4] }
+  input 590 { rsp_valid }
+  input 650 { flush }
+  input 1250 { fail_valid }
+  input 1290 { drop_valid }
+  input 1320 { drop_resp[1] }
+  input 1340 { drop_entry[0:1] fail_entry[0:1] }
+  input 1350 { drop_entry[4] fail_entry[4] }
+  input 1360 { drop_entry[2:3] drop_resp[0] fail_entry[2:3] }
+  input 1470 { offer_valid }
+  input 1500 { offer_entry[1] offer_entry[3] }
+  input 1510 { offer_entry[0] offer_entry[2] offer_entry[4] }
+  output 1110 { req_valid }
+  output 1120 { err_valid }
+  output 1380 { req[7] }
+  output 1460 { req[11] req_entry[0] }
+  output 1490 { req_entry[1] }
+  output 1620 { req[3] req[6] req_entry[4] }
+  output 1630 { req[4] req_entry[3] }
+  output 1640 { req[1:2] }
+  output 1650 { req[0] }
+  output 1660 { req[5] req_entry[2] }
+  output 1800 { drain_busy }
+  output 1820 { req[57:58] req[60] }
+  output 1830 { req[43] req[59] }
+  output 1840 { req[68] req[72] }
+  output 1850 { req[38] req[40] req[61:62] req[66:67] req[69] }
+  output 1860 { req[33:34] req[36] req[42] req[52:56] req[70] req[77] }
+  output 1870 { err_event[36] err_event[38] req[37] req[39] req[44] req[71] req[73:76] req[78]
+    req[80] }
+  output 1880 { err_event[35] err_event[37] req[35] req[41] req[63:65] req[79] }
+  output 1890 { err_event[21] err_event[40] req[22] req[30] req[45:51] }
+  output 1900 { err_event[16] err_event[18] err_event[30:34] err_event[39] err_event[44:47]
+    err_event[50] req[25] req[28] }
+  output 1910 { err_event[6:8] err_event[10:12] err_event[14] err_event[20] err_event[22]
+    err_event[48:49] req[8:10] req[12:21] req[23:24] req[26:27] req[29] req[31:32] }
+  output 1920 { err_event[3:5] err_event[9] err_event[13] err_event[15] err_event[17]
+    err_event[19] err_event[41:43] }
+  output 1930 { err_event[23:29] }
+  output 2010 { aw_ready }
+  output 2090 { b_time[3:4] b_time[7] b_valid fw_failed[0:31] }
+  output 2100 { b_time[0:2] b_time[5:6] b_time[8:14] }
+  output 2110 { b[0:9] b_class b_time[15] }
 }

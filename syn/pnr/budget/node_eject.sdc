@@ -4,80 +4,39 @@
 # of wp_node_compute, wp_node_hbm, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# Worst slack through a port of the unit in those netlists: 907.5 ps
+# wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_hbm: worst slack through a unit port 721.0 ps, arrivals scaled by 1.480
+# wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# Worst slack through a port of this unit: 907.5 ps
 set unit_budgets {
-  input 880 { init_node_rsp_ready[0] }
-  input 1650 { init_node_rsp_ready[1] }
-  input 1820 { targ_node_req_ready[0:1] }
-  output 420 { node_targ_req_flit[0:5] node_targ_req_flit[17:19] node_targ_req_flit[100:119]
-    node_targ_req_flit[248:255] node_targ_req_flit[260:265] node_targ_req_flit[277:279]
-    node_targ_req_flit[360:379] node_targ_req_flit[508:515] }
-  output 520 { node_targ_req_flit[274] }
-  output 570 { node_targ_req_flit[152:238] node_targ_req_flit[240] node_targ_req_flit[412:498]
-    node_targ_req_flit[500] }
-  output 580 { node_targ_req_flit[239] node_targ_req_flit[499] }
-  output 590 { node_targ_req_flit[120:151] node_targ_req_flit[241:245] node_targ_req_flit[247]
-    node_targ_req_flit[380:411] node_targ_req_flit[501:505] node_targ_req_flit[507] }
-  output 600 { node_init_rsp_flit[184:238] node_init_rsp_flit[240] node_targ_req_flit[15:16]
-    node_targ_req_flit[20:27] node_targ_req_flit[43:75] node_targ_req_flit[83]
-    node_targ_req_flit[89:99] node_targ_req_flit[246] node_targ_req_flit[275:276]
-    node_targ_req_flit[280:287] node_targ_req_flit[303:335] node_targ_req_flit[343]
-    node_targ_req_flit[349:359] node_targ_req_flit[506] }
-  output 630 { node_init_rsp_flit[0:11] node_init_rsp_flit[14:19] node_init_rsp_flit[26:119]
-    node_init_rsp_flit[241:255] }
-  output 640 { node_init_rsp_flit[239] }
-  output 660 { node_targ_req_flit[256] node_targ_req_flit[516] }
-  output 670 { node_targ_req_flit[14] }
-  output 700 { node_init_rsp_flit[444:498] node_init_rsp_flit[500] }
-  output 720 { node_init_rsp_flit[260:271] node_init_rsp_flit[274:279]
-    node_init_rsp_flit[286:379] node_init_rsp_flit[499] node_init_rsp_flit[501:515] }
-  output 870 { node_init_rsp_flit[170:181] node_init_rsp_flit[183] }
-  output 900 { node_init_rsp_flit[122:169] }
-  output 910 { node_targ_req_flit[257] }
-  output 920 { node_init_rsp_flit[182] node_targ_req_flit[517] }
-  output 940 { node_init_rsp_flit[412:441] node_init_rsp_flit[443] }
-  output 970 { node_init_rsp_flit[382:411] node_init_rsp_flit[442] node_targ_req_flit[88]
-    node_targ_req_flit[348] }
-  output 1050 { node_targ_req_flit[87] node_targ_req_flit[347] }
-  output 1060 { node_targ_req_flit[42] node_targ_req_flit[302] }
-  output 1100 { node_targ_req_flit[29:30] node_targ_req_flit[289:290] }
-  output 1110 { node_targ_req_flit[9] node_targ_req_flit[32] node_targ_req_flit[35]
-    node_targ_req_flit[269] node_targ_req_flit[292] node_targ_req_flit[295] }
-  output 1120 { node_targ_req_flit[6] node_targ_req_flit[28] node_targ_req_flit[33:34]
-    node_targ_req_flit[41] node_targ_req_flit[266] node_targ_req_flit[288]
-    node_targ_req_flit[293:294] node_targ_req_flit[301] }
-  output 1130 { node_targ_req_flit[40] node_targ_req_flit[300] }
-  output 1140 { node_targ_req_flit[39] node_targ_req_flit[299] }
-  output 1170 { node_targ_req_flit[7] node_targ_req_flit[267] }
-  output 1180 { node_init_rsp_flit[120] node_targ_req_flit[8] node_targ_req_flit[10:11]
-    node_targ_req_flit[31] node_targ_req_flit[268] node_targ_req_flit[270:271]
-    node_targ_req_flit[291] }
-  output 1210 { node_init_rsp_flit[121] }
-  output 1220 { node_init_rsp_flit[380] }
-  output 1250 { node_init_rsp_flit[381] }
-  output 1260 { node_targ_req_flit[82] node_targ_req_flit[342] }
-  output 1290 { node_targ_req_flit[38] node_targ_req_flit[298] }
-  output 1310 { node_targ_req_flit[273] }
-  output 1320 { node_init_rsp_flit[516] node_targ_req_flit[13] node_targ_req_flit[81]
-    node_targ_req_flit[341] }
-  output 1330 { node_targ_req_flit[12] node_targ_req_flit[272] }
-  output 1340 { node_targ_req_flit[36:37] node_targ_req_flit[296:297] }
-  output 1350 { node_init_rsp_flit[256] }
-  output 1370 { node_targ_req_flit[79] node_targ_req_flit[339] }
-  output 1380 { node_targ_req_flit[80] node_targ_req_flit[340] }
-  output 1390 { node_targ_req_flit[77:78] node_targ_req_flit[337:338] }
-  output 1400 { node_targ_req_flit[84:85] node_targ_req_flit[344:345] }
-  output 1410 { node_targ_req_flit[76] node_targ_req_flit[86] node_targ_req_flit[336]
-    node_targ_req_flit[346] }
-  output 1440 { node_init_rsp_flit[12:13] node_init_rsp_flit[272:273] }
-  output 1500 { node_targ_req_valid[0] }
-  output 1520 { node_init_rsp_flit[23:25] node_init_rsp_flit[283] node_init_rsp_flit[285]
-    node_targ_req_valid[1] }
-  output 1530 { node_init_rsp_flit[284] }
-  output 1600 { node_init_rsp_flit[21:22] node_init_rsp_flit[281:282] }
-  output 1610 { node_init_rsp_flit[20] node_init_rsp_flit[280] }
-  output 1630 { node_init_rsp_flit[257] }
-  output 1650 { node_init_rsp_flit[517] }
-  output 1820 { node_init_rsp_valid[0] }
-  output 1840 { node_init_rsp_valid[1] }
+  input 390 { init_node_rsp_ready[0] }
+  input 500 { init_node_rsp_ready[1] }
+  input 1000 { targ_node_req_ready[0:1] }
+  output 1810 { node_init_rsp_flit[170:238] node_init_rsp_flit[240] node_init_rsp_flit[412:498]
+    node_init_rsp_flit[500] node_targ_req_flit[6:11] node_targ_req_flit[14]
+    node_targ_req_flit[28:35] node_targ_req_flit[42] node_targ_req_flit[77:79]
+    node_targ_req_flit[87] node_targ_req_flit[152:238] node_targ_req_flit[240]
+    node_targ_req_flit[266:271] node_targ_req_flit[274] node_targ_req_flit[288:295]
+    node_targ_req_flit[302] node_targ_req_flit[337:339] node_targ_req_flit[347]
+    node_targ_req_flit[412:498] node_targ_req_flit[500] }
+  output 1820 { node_init_rsp_flit[13] node_init_rsp_flit[20:23] node_init_rsp_flit[25]
+    node_init_rsp_flit[257] node_init_rsp_flit[272:273] node_init_rsp_flit[280:283]
+    node_init_rsp_flit[285] node_init_rsp_flit[516] node_targ_req_flit[0:5]
+    node_targ_req_flit[15:27] node_targ_req_flit[36:41] node_targ_req_flit[43:76]
+    node_targ_req_flit[80:86] node_targ_req_flit[88:119] node_targ_req_flit[248:256]
+    node_targ_req_flit[260:265] node_targ_req_flit[275:287] node_targ_req_flit[296:301]
+    node_targ_req_flit[303:336] node_targ_req_flit[340:346] node_targ_req_flit[348:379]
+    node_targ_req_flit[508:516] }
+  output 1830 { node_init_rsp_flit[0:12] node_init_rsp_flit[14:19] node_init_rsp_flit[24]
+    node_init_rsp_flit[26:169] node_init_rsp_flit[241:256] node_init_rsp_flit[260:271]
+    node_init_rsp_flit[274:279] node_init_rsp_flit[284] node_init_rsp_flit[286:411]
+    node_init_rsp_flit[501:515] node_init_rsp_flit[517] node_targ_req_flit[12:13]
+    node_targ_req_flit[120:151] node_targ_req_flit[241:247] node_targ_req_flit[257]
+    node_targ_req_flit[272:273] node_targ_req_flit[380:411] node_targ_req_flit[501:507]
+    node_targ_req_flit[517] }
+  output 1840 { node_init_rsp_flit[239] node_init_rsp_flit[499] node_targ_req_flit[239]
+    node_targ_req_flit[499] }
+  output 1970 { node_init_rsp_valid[0:1] }
+  output 1980 { node_targ_req_valid[0:1] }
 }

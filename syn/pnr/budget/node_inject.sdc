@@ -4,24 +4,20 @@
 # of wp_node_compute, wp_node_hbm, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# Worst slack through a port of the unit in those netlists: 545.3 ps
+# wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_hbm: worst slack through a unit port 721.0 ps, arrivals scaled by 1.480
+# wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# Worst slack through a port of this unit: 545.3 ps
 set unit_budgets {
-  input 210 { init_node_req_valid[0] }
-  input 220 { init_node_req_valid[1] }
-  input 320 { targ_node_rsp_valid[0] }
-  input 340 { targ_node_rsp_valid[1] }
-  input 1080 { init_node_req_flit[260:363] init_node_req_flit[506:516] }
-  input 1090 { init_node_req_flit[364:505] init_node_req_flit[517] }
-  input 1200 { init_node_req_flit[257] }
-  input 1210 { init_node_req_flit[0:256] }
-  input 1540 { targ_node_rsp_flit[0:40] targ_node_rsp_flit[240] targ_node_rsp_flit[242:257] }
-  input 1620 { targ_node_rsp_flit[51:239] targ_node_rsp_flit[241] }
-  input 1630 { targ_node_rsp_flit[41:50] }
-  input 1650 { targ_node_rsp_flit[260:300] targ_node_rsp_flit[500] targ_node_rsp_flit[502:517] }
-  input 1680 { targ_node_rsp_flit[301:310] }
-  input 1730 { targ_node_rsp_flit[311:499] targ_node_rsp_flit[501] }
-  output 1210 { node_targ_rsp_ready[0] }
-  output 1220 { node_targ_rsp_ready[1] }
-  output 1250 { node_init_req_ready[0] }
-  output 1370 { node_init_req_ready[1] }
+  input 120 { init_node_req_flit[0:257] init_node_req_flit[260:517] }
+  input 150 { init_node_req_valid[0:1] }
+  input 260 { targ_node_rsp_valid[0:1] }
+  input 380 { targ_node_rsp_flit[0:40] targ_node_rsp_flit[240] targ_node_rsp_flit[242:257]
+    targ_node_rsp_flit[260:300] targ_node_rsp_flit[500] targ_node_rsp_flit[502:517] }
+  input 420 { targ_node_rsp_flit[41:50] targ_node_rsp_flit[301:310] }
+  input 460 { targ_node_rsp_flit[51:239] targ_node_rsp_flit[241] targ_node_rsp_flit[311:499]
+    targ_node_rsp_flit[501] }
+  output 1450 { node_init_req_ready[0] }
+  output 1470 { node_init_req_ready[1] node_targ_rsp_ready[0:1] }
 }

@@ -4,113 +4,85 @@
 # of wp_router. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# Worst slack through a port of the unit in those netlists: -338.5 ps
+# wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.810
+# Worst slack through a port of this unit: -338.5 ps
 set unit_budgets {
-  input 140 { alloc_bypass_held_q[0] alloc_bypass_held_q[8] alloc_bypass_held_q[10]
-    alloc_bypass_held_q[12] }
-  input 150 { alloc_bypass_held_q[2] alloc_bypass_held_q[4:5] alloc_bypass_held_q[14] }
-  input 170 { alloc_bypass_held_q[7] alloc_bypass_held_q[11] }
-  input 180 { alloc_bypass_held_q[9] alloc_bypass_held_q[13] alloc_bypass_held_q[15] }
-  input 190 { alloc_bypass_held_q[1] alloc_bypass_held_q[3] alloc_bypass_held_q[6] }
-  input 230 { input_bypass_valid_setup[5] }
-  input 240 { input_bypass_valid_setup[4] input_bypass_valid_setup[8:9]
-    input_bypass_valid_setup[12:13] }
-  input 260 { input_bypass_valid_setup[1] input_bypass_valid_setup[6]
-    input_bypass_valid_setup[11] input_bypass_valid_setup[14] }
-  input 270 { input_bypass_valid_setup[0] input_bypass_valid_setup[10] }
-  input 280 { input_bypass_valid_setup[2] }
-  input 290 { input_bypass_valid_setup[3] input_bypass_valid_setup[7]
-    input_bypass_valid_setup[15] }
-  input 370 { credit_bypass_token_setup[0] }
-  input 380 { credit_bypass_token_setup[1:3] }
-  input 390 { credit_bypass_token_setup[4:5] credit_bypass_token_setup[8]
-    credit_bypass_token_setup[11:13] }
-  input 400 { credit_bypass_avail_setup[0:3] credit_bypass_token_setup[6:7]
-    credit_bypass_token_setup[9:10] credit_bypass_token_setup[14:15] }
-  input 410 { credit_bypass_avail_setup[4:5] credit_bypass_avail_setup[8:10] }
-  input 420 { alloc_bypass_straight_q[7] credit_bypass_avail_setup[6]
-    credit_bypass_avail_setup[11:15] }
-  input 430 { alloc_bypass_straight_q[6] credit_bypass_avail_setup[7] }
-  input 440 { alloc_bypass_straight_q[4] alloc_bypass_straight_q[12] }
-  input 460 { alloc_bypass_straight_q[0] alloc_bypass_straight_q[2] alloc_bypass_straight_q[5]
-    alloc_bypass_straight_q[11] }
-  input 470 { alloc_bypass_straight_q[1] alloc_bypass_straight_q[8]
-    alloc_bypass_straight_q[13:15] }
-  input 480 { alloc_bypass_straight_q[3] }
-  input 490 { alloc_bypass_straight_q[9:10] }
-  input 730 { setup_bypass_aged_wait_setup[5] }
-  input 740 { setup_bypass_aged_wait_setup[4] setup_bypass_aged_wait_setup[14] }
-  input 750 { setup_bypass_aged_wait_setup[6:7] setup_bypass_aged_wait_setup[12:13] }
-  input 760 { setup_bypass_aged_wait_setup[11] }
-  input 770 { setup_bypass_aged_wait_setup[1] setup_bypass_aged_wait_setup[10] }
-  input 780 { setup_bypass_aged_wait_setup[0] setup_bypass_aged_wait_setup[2]
-    setup_bypass_aged_wait_setup[9] setup_bypass_aged_wait_setup[15] }
-  input 790 { setup_bypass_aged_wait_setup[3] setup_bypass_aged_wait_setup[8] }
-  input 1880 { link_bypass_flit[260] link_bypass_flit[521] link_bypass_flit[782]
-    link_bypass_flit[1043] }
-  input 1900 { link_bypass_flit[518] link_bypass_flit[779] link_bypass_flit[1040] }
-  input 1910 { link_bypass_flit[520] link_bypass_flit[781] link_bypass_flit[1042] }
-  input 1920 { link_bypass_flit[258:259] link_bypass_flit[519] link_bypass_flit[780]
-    link_bypass_flit[1041] }
-  input 1930 { link_bypass_flit[256:257] }
-  input 1940 { link_bypass_flit[517] link_bypass_flit[778] link_bypass_flit[1039] }
-  input 2040 { link_bypass_flit[104:119] link_bypass_flit[365:380] link_bypass_flit[626:641]
-    link_bypass_flit[887:902] }
-  input 2160 { link_bypass_flit[0:103] link_bypass_flit[120:255] link_bypass_flit[261:364]
-    link_bypass_flit[381:516] link_bypass_flit[522:625] link_bypass_flit[642:777]
-    link_bypass_flit[783:886] link_bypass_flit[903:1038] }
-  output 80 { bypass_credit_pass_setup[1] bypass_credit_pass_setup[3] }
-  output 90 { bypass_credit_pass_setup[0] bypass_credit_pass_setup[2] }
-  output 110 { bypass_token_restore_trav[0:15] }
-  output 130 { bypass_alloc_release_trav[15] bypass_credit_land_trav[0:15]
-    bypass_token_spend_setup[4:11] bypass_token_spend_setup[13] }
-  output 140 { bypass_alloc_release_trav[0:3] bypass_token_spend_setup[0:3]
-    bypass_token_spend_setup[12] bypass_token_spend_setup[14:15] }
-  output 150 { bypass_alloc_release_trav[5] bypass_alloc_release_trav[9:10] }
-  output 160 { bypass_alloc_claim_setup[14:15] bypass_alloc_release_trav[4]
-    bypass_alloc_release_trav[8] bypass_alloc_release_trav[11] }
-  output 170 { bypass_alloc_claim_setup[8] bypass_alloc_release_trav[6]
-    bypass_alloc_release_trav[13:14] }
-  output 180 { bypass_alloc_claim_setup[0:3] bypass_alloc_claim_setup[10]
-    bypass_alloc_release_trav[7] bypass_alloc_release_trav[12] }
-  output 190 { bypass_alloc_claim_setup[5] bypass_alloc_claim_setup[7]
-    bypass_alloc_claim_setup[12] }
-  output 200 { bypass_alloc_claim_setup[4] bypass_alloc_claim_setup[6]
-    bypass_alloc_claim_setup[9] bypass_alloc_claim_setup[11] bypass_alloc_claim_setup[13] }
-  output 210 { bypass_credit_restore_trav[0:15] }
-  output 240 { bypass_credit_spend_setup[0:7] bypass_credit_spend_setup[12:15] }
-  output 250 { bypass_credit_spend_setup[9:11] }
-  output 260 { bypass_credit_spend_setup[8] }
-  output 280 { bypass_credit_pass_setup[4] }
-  output 290 { bypass_credit_pass_setup[5:6] bypass_credit_pass_setup[8:15] }
-  output 300 { bypass_credit_pass_setup[7] }
-  output 580 { bypass_alloc_local_win_setup[3] }
-  output 590 { bypass_alloc_local_win_setup[0:1] }
-  output 610 { bypass_alloc_local_win_setup[2] }
-  output 1430 { bypass_expect_cut_q[0:3] }
-  output 1610 { bypass_expect_tail_q[3] bypass_input_plan_q[3] }
-  output 1680 { bypass_expect_tail_q[0:2] }
-  output 1700 { bypass_input_plan_q[0:2] bypass_input_plan_q[4:5] bypass_input_plan_q[8] }
-  output 1710 { bypass_input_plan_q[32] bypass_input_plan_q[48:50] }
-  output 1770 { bypass_input_plan_q[16:21] bypass_input_plan_q[24] bypass_input_plan_q[33:37]
-    bypass_input_plan_q[40] bypass_input_plan_q[51:53] bypass_input_plan_q[56] }
-  output 2000 { bypass_xbar_select_q[1] }
-  output 2010 { bypass_expect_vc_q[4] bypass_expect_vc_q[6] bypass_xbar_select_q[3] }
-  output 2020 { bypass_expect_vc_q[0] bypass_expect_vc_q[2] }
-  output 2030 { bypass_input_land_q[3] bypass_xbar_select_q[0] bypass_xbar_select_q[2] }
-  output 2040 { bypass_expect_vc_q[1] bypass_expect_vc_q[3] bypass_expect_vc_q[5]
-    bypass_input_land_q[1] }
-  output 2050 { bypass_input_land_q[0] bypass_input_land_q[2] bypass_input_pass_q[3] }
-  output 2060 { bypass_expect_vc_q[7] bypass_input_pass_q[1] }
-  output 2070 { bypass_input_pass_q[0] bypass_input_pass_q[2] }
-  output 2100 { bypass_alloc_hint_q[0] bypass_alloc_hint_q[2] bypass_expect_valid_q[3] }
-  output 2110 { bypass_input_plan_q[22:23] bypass_input_plan_q[38:39] bypass_input_plan_q[54:55]
-    bypass_input_plan_q[63] }
-  output 2120 { bypass_expect_head_q[0] bypass_expect_valid_q[0:2] bypass_input_plan_q[6:7]
-    bypass_input_plan_q[9:11] bypass_input_plan_q[14:15] bypass_input_plan_q[25:26]
-    bypass_input_plan_q[28:29] bypass_input_plan_q[31] bypass_input_plan_q[41:47]
-    bypass_input_plan_q[57:62] }
-  output 2130 { bypass_alloc_hint_q[1] bypass_alloc_hint_q[3] bypass_expect_head_q[2]
-    bypass_input_plan_q[12:13] bypass_input_plan_q[27] bypass_input_plan_q[30] }
-  output 2140 { bypass_expect_head_q[1] bypass_expect_head_q[3] }
+  input 110 { alloc_bypass_straight_q[7] alloc_bypass_straight_q[11:12] }
+  input 120 { alloc_bypass_straight_q[0:2] alloc_bypass_straight_q[4:6]
+    alloc_bypass_straight_q[8:10] alloc_bypass_straight_q[13:15] }
+  input 130 { alloc_bypass_held_q[0] alloc_bypass_held_q[4:5] alloc_bypass_held_q[7:8]
+    alloc_bypass_held_q[10:13] alloc_bypass_straight_q[3] }
+  input 140 { alloc_bypass_held_q[2] alloc_bypass_held_q[9] alloc_bypass_held_q[14:15] }
+  input 150 { alloc_bypass_held_q[1] alloc_bypass_held_q[3] alloc_bypass_held_q[6] }
+  input 210 { input_bypass_valid_setup[4:5] input_bypass_valid_setup[8:9]
+    input_bypass_valid_setup[12] }
+  input 220 { input_bypass_valid_setup[1] input_bypass_valid_setup[6]
+    input_bypass_valid_setup[13] }
+  input 230 { input_bypass_valid_setup[0] input_bypass_valid_setup[10:11]
+    input_bypass_valid_setup[14] }
+  input 240 { input_bypass_valid_setup[2] }
+  input 250 { input_bypass_valid_setup[3] input_bypass_valid_setup[7]
+    input_bypass_valid_setup[15] setup_bypass_aged_wait_setup[0:1]
+    setup_bypass_aged_wait_setup[3:5] setup_bypass_aged_wait_setup[7:9]
+    setup_bypass_aged_wait_setup[11:14] }
+  input 260 { setup_bypass_aged_wait_setup[2] setup_bypass_aged_wait_setup[6]
+    setup_bypass_aged_wait_setup[10] setup_bypass_aged_wait_setup[15] }
+  input 350 { credit_bypass_token_setup[0:1] credit_bypass_token_setup[4:5]
+    credit_bypass_token_setup[8] credit_bypass_token_setup[11:13] }
+  input 360 { credit_bypass_avail_setup[0:3] credit_bypass_avail_setup[5]
+    credit_bypass_avail_setup[8:10] credit_bypass_avail_setup[12] credit_bypass_token_setup[2:3]
+    credit_bypass_token_setup[6:7] credit_bypass_token_setup[9:10]
+    credit_bypass_token_setup[14:15] }
+  input 370 { credit_bypass_avail_setup[4] credit_bypass_avail_setup[6:7]
+    credit_bypass_avail_setup[11] credit_bypass_avail_setup[13:15] }
+  input 1400 { link_bypass_flit[0:1043] }
+  output 730 { bypass_alloc_release_trav[0:2] bypass_alloc_release_trav[4:6]
+    bypass_alloc_release_trav[8:10] bypass_alloc_release_trav[12:13]
+    bypass_credit_restore_trav[0:15] }
+  output 740 { bypass_alloc_release_trav[3] bypass_alloc_release_trav[7]
+    bypass_alloc_release_trav[11] bypass_alloc_release_trav[14:15] }
+  output 750 { bypass_token_restore_trav[0] bypass_token_restore_trav[2]
+    bypass_token_restore_trav[4] bypass_token_restore_trav[6] bypass_token_restore_trav[8]
+    bypass_token_restore_trav[10] bypass_token_restore_trav[12] bypass_token_restore_trav[14] }
+  output 760 { bypass_token_restore_trav[1] bypass_token_restore_trav[3]
+    bypass_token_restore_trav[5] bypass_token_restore_trav[7] bypass_token_restore_trav[9]
+    bypass_token_restore_trav[11] bypass_token_restore_trav[13] bypass_token_restore_trav[15] }
+  output 770 { bypass_credit_land_trav[0:2] bypass_credit_land_trav[4:6]
+    bypass_credit_land_trav[8:10] }
+  output 780 { bypass_credit_land_trav[12:14] }
+  output 800 { bypass_credit_land_trav[3] bypass_credit_land_trav[7] bypass_credit_land_trav[11]
+    bypass_credit_land_trav[15] }
+  output 920 { bypass_alloc_claim_setup[14:15] bypass_credit_spend_setup[14]
+    bypass_token_spend_setup[14] }
+  output 930 { bypass_alloc_claim_setup[9] bypass_alloc_claim_setup[11:13]
+    bypass_credit_spend_setup[9] bypass_credit_spend_setup[11:13] bypass_token_spend_setup[9]
+    bypass_token_spend_setup[11:13] }
+  output 940 { bypass_credit_pass_setup[1] bypass_credit_pass_setup[3]
+    bypass_credit_spend_setup[0:3] bypass_credit_spend_setup[10] bypass_credit_spend_setup[15]
+    bypass_token_spend_setup[10] bypass_token_spend_setup[15] }
+  output 950 { bypass_alloc_claim_setup[8] bypass_alloc_claim_setup[10]
+    bypass_credit_pass_setup[2] bypass_credit_spend_setup[4:7] bypass_token_spend_setup[0:3] }
+  output 960 { bypass_alloc_claim_setup[6:7] bypass_credit_pass_setup[0]
+    bypass_credit_pass_setup[4:6] bypass_token_spend_setup[4:5] bypass_token_spend_setup[8] }
+  output 970 { bypass_alloc_claim_setup[0:5] bypass_credit_pass_setup[7]
+    bypass_credit_spend_setup[8] bypass_token_spend_setup[6:7] }
+  output 980 { bypass_credit_pass_setup[8:11] bypass_credit_pass_setup[15] }
+  output 990 { bypass_credit_pass_setup[12:14] }
+  output 1310 { bypass_alloc_local_win_setup[3] }
+  output 1320 { bypass_alloc_local_win_setup[1] }
+  output 1330 { bypass_alloc_local_win_setup[0] }
+  output 1340 { bypass_alloc_local_win_setup[2] }
+  output 2050 { bypass_xbar_select_q[1] }
+  output 2060 { bypass_expect_vc_q[0] bypass_expect_vc_q[2] bypass_expect_vc_q[4]
+    bypass_expect_vc_q[6] bypass_xbar_select_q[3] }
+  output 2070 { bypass_input_land_q[3] bypass_xbar_select_q[0] bypass_xbar_select_q[2] }
+  output 2080 { bypass_expect_vc_q[1] bypass_expect_vc_q[3] bypass_expect_vc_q[5]
+    bypass_input_land_q[1] bypass_input_pass_q[3] }
+  output 2090 { bypass_input_land_q[0] bypass_input_land_q[2] }
+  output 2100 { bypass_expect_vc_q[7] bypass_input_pass_q[1] }
+  output 2110 { bypass_input_pass_q[0] bypass_input_pass_q[2] }
+  output 2130 { bypass_alloc_hint_q[0] bypass_alloc_hint_q[2] bypass_expect_valid_q[3] }
+  output 2140 { bypass_expect_head_q[0:3] bypass_expect_tail_q[0:3] bypass_expect_valid_q[0:2]
+    bypass_input_plan_q[0:63] }
+  output 2150 { bypass_alloc_hint_q[1] bypass_alloc_hint_q[3] bypass_expect_cut_q[0:3] }
 }

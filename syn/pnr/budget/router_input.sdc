@@ -4,132 +4,73 @@
 # of wp_router. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# Worst slack through a port of the unit in those netlists: -519.7 ps
+# wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.810
+# Worst slack through a port of this unit: -519.7 ps
 set unit_budgets {
-  input 90 { alloc_input_grant_q[2] }
-  input 100 { alloc_input_grant_q[0:1] }
-  input 110 { bypass_input_head_q bypass_input_plan_q[9:14] }
-  input 120 { alloc_input_grant_q[3] bypass_input_plan_q[7] bypass_input_plan_q[15] }
-  input 130 { bypass_input_plan_q[6] }
-  input 180 { bypass_input_pass_q }
-  input 190 { bypass_input_vc_q[1] }
-  input 200 { bypass_input_land_q }
-  input 220 { bypass_input_vc_q[0] }
-  input 280 { alloc_input_own_setup[2] }
-  input 300 { alloc_input_own_setup[1] alloc_input_own_setup[3] }
+  input 90 { alloc_input_grant_q[0] alloc_input_grant_q[2] bypass_input_head_q
+    bypass_input_plan_q[0:15] bypass_input_tail_q }
+  input 100 { alloc_input_grant_q[1] }
+  input 110 { alloc_input_grant_q[3] }
+  input 150 { bypass_input_pass_q }
+  input 160 { bypass_input_land_q bypass_input_vc_q[1] }
+  input 180 { bypass_input_vc_q[0] }
+  input 270 { alloc_input_own_setup[2] }
+  input 290 { alloc_input_own_setup[1] alloc_input_own_setup[3] }
   input 310 { alloc_input_own_setup[0] }
-  input 530 { bypass_input_plan_q[0:2] bypass_input_plan_q[4:5] bypass_input_plan_q[8] }
-  input 620 { bypass_input_plan_q[3] bypass_input_tail_q }
-  input 1880 { link_input_flit[260] }
-  input 1920 { link_input_flit[258:259] }
-  input 1930 { link_input_flit[257] }
-  input 1940 { link_input_flit[256] }
-  input 2040 { link_input_flit[104:119] }
-  input 2160 { link_input_flit[0:103] link_input_flit[120:255] }
-  output 550 { input_alloc_ahead[84] }
-  output 560 { input_alloc_ahead[149] }
-  output 580 { input_alloc_ahead[111] input_alloc_ahead[122] }
-  output 610 { input_alloc_ahead[116] }
-  output 620 { input_alloc_ahead[117] }
-  output 630 { input_alloc_ahead[8] input_alloc_ahead[78:79] input_alloc_ahead[114:115]
-    input_alloc_ahead[118:119] }
-  output 640 { input_alloc_ahead[38:40] input_alloc_ahead[73] input_alloc_ahead[77]
-    input_alloc_ahead[80:81] }
-  output 650 { input_alloc_ahead[41:42] input_alloc_ahead[76] }
-  output 660 { input_alloc_ahead[35] input_alloc_ahead[43] input_alloc_ahead[46] }
-  output 670 { input_alloc_ahead[2:3] }
-  output 680 { input_alloc_ahead[0:1] input_alloc_ahead[4:5] }
-  output 720 { input_alloc_ahead[110] input_alloc_ahead[148] }
-  output 740 { input_alloc_ahead[109] }
-  output 750 { input_alloc_ahead[147] }
-  output 800 { input_alloc_ahead[72] }
-  output 810 { input_alloc_ahead[71] }
-  output 850 { input_alloc_ahead[34] }
-  output 870 { input_alloc_ahead[33] }
-  output 950 { input_alloc_front_setup[114] }
-  output 980 { input_alloc_front_setup[117] input_alloc_front_setup[119] }
-  output 990 { input_alloc_front_setup[79] input_alloc_front_setup[116]
-    input_alloc_front_setup[118] input_alloc_front_setup[122] }
-  output 1010 { input_alloc_front_setup[80:81] input_alloc_front_setup[84] }
-  output 1030 { input_alloc_front_setup[115] }
-  output 1060 { input_alloc_front_setup[77:78] }
-  output 1070 { input_alloc_front_setup[76] }
-  output 1080 { input_alloc_front_setup[149] }
-  output 1090 { input_alloc_front_setup[111] }
-  output 1110 { input_alloc_front_setup[8] }
-  output 1120 { input_alloc_front_setup[5] input_alloc_front_setup[46] }
-  output 1130 { input_alloc_front_setup[3:4] }
-  output 1140 { input_alloc_front_setup[39] input_alloc_front_setup[43] }
-  output 1150 { input_alloc_front_setup[0:2] input_alloc_front_setup[38]
-    input_alloc_front_setup[40:42] }
-  output 1170 { input_alloc_front_setup[35] input_alloc_front_setup[73] }
-  output 1650 { input_setup_head_q[79] input_setup_head_q[117] }
-  output 1660 { input_alloc_ahead[31] input_setup_head_q[116] }
-  output 1670 { input_setup_head_q[114:115] input_setup_head_q[118:119] input_setup_head_q[122] }
-  output 1680 { input_alloc_ahead[69] input_setup_head_q[76:78] input_setup_head_q[80:81]
-    input_setup_head_q[84] }
-  output 1690 { input_alloc_ahead[29:30] input_alloc_ahead[67] input_alloc_ahead[145] }
-  output 1700 { input_alloc_ahead[68] input_alloc_ahead[107] input_setup_head_q[3]
-    input_setup_head_q[41] }
-  output 1710 { input_alloc_ahead[7] input_alloc_ahead[45] input_alloc_ahead[65]
-    input_alloc_ahead[120:121] input_alloc_ahead[143] input_setup_head_q[2]
-    input_setup_head_q[40] }
-  output 1720 { input_alloc_ahead[6] input_alloc_ahead[9:10] input_alloc_ahead[15]
-    input_alloc_ahead[27:28] input_alloc_ahead[36] input_alloc_ahead[44] input_alloc_ahead[66]
-    input_alloc_ahead[74] input_alloc_ahead[142] input_setup_head_q[0:1] input_setup_head_q[4:5]
-    input_setup_head_q[8] input_setup_head_q[38:39] input_setup_head_q[42:43]
-    input_setup_head_q[46] }
-  output 1730 { input_alloc_ahead[11:12] input_alloc_ahead[24:25] input_alloc_ahead[50]
-    input_alloc_ahead[53] input_alloc_ahead[82:83] input_alloc_ahead[104:105]
-    input_alloc_ahead[129] input_alloc_ahead[144] }
-  output 1740 { input_alloc_ahead[13] input_alloc_ahead[22:23] input_alloc_ahead[26]
-    input_alloc_ahead[47:48] input_alloc_ahead[51:52] input_alloc_ahead[61] input_alloc_ahead[64]
-    input_alloc_ahead[103] input_alloc_ahead[106] input_alloc_ahead[123:124]
-    input_alloc_ahead[141] input_alloc_ahead[150] }
-  output 1750 { input_alloc_ahead[49] input_alloc_ahead[60] input_alloc_ahead[62:63]
-    input_alloc_ahead[136] }
-  output 1760 { input_alloc_ahead[14] input_alloc_ahead[56] input_alloc_ahead[87]
-    input_alloc_ahead[90:91] input_alloc_ahead[112] input_alloc_ahead[137:140] }
-  output 1770 { input_alloc_ahead[20] input_alloc_ahead[37] input_alloc_ahead[58:59]
-    input_alloc_ahead[75] input_alloc_ahead[85:86] input_alloc_ahead[96]
-    input_alloc_ahead[98:102] input_alloc_ahead[125:128] }
-  output 1780 { input_alloc_ahead[18:19] input_alloc_ahead[21] input_alloc_ahead[54:55]
-    input_alloc_ahead[88:89] input_alloc_ahead[135] input_alloc_ahead[151] }
-  output 1790 { input_alloc_ahead[16:17] input_alloc_ahead[57] input_alloc_ahead[92]
-    input_alloc_ahead[113] input_alloc_ahead[133:134] }
-  output 1800 { input_alloc_ahead[32] input_alloc_ahead[94] input_alloc_ahead[97]
-    input_alloc_ahead[130:132] }
-  output 1810 { input_alloc_ahead[70] input_alloc_ahead[93] input_alloc_ahead[95] }
-  output 1840 { input_alloc_ahead[108] input_alloc_ahead[146] input_setup_head_q[75]
-    input_setup_head_q[113] input_setup_head_q[151] input_xbar_flit_trav[169]
-    input_xbar_flit_trav[173] input_xbar_flit_trav[176] input_xbar_flit_trav[242:256]
-    input_xbar_flit_trav[258] }
-  output 1850 { input_setup_head_q[37] input_xbar_flit_trav[26:168] input_xbar_flit_trav[170:172]
-    input_xbar_flit_trav[174:175] input_xbar_flit_trav[177:241] input_xbar_flit_trav[257] }
-  output 1860 { input_xbar_flit_trav[0:25] }
-  output 1870 { input_xbar_flit_trav[259] }
-  output 1880 { input_alloc_front_setup[72] }
-  output 1910 { input_alloc_front_setup[36] input_alloc_front_setup[82:83]
-    input_alloc_front_setup[120:121] input_alloc_front_setup[129] input_alloc_front_setup[148]
-    input_alloc_front_setup[150] }
-  output 1920 { input_alloc_front_setup[6] input_alloc_front_setup[34]
-    input_alloc_front_setup[91] input_alloc_front_setup[110] input_alloc_front_setup[123:124]
-    input_alloc_front_setup[126] }
-  output 1930 { input_alloc_front_setup[7] input_alloc_front_setup[44:45]
-    input_alloc_front_setup[74] input_alloc_front_setup[112] input_alloc_front_setup[125]
-    input_alloc_front_setup[127:128] input_alloc_front_setup[147] }
-  output 1940 { input_alloc_front_setup[9:11] input_alloc_front_setup[14:15]
-    input_alloc_front_setup[33] input_alloc_front_setup[53] input_alloc_front_setup[71]
-    input_alloc_front_setup[85:86] input_alloc_front_setup[88:90] input_alloc_front_setup[109] }
-  output 1950 { input_alloc_front_setup[12:13] input_alloc_front_setup[47:48]
-    input_alloc_front_setup[50] input_alloc_front_setup[52] input_alloc_front_setup[87] }
-  output 1960 { input_alloc_front_setup[49] input_alloc_front_setup[51] }
-  output 1970 { input_alloc_front_setup[113] input_alloc_front_setup[151] }
-  output 2000 { input_alloc_front_setup[37] input_alloc_front_setup[75] }
-  output 2120 { input_setup_head_q[6:7] input_setup_head_q[9:10] input_setup_head_q[35:36]
-    input_setup_head_q[44:45] input_setup_head_q[73:74] input_setup_head_q[82:83]
-    input_setup_head_q[91] input_setup_head_q[111:112] input_setup_head_q[120:121]
-    input_setup_head_q[123:124] input_setup_head_q[129] input_setup_head_q[149:150] }
-  output 2130 { input_setup_head_q[11:15] input_setup_head_q[47:53] input_setup_head_q[85:90]
-    input_setup_head_q[125:128] }
+  input 1400 { link_input_flit[0:260] }
+  output 1770 { input_alloc_ahead[7:13] input_alloc_ahead[15] input_alloc_ahead[29] }
+  output 1780 { input_alloc_ahead[22] input_alloc_ahead[24:25] input_alloc_ahead[28]
+    input_alloc_ahead[30] }
+  output 1790 { input_alloc_ahead[23] input_alloc_ahead[26:27] input_alloc_ahead[31]
+    input_alloc_ahead[43:53] input_alloc_ahead[56] input_alloc_ahead[60:61] input_alloc_ahead[65]
+    input_alloc_ahead[67] input_alloc_ahead[121] input_alloc_ahead[123:124]
+    input_alloc_ahead[129] }
+  output 1800 { input_alloc_ahead[6] input_alloc_ahead[14] input_alloc_ahead[19]
+    input_alloc_ahead[35:36] input_alloc_ahead[54:55] input_alloc_ahead[57:59]
+    input_alloc_ahead[62:64] input_alloc_ahead[66] input_alloc_ahead[68:69] input_alloc_ahead[74]
+    input_alloc_ahead[120] input_alloc_ahead[125] input_alloc_ahead[149] }
+  output 1810 { input_alloc_ahead[0:5] input_alloc_ahead[18] input_alloc_ahead[20]
+    input_alloc_ahead[38:42] input_alloc_ahead[73] input_alloc_ahead[82:83]
+    input_alloc_ahead[85:87] input_alloc_ahead[111] input_alloc_ahead[122]
+    input_alloc_ahead[126:128] input_alloc_ahead[133] input_alloc_ahead[135:138]
+    input_alloc_ahead[142:143] }
+  output 1820 { input_alloc_ahead[16:17] input_alloc_ahead[21] input_alloc_ahead[84]
+    input_alloc_ahead[88:92] input_alloc_ahead[96] input_alloc_ahead[98:101]
+    input_alloc_ahead[103:105] input_alloc_ahead[107] input_alloc_ahead[130:132]
+    input_alloc_ahead[134] input_alloc_ahead[139:141] input_alloc_ahead[144:145]
+    input_alloc_ahead[150] }
+  output 1830 { input_alloc_ahead[32] input_alloc_ahead[93:95] input_alloc_ahead[97]
+    input_alloc_ahead[102] input_alloc_ahead[106] input_alloc_ahead[151] }
+  output 1840 { input_alloc_ahead[37] input_alloc_ahead[112] }
+  output 1850 { input_alloc_ahead[70] input_alloc_ahead[75:81] input_alloc_ahead[113:119] }
+  output 1870 { input_alloc_ahead[72] input_alloc_ahead[108] input_alloc_ahead[146] }
+  output 1880 { input_alloc_ahead[71] input_alloc_ahead[110] input_alloc_ahead[148] }
+  output 1890 { input_alloc_ahead[147] }
+  output 1900 { input_alloc_ahead[109] }
+  output 1910 { input_alloc_ahead[33:34] }
+  output 1920 { input_alloc_front_setup[72] input_xbar_flit_trav[55:258] }
+  output 1930 { input_xbar_flit_trav[0:54] }
+  output 1940 { input_alloc_front_setup[148] }
+  output 1950 { input_alloc_front_setup[34] input_alloc_front_setup[110]
+    input_xbar_flit_trav[259] }
+  output 1970 { input_alloc_front_setup[33] input_alloc_front_setup[71]
+    input_alloc_front_setup[88:89] input_alloc_front_setup[91] input_alloc_front_setup[109]
+    input_alloc_front_setup[123:127] input_alloc_front_setup[129] input_alloc_front_setup[147] }
+  output 1980 { input_alloc_front_setup[9:15] input_alloc_front_setup[35:36]
+    input_alloc_front_setup[49:53] input_alloc_front_setup[79:87] input_alloc_front_setup[90]
+    input_alloc_front_setup[112] input_alloc_front_setup[116:122] input_alloc_front_setup[128]
+    input_alloc_front_setup[149:150] }
+  output 1990 { input_alloc_front_setup[6:8] input_alloc_front_setup[44:48]
+    input_alloc_front_setup[73:74] input_alloc_front_setup[111] input_alloc_front_setup[114:115] }
+  output 2000 { input_alloc_front_setup[0:5] input_alloc_front_setup[38:43]
+    input_alloc_front_setup[76:78] input_alloc_front_setup[151] }
+  output 2010 { input_alloc_front_setup[113] }
+  output 2020 { input_alloc_front_setup[37] input_alloc_front_setup[75] }
+  output 2100 { input_setup_head_q[37] input_setup_head_q[75] input_setup_head_q[113]
+    input_setup_head_q[151] }
+  output 2140 { input_setup_head_q[36] input_setup_head_q[74] input_setup_head_q[112]
+    input_setup_head_q[150] }
+  output 2150 { input_setup_head_q[0:15] input_setup_head_q[35] input_setup_head_q[38:53]
+    input_setup_head_q[73] input_setup_head_q[76:91] input_setup_head_q[111]
+    input_setup_head_q[114:129] input_setup_head_q[149] }
 }

@@ -4,330 +4,196 @@
 # of wp_router. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# Worst slack through a port of the unit in those netlists: -477.9 ps
+# wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.810
+# Worst slack through a port of this unit: -477.9 ps
 set unit_budgets {
-  input 90 { alloc_setup_cand[110:111] alloc_setup_cand[113:114] }
-  input 100 { alloc_setup_cand[18:19] alloc_setup_cand[23:24] alloc_setup_cand[26:27]
-    alloc_setup_cand[47] alloc_setup_cand[52:56] alloc_setup_cand[76:78] alloc_setup_cand[81:85]
-    alloc_setup_cand[105] alloc_setup_cand[112] alloc_setup_cand[141] input_setup_head_q[49]
-    input_setup_head_q[51] input_setup_head_q[87:90] input_setup_head_q[165]
-    input_setup_head_q[201] input_setup_head_q[203:204] input_setup_head_q[239]
-    input_setup_head_q[280] input_setup_head_q[316:317] input_setup_head_q[353]
-    input_setup_head_q[543:546] input_setup_head_q[621:622] input_setup_head_q[693:694]
-    input_setup_head_q[696:697] input_setup_head_q[733:734] input_setup_head_q[736] }
-  input 110 { alloc_setup_cand[8] alloc_setup_cand[20] alloc_setup_cand[37] alloc_setup_cand[48]
-    alloc_setup_cand[66] alloc_setup_cand[95] alloc_setup_cand[134] alloc_setup_cand[140]
-    input_setup_head_q[6:7] input_setup_head_q[9:15] input_setup_head_q[44:45]
-    input_setup_head_q[47:48] input_setup_head_q[50] input_setup_head_q[52:53]
-    input_setup_head_q[85:86] input_setup_head_q[91] input_setup_head_q[112]
-    input_setup_head_q[123:129] input_setup_head_q[159] input_setup_head_q[161:164]
-    input_setup_head_q[166:167] input_setup_head_q[187] input_setup_head_q[196:197]
-    input_setup_head_q[199:200] input_setup_head_q[202] input_setup_head_q[205]
-    input_setup_head_q[225] input_setup_head_q[237:238] input_setup_head_q[240:243]
-    input_setup_head_q[275:279] input_setup_head_q[281] input_setup_head_q[313:315]
-    input_setup_head_q[318:319] input_setup_head_q[351:352] input_setup_head_q[354:357]
-    input_setup_head_q[389:395] input_setup_head_q[427:433] input_setup_head_q[465:471]
-    input_setup_head_q[491] input_setup_head_q[503:509] input_setup_head_q[529]
-    input_setup_head_q[541:542] input_setup_head_q[547] input_setup_head_q[579:585]
-    input_setup_head_q[617:620] input_setup_head_q[623] input_setup_head_q[643]
-    input_setup_head_q[655:661] input_setup_head_q[681] input_setup_head_q[695]
-    input_setup_head_q[698:699] input_setup_head_q[731:732] input_setup_head_q[735]
-    input_setup_head_q[737] }
-  input 120 { alloc_setup_cand[0:7] alloc_setup_cand[16] alloc_setup_cand[25]
-    alloc_setup_cand[29:36] alloc_setup_cand[45] alloc_setup_cand[58:65] alloc_setup_cand[74]
-    alloc_setup_cand[87:94] alloc_setup_cand[103] alloc_setup_cand[106:107] alloc_setup_cand[109]
-    alloc_setup_cand[115] alloc_setup_cand[138] input_setup_head_q[35:36]
-    input_setup_head_q[73:74] input_setup_head_q[82:83] input_setup_head_q[111]
-    input_setup_head_q[120:121] input_setup_head_q[149:150] input_setup_head_q[158]
-    input_setup_head_q[188] input_setup_head_q[226] input_setup_head_q[234:235]
-    input_setup_head_q[263:264] input_setup_head_q[272:273] input_setup_head_q[301:302]
-    input_setup_head_q[310:311] input_setup_head_q[339:340] input_setup_head_q[348:349]
-    input_setup_head_q[377:378] input_setup_head_q[386:387] input_setup_head_q[415:416]
-    input_setup_head_q[424:425] input_setup_head_q[453:454] input_setup_head_q[462:463]
-    input_setup_head_q[492] input_setup_head_q[500:501] input_setup_head_q[530]
-    input_setup_head_q[538:539] input_setup_head_q[567:568] input_setup_head_q[576:577]
-    input_setup_head_q[605:606] input_setup_head_q[614:615] input_setup_head_q[644]
-    input_setup_head_q[652:653] input_setup_head_q[682] input_setup_head_q[690:691]
-    input_setup_head_q[719:720] input_setup_head_q[728:729] input_setup_head_q[757:758] }
-  input 130 { alloc_setup_cand[21] alloc_setup_cand[49] alloc_setup_cand[108]
-    alloc_setup_cand[137] alloc_setup_cand[142:143] }
-  input 140 { alloc_setup_cand[9:10] alloc_setup_cand[38:39] alloc_setup_cand[51]
-    alloc_setup_cand[67:68] alloc_setup_cand[79] alloc_setup_cand[96:97] alloc_setup_cand[139]
-    alloc_setup_cand[144] }
-  input 150 { alloc_setup_cand[22] alloc_setup_cand[50] alloc_setup_cand[80] }
-  input 160 { alloc_setup_cand[17] alloc_setup_cand[75] alloc_setup_cand[86] }
-  input 170 { alloc_setup_cand[46] alloc_setup_cand[133] }
-  input 180 { alloc_setup_cand[28] alloc_setup_cand[57] }
-  input 230 { input_alloc_front_setup[227] }
-  input 240 { input_alloc_front_setup[189] input_alloc_front_setup[341]
-    input_alloc_front_setup[379] input_alloc_front_setup[493] input_alloc_front_setup[531] }
-  input 260 { alloc_setup_cand[104] input_alloc_front_setup[75] input_alloc_front_setup[265]
-    input_alloc_front_setup[455] input_alloc_front_setup[569] }
-  input 270 { input_alloc_front_setup[37] input_alloc_front_setup[417] }
-  input 280 { input_alloc_front_setup[113] input_alloc_front_setup[165]
-    input_alloc_front_setup[201] input_alloc_front_setup[203:204]
-    input_alloc_front_setup[316:317] input_alloc_front_setup[353:354] }
-  input 290 { input_alloc_front_setup[87:88] input_alloc_front_setup[151]
-    input_alloc_front_setup[163:164] input_alloc_front_setup[199:200]
-    input_alloc_front_setup[202] input_alloc_front_setup[239] input_alloc_front_setup[242]
-    input_alloc_front_setup[303] input_alloc_front_setup[315] input_alloc_front_setup[319]
-    input_alloc_front_setup[351:352] input_alloc_front_setup[355] input_alloc_front_setup[357]
-    input_alloc_front_setup[467:469] input_alloc_front_setup[503:504]
-    input_alloc_front_setup[543:546] input_alloc_front_setup[607] input_alloc_front_setup[622]
-    input_alloc_front_setup[641] input_alloc_front_setup[717] input_alloc_front_setup[759] }
-  input 300 { alloc_setup_cand[136] input_alloc_front_setup[33] input_alloc_front_setup[85:86]
-    input_alloc_front_setup[89:90] input_alloc_front_setup[159] input_alloc_front_setup[161:162]
-    input_alloc_front_setup[166:167] input_alloc_front_setup[196:197]
-    input_alloc_front_setup[205] input_alloc_front_setup[237:238]
-    input_alloc_front_setup[240:241] input_alloc_front_setup[313:314]
-    input_alloc_front_setup[318] input_alloc_front_setup[356] input_alloc_front_setup[429]
-    input_alloc_front_setup[431:432] input_alloc_front_setup[465:466]
-    input_alloc_front_setup[505:508] input_alloc_front_setup[527]
-    input_alloc_front_setup[541:542] input_alloc_front_setup[565] input_alloc_front_setup[721]
-    input_alloc_front_setup[755] }
-  input 310 { input_alloc_front_setup[52] input_alloc_front_setup[71] input_alloc_front_setup[74]
-    input_alloc_front_setup[91] input_alloc_front_setup[112] input_alloc_front_setup[125:127]
-    input_alloc_front_setup[158] input_alloc_front_setup[223] input_alloc_front_setup[243]
-    input_alloc_front_setup[310:311] input_alloc_front_setup[337]
-    input_alloc_front_setup[348:349] input_alloc_front_setup[375]
-    input_alloc_front_setup[389:394] input_alloc_front_setup[427:428]
-    input_alloc_front_setup[430] input_alloc_front_setup[470:471] input_alloc_front_setup[489]
-    input_alloc_front_setup[509] input_alloc_front_setup[547] input_alloc_front_setup[718] }
-  input 320 { input_alloc_front_setup[11:12] input_alloc_front_setup[47:49]
-    input_alloc_front_setup[51] input_alloc_front_setup[82:83] input_alloc_front_setup[109]
-    input_alloc_front_setup[123:124] input_alloc_front_setup[128:129]
-    input_alloc_front_setup[147] input_alloc_front_setup[185] input_alloc_front_setup[188]
-    input_alloc_front_setup[226] input_alloc_front_setup[261] input_alloc_front_setup[264]
-    input_alloc_front_setup[280] input_alloc_front_setup[386:387] input_alloc_front_setup[395]
-    input_alloc_front_setup[413] input_alloc_front_setup[416] input_alloc_front_setup[424:425]
-    input_alloc_front_setup[433] input_alloc_front_setup[451] input_alloc_front_setup[454]
-    input_alloc_front_setup[463] input_alloc_front_setup[500] input_alloc_front_setup[538:539]
-    input_alloc_front_setup[568] input_alloc_front_setup[642] input_alloc_front_setup[756] }
-  input 330 { alloc_setup_cand[135] input_alloc_front_setup[6:7] input_alloc_front_setup[9:10]
-    input_alloc_front_setup[13] input_alloc_front_setup[15] input_alloc_front_setup[44]
-    input_alloc_front_setup[50] input_alloc_front_setup[53] input_alloc_front_setup[234:235]
-    input_alloc_front_setup[275:277] input_alloc_front_setup[340] input_alloc_front_setup[378]
-    input_alloc_front_setup[462] input_alloc_front_setup[501] input_alloc_front_setup[583]
-    input_alloc_front_setup[693:694] }
-  input 340 { input_alloc_front_setup[45] input_alloc_front_setup[120:121]
-    input_alloc_front_setup[150] input_alloc_front_setup[278:279] input_alloc_front_setup[299]
-    input_alloc_front_setup[490] input_alloc_front_setup[492] input_alloc_front_setup[530]
-    input_alloc_front_setup[566] input_alloc_front_setup[581:582]
-    input_alloc_front_setup[584:585] input_alloc_front_setup[603] input_alloc_front_setup[617]
-    input_alloc_front_setup[619] input_alloc_front_setup[621] input_alloc_front_setup[679]
-    input_alloc_front_setup[695:697] input_alloc_front_setup[734] input_alloc_front_setup[736] }
-  input 350 { input_alloc_front_setup[36] input_alloc_front_setup[110]
-    input_alloc_front_setup[186] input_alloc_front_setup[224] input_alloc_front_setup[262]
-    input_alloc_front_setup[281] input_alloc_front_setup[302] input_alloc_front_setup[338]
-    input_alloc_front_setup[376] input_alloc_front_setup[414] input_alloc_front_setup[452]
-    input_alloc_front_setup[528] input_alloc_front_setup[579:580] input_alloc_front_setup[606]
-    input_alloc_front_setup[618] input_alloc_front_setup[645] input_alloc_front_setup[656:657]
-    input_alloc_front_setup[660] input_alloc_front_setup[691] input_alloc_front_setup[698:699]
-    input_alloc_front_setup[729] input_alloc_front_setup[731:733] input_alloc_front_setup[735] }
-  input 360 { input_alloc_front_setup[34] input_alloc_front_setup[72]
-    input_alloc_front_setup[272:273] input_alloc_front_setup[576:577]
-    input_alloc_front_setup[614:615] input_alloc_front_setup[620] input_alloc_front_setup[623]
-    input_alloc_front_setup[644] input_alloc_front_setup[655] input_alloc_front_setup[658:659]
-    input_alloc_front_setup[661] input_alloc_front_setup[683] input_alloc_front_setup[690]
-    input_alloc_front_setup[737] }
-  input 370 { credit_alloc_token_setup[0] input_alloc_front_setup[300]
-    input_alloc_front_setup[680] input_alloc_front_setup[682] input_alloc_front_setup[720]
-    input_alloc_front_setup[728] input_alloc_front_setup[758] }
-  input 380 { credit_alloc_token_setup[1:3] input_alloc_front_setup[604] input_setup_head_q[37]
-    input_setup_head_q[645] }
-  input 390 { credit_alloc_token_setup[4:5] credit_alloc_token_setup[8]
-    credit_alloc_token_setup[11:13] input_alloc_front_setup[148] input_alloc_front_setup[652:653]
-    input_setup_head_q[113] input_setup_head_q[227] input_setup_head_q[379] }
-  input 400 { credit_alloc_avail_setup[0:3] credit_alloc_token_setup[6:7]
-    credit_alloc_token_setup[9:10] credit_alloc_token_setup[14:15] input_setup_head_q[75]
-    input_setup_head_q[189] input_setup_head_q[303] input_setup_head_q[341] }
-  input 410 { credit_alloc_avail_setup[4:5] credit_alloc_avail_setup[8:10]
-    input_setup_head_q[151] input_setup_head_q[265] input_setup_head_q[417]
-    input_setup_head_q[721] }
-  input 420 { credit_alloc_avail_setup[6] credit_alloc_avail_setup[11:15] input_setup_head_q[455]
-    input_setup_head_q[493] input_setup_head_q[569] input_setup_head_q[607]
-    input_setup_head_q[683] input_setup_head_q[759] }
-  input 430 { credit_alloc_avail_setup[7] input_setup_head_q[531] }
-  input 510 { input_setup_head_q[608:609] input_setup_head_q[612:613] input_setup_head_q[646:647]
-    input_setup_head_q[650:651] input_setup_head_q[654] }
-  input 520 { input_setup_head_q[610] input_setup_head_q[616] input_setup_head_q[648] }
-  input 530 { input_setup_head_q[0:2] input_setup_head_q[4:5] input_setup_head_q[8]
-    input_setup_head_q[38:40] input_setup_head_q[42:43] input_setup_head_q[46]
-    input_setup_head_q[152:157] input_setup_head_q[160] input_setup_head_q[190:195]
-    input_setup_head_q[198] input_setup_head_q[305:307] input_setup_head_q[309]
-    input_setup_head_q[344:345] input_setup_head_q[347] input_setup_head_q[350]
-    input_setup_head_q[459:461] input_setup_head_q[464] input_setup_head_q[497:499]
-    input_setup_head_q[502] }
-  input 540 { input_setup_head_q[308] input_setup_head_q[312] input_setup_head_q[343]
-    input_setup_head_q[346] }
-  input 550 { input_setup_head_q[76:78] input_setup_head_q[80:81] input_setup_head_q[84]
-    input_setup_head_q[611] input_setup_head_q[649] }
-  input 560 { input_setup_head_q[684:685] input_setup_head_q[688:689] input_setup_head_q[692]
-    input_setup_head_q[722:723] input_setup_head_q[726:727] }
-  input 570 { input_setup_head_q[686] input_setup_head_q[724] input_setup_head_q[730] }
-  input 580 { input_setup_head_q[115:116] input_setup_head_q[118] input_setup_head_q[228]
-    input_setup_head_q[236] input_setup_head_q[266] input_setup_head_q[269:270]
-    input_setup_head_q[382] input_setup_head_q[535] }
-  input 590 { input_setup_head_q[114] input_setup_head_q[119] input_setup_head_q[122]
-    input_setup_head_q[229:233] input_setup_head_q[267:268] input_setup_head_q[271]
-    input_setup_head_q[274] input_setup_head_q[381] input_setup_head_q[383:385]
-    input_setup_head_q[388] input_setup_head_q[419:423] input_setup_head_q[426]
-    input_setup_head_q[536:537] input_setup_head_q[540] input_setup_head_q[573:575]
-    input_setup_head_q[578] }
-  input 610 { input_setup_head_q[687] input_setup_head_q[725] }
-  input 620 { input_setup_head_q[41] }
-  input 630 { input_setup_head_q[3] input_setup_head_q[304] input_setup_head_q[342]
-    input_setup_head_q[456:458] input_setup_head_q[494:496] }
-  input 650 { input_setup_head_q[79] }
-  input 690 { input_setup_head_q[117] input_setup_head_q[532] }
-  input 700 { input_setup_head_q[380] input_setup_head_q[533:534] }
-  input 710 { input_setup_head_q[418] input_setup_head_q[570:572] }
-  input 1040 { credit_alloc_avail_setup[16] credit_alloc_avail_setup[18]
-    input_alloc_front_setup[14] }
-  input 1050 { credit_alloc_avail_setup[19] }
-  input 1060 { input_alloc_front_setup[643] }
-  input 1070 { input_alloc_front_setup[681] }
-  input 1080 { input_alloc_front_setup[152] input_alloc_front_setup[190]
-    input_alloc_front_setup[193:194] }
-  input 1090 { input_alloc_front_setup[153:154] input_alloc_front_setup[191:192]
-    input_alloc_front_setup[195] input_alloc_front_setup[305:306]
-    input_alloc_front_setup[343:347] input_alloc_front_setup[497:499] }
-  input 1100 { input_alloc_front_setup[73] input_alloc_front_setup[155:156] }
-  input 1110 { input_alloc_front_setup[157] input_alloc_front_setup[198]
-    input_alloc_front_setup[307:309] }
-  input 1120 { credit_alloc_avail_setup[17] input_alloc_front_setup[160]
-    input_alloc_front_setup[350] input_alloc_front_setup[459] input_alloc_front_setup[461] }
-  input 1130 { input_alloc_front_setup[312] input_alloc_front_setup[460]
-    input_alloc_front_setup[464] input_alloc_front_setup[502] }
-  input 1140 { input_alloc_front_setup[719] }
-  input 1160 { input_alloc_front_setup[228] input_alloc_front_setup[757] }
-  input 1170 { input_alloc_front_setup[76:77] }
-  input 1180 { input_alloc_front_setup[78] }
-  input 1200 { input_alloc_front_setup[111] input_alloc_front_setup[187]
-    input_alloc_front_setup[225] input_alloc_front_setup[229] input_alloc_front_setup[377]
-    input_alloc_front_setup[381] }
-  input 1210 { input_alloc_front_setup[35] input_alloc_front_setup[263]
-    input_alloc_front_setup[339] input_alloc_front_setup[415] input_alloc_front_setup[419]
-    input_alloc_front_setup[453] }
-  input 1220 { input_alloc_front_setup[81] input_alloc_front_setup[84]
-    input_alloc_front_setup[304] input_alloc_front_setup[342] input_alloc_front_setup[456:457]
-    input_alloc_front_setup[494] input_alloc_front_setup[608:609]
-    input_alloc_front_setup[611:613] }
-  input 1230 { input_alloc_front_setup[80] input_alloc_front_setup[458]
-    input_alloc_front_setup[495:496] input_alloc_front_setup[610] }
-  input 1240 { input_alloc_front_setup[116] input_alloc_front_setup[118]
-    input_alloc_front_setup[122] input_alloc_front_setup[149] input_alloc_front_setup[231:232]
-    input_alloc_front_setup[236] input_alloc_front_setup[382] input_alloc_front_setup[535:537]
-    input_alloc_front_setup[540] input_alloc_front_setup[616] input_alloc_front_setup[646]
-    input_alloc_front_setup[651] }
-  input 1250 { input_alloc_front_setup[230] input_alloc_front_setup[233]
-    input_alloc_front_setup[383:385] input_alloc_front_setup[388]
-    input_alloc_front_setup[420:421] input_alloc_front_setup[423] input_alloc_front_setup[426]
-    input_alloc_front_setup[647] input_alloc_front_setup[650] input_alloc_front_setup[654] }
-  input 1260 { input_alloc_front_setup[0:2] input_alloc_front_setup[4:5]
-    input_alloc_front_setup[38:40] input_alloc_front_setup[42:43] input_alloc_front_setup[46]
-    input_alloc_front_setup[301] input_alloc_front_setup[422] input_alloc_front_setup[648] }
-  input 1270 { input_alloc_front_setup[8] }
-  input 1280 { input_alloc_front_setup[266:267] input_alloc_front_setup[649] }
-  input 1310 { input_alloc_front_setup[532] input_alloc_front_setup[684:685]
-    input_alloc_front_setup[687:689] }
-  input 1320 { input_alloc_front_setup[269] input_alloc_front_setup[380]
-    input_alloc_front_setup[686] input_alloc_front_setup[692] input_alloc_front_setup[722]
-    input_alloc_front_setup[725] input_alloc_front_setup[727] }
-  input 1330 { input_alloc_front_setup[268] input_alloc_front_setup[270:271]
-    input_alloc_front_setup[274] input_alloc_front_setup[723] input_alloc_front_setup[726]
-    input_alloc_front_setup[730] }
-  input 1340 { input_alloc_front_setup[573:575] input_alloc_front_setup[578]
-    input_alloc_front_setup[724] }
-  input 1350 { input_alloc_front_setup[114:115] input_alloc_front_setup[533] }
-  input 1360 { input_alloc_front_setup[418] input_alloc_front_setup[491]
-    input_alloc_front_setup[529] input_alloc_front_setup[567] }
-  input 1370 { input_alloc_front_setup[79] }
-  input 1380 { input_alloc_front_setup[534] }
-  input 1390 { input_alloc_front_setup[117] }
-  input 1410 { input_alloc_front_setup[41] }
-  input 1420 { input_alloc_front_setup[3] input_alloc_front_setup[570:571] }
-  input 1430 { input_alloc_front_setup[605] }
-  input 1440 { input_alloc_front_setup[119] }
-  input 1450 { input_alloc_front_setup[572] }
-  input 1620 { bypass_alloc_local_win_setup[2] }
-  input 1640 { bypass_alloc_local_win_setup[0:1] }
-  input 1650 { bypass_alloc_local_win_setup[3] }
-  input 2030 { bypass_alloc_claim_setup[4] bypass_alloc_claim_setup[6]
-    bypass_alloc_claim_setup[9] bypass_alloc_claim_setup[11] bypass_alloc_claim_setup[13] }
-  input 2040 { bypass_alloc_claim_setup[5] bypass_alloc_claim_setup[7]
-    bypass_alloc_claim_setup[12] }
-  input 2050 { bypass_alloc_claim_setup[1] bypass_alloc_claim_setup[3]
-    bypass_alloc_release_trav[7] }
-  input 2060 { bypass_alloc_claim_setup[0] bypass_alloc_claim_setup[2]
-    bypass_alloc_claim_setup[8] bypass_alloc_claim_setup[10] bypass_alloc_release_trav[6]
-    bypass_alloc_release_trav[12:14] }
-  input 2070 { bypass_alloc_claim_setup[14:15] bypass_alloc_release_trav[4]
-    bypass_alloc_release_trav[8] }
-  input 2080 { bypass_alloc_release_trav[5] bypass_alloc_release_trav[9:11] }
-  input 2090 { bypass_alloc_release_trav[0:3] }
-  input 2100 { bypass_alloc_release_trav[15] }
-  output 60 { alloc_credit_free_setup[16:19] }
-  output 110 { alloc_credit_free_setup[5] }
-  output 120 { alloc_credit_free_setup[3:4] alloc_credit_free_setup[7]
-    alloc_credit_free_setup[10] alloc_credit_free_setup[12] alloc_credit_free_setup[15] }
-  output 130 { alloc_credit_free_setup[0:2] alloc_credit_free_setup[6]
-    alloc_credit_free_setup[8:9] alloc_credit_free_setup[11] alloc_credit_free_setup[13:14] }
-  output 150 { alloc_token_spend_setup[12] alloc_token_spend_setup[14:15] }
-  output 160 { alloc_token_spend_setup[0:11] alloc_token_spend_setup[13] }
-  output 290 { alloc_credit_spend_setup[4:7] alloc_credit_spend_setup[14:15] }
-  output 300 { alloc_credit_spend_setup[0:3] alloc_credit_spend_setup[8:13] }
-  output 320 { alloc_credit_spend_setup[17] }
-  output 370 { alloc_credit_spend_setup[16] alloc_credit_spend_setup[18:19] }
-  output 510 { setup_alloc_eligible_setup[4] }
-  output 540 { setup_alloc_eligible_setup[16] }
-  output 550 { setup_alloc_eligible_setup[12] }
-  output 570 { setup_alloc_eligible_setup[7] setup_alloc_eligible_setup[15] }
-  output 580 { setup_alloc_eligible_setup[0] }
-  output 590 { setup_alloc_eligible_setup[9] setup_alloc_eligible_setup[19] }
-  output 600 { setup_alloc_eligible_setup[2] setup_alloc_eligible_setup[5] }
-  output 630 { setup_alloc_eligible_setup[3] }
-  output 640 { setup_alloc_eligible_setup[14] }
-  output 650 { setup_alloc_eligible_setup[8] }
-  output 660 { setup_alloc_eligible_setup[18] }
-  output 670 { setup_alloc_eligible_setup[10] }
-  output 680 { setup_alloc_eligible_setup[1] setup_alloc_eligible_setup[6]
-    setup_alloc_eligible_setup[11] setup_alloc_eligible_setup[13] setup_alloc_eligible_setup[17] }
-  output 1450 { setup_bypass_aged_wait_setup[0] setup_bypass_aged_wait_setup[2:3]
-    setup_bypass_aged_wait_setup[8:9] setup_bypass_aged_wait_setup[15] }
-  output 1460 { setup_bypass_aged_wait_setup[1] setup_bypass_aged_wait_setup[10] }
-  output 1470 { setup_bypass_aged_wait_setup[11] }
-  output 1480 { setup_bypass_aged_wait_setup[6:7] setup_bypass_aged_wait_setup[13] }
-  output 1490 { setup_bypass_aged_wait_setup[4] setup_bypass_aged_wait_setup[12]
-    setup_bypass_aged_wait_setup[14] }
-  output 1500 { setup_bypass_aged_wait_setup[5] }
-  output 1750 { alloc_output_straight_q[3] alloc_output_straight_q[9:10] }
-  output 1760 { alloc_output_straight_q[1] alloc_output_straight_q[8]
-    alloc_output_straight_q[13:15] }
-  output 1770 { alloc_output_straight_q[0] alloc_output_straight_q[2] alloc_output_straight_q[11] }
-  output 1780 { alloc_output_straight_q[5] setup_alloc_vc_ok[0] }
-  output 1790 { alloc_output_straight_q[4] setup_alloc_vc_ok[2] }
-  output 1800 { alloc_output_straight_q[6] alloc_output_straight_q[12] }
-  output 1810 { alloc_output_straight_q[7] }
-  output 1820 { setup_alloc_vc_ok[1] setup_alloc_vc_ok[4] }
-  output 1830 { setup_alloc_vc_ok[3] }
-  output 2040 { alloc_output_held_q[1] alloc_output_held_q[3] }
-  output 2050 { alloc_output_held_q[6] alloc_output_held_q[9] alloc_output_held_q[15] }
-  output 2060 { alloc_output_held_q[11] alloc_output_held_q[13] }
-  output 2070 { alloc_output_held_q[7] setup_alloc_aged_q[19] }
-  output 2080 { alloc_output_held_q[2] alloc_output_held_q[14] alloc_output_held_q[16:17]
-    setup_alloc_aged_q[8] setup_alloc_aged_q[12] setup_alloc_aged_q[15] setup_alloc_aged_q[17] }
-  output 2090 { alloc_output_held_q[0] alloc_output_held_q[4:5] alloc_output_held_q[8]
-    alloc_output_held_q[10] alloc_output_held_q[12] setup_alloc_aged_q[4] setup_alloc_aged_q[9]
-    setup_alloc_aged_q[13] setup_alloc_aged_q[16] }
-  output 2100 { alloc_output_held_q[18:19] setup_alloc_aged_q[0:3] setup_alloc_aged_q[5]
-    setup_alloc_aged_q[7] }
-  output 2110 { alloc_input_grant_q[3] alloc_xbar_select_q[20:21] alloc_xbar_select_q[24]
-    setup_alloc_aged_q[6] setup_alloc_aged_q[10:11] setup_alloc_aged_q[14] setup_alloc_aged_q[18] }
-  output 2120 { alloc_input_grant_q[7] alloc_input_grant_q[15] alloc_xbar_select_q[0:8]
-    alloc_xbar_select_q[10:19] alloc_xbar_select_q[22:23] }
-  output 2130 { alloc_input_grant_q[9] alloc_input_grant_q[13] alloc_xbar_select_q[9] }
-  output 2140 { alloc_input_grant_q[0:1] alloc_input_grant_q[4:6] alloc_input_grant_q[8]
-    alloc_input_grant_q[10:12] alloc_input_grant_q[14] alloc_input_grant_q[16:19] }
-  output 2150 { alloc_input_grant_q[2] }
+  input 80 { alloc_setup_cand[0:8] alloc_setup_cand[16] alloc_setup_cand[19]
+    alloc_setup_cand[29:37] alloc_setup_cand[45] alloc_setup_cand[47] alloc_setup_cand[58:66]
+    alloc_setup_cand[74] alloc_setup_cand[77:78] alloc_setup_cand[87:95] alloc_setup_cand[103]
+    alloc_setup_cand[105] alloc_setup_cand[110:111] alloc_setup_cand[113:114]
+    alloc_setup_cand[136] }
+  input 90 { alloc_setup_cand[18] alloc_setup_cand[23:24] alloc_setup_cand[27]
+    alloc_setup_cand[48] alloc_setup_cand[52:54] alloc_setup_cand[56] alloc_setup_cand[76]
+    alloc_setup_cand[81:83] alloc_setup_cand[85] alloc_setup_cand[107] alloc_setup_cand[112]
+    alloc_setup_cand[134] alloc_setup_cand[140:141] input_setup_head_q[0:15]
+    input_setup_head_q[35:36] input_setup_head_q[38:53] input_setup_head_q[73:74]
+    input_setup_head_q[76:91] input_setup_head_q[111:112] input_setup_head_q[114:129]
+    input_setup_head_q[149:150] input_setup_head_q[152:167] input_setup_head_q[187:188]
+    input_setup_head_q[190:205] input_setup_head_q[225:226] input_setup_head_q[228:243]
+    input_setup_head_q[263:264] input_setup_head_q[266:281] input_setup_head_q[301:302]
+    input_setup_head_q[304:319] input_setup_head_q[339:340] input_setup_head_q[342:357]
+    input_setup_head_q[377:378] input_setup_head_q[380:395] input_setup_head_q[415:416]
+    input_setup_head_q[418:433] input_setup_head_q[453:454] input_setup_head_q[456:471]
+    input_setup_head_q[491:492] input_setup_head_q[494:509] input_setup_head_q[529:530]
+    input_setup_head_q[532:547] input_setup_head_q[567:568] input_setup_head_q[570:585]
+    input_setup_head_q[605:606] input_setup_head_q[608:623] input_setup_head_q[643:644]
+    input_setup_head_q[646:661] input_setup_head_q[681:682] input_setup_head_q[684:699]
+    input_setup_head_q[719:720] input_setup_head_q[722:737] input_setup_head_q[757:758] }
+  input 100 { alloc_setup_cand[20] alloc_setup_cand[26] alloc_setup_cand[55] alloc_setup_cand[84]
+    alloc_setup_cand[96:97] alloc_setup_cand[106] alloc_setup_cand[115] alloc_setup_cand[135] }
+  input 110 { alloc_setup_cand[9:10] alloc_setup_cand[25] alloc_setup_cand[38:39]
+    alloc_setup_cand[46] alloc_setup_cand[49] alloc_setup_cand[67:68] alloc_setup_cand[109]
+    alloc_setup_cand[138] alloc_setup_cand[142:144] }
+  input 120 { alloc_setup_cand[17] alloc_setup_cand[75] alloc_setup_cand[86]
+    alloc_setup_cand[137] alloc_setup_cand[139] }
+  input 130 { alloc_setup_cand[21] alloc_setup_cand[51] alloc_setup_cand[79]
+    alloc_setup_cand[108] alloc_setup_cand[133] input_setup_head_q[37] input_setup_head_q[75]
+    input_setup_head_q[189] input_setup_head_q[227] input_setup_head_q[303]
+    input_setup_head_q[341] input_setup_head_q[379] input_setup_head_q[455]
+    input_setup_head_q[493] input_setup_head_q[531] input_setup_head_q[607]
+    input_setup_head_q[645] input_setup_head_q[683] }
+  input 140 { alloc_setup_cand[22] alloc_setup_cand[50] alloc_setup_cand[57] alloc_setup_cand[80]
+    input_setup_head_q[113] input_setup_head_q[151] input_setup_head_q[265]
+    input_setup_head_q[417] input_setup_head_q[569] input_setup_head_q[721]
+    input_setup_head_q[759] }
+  input 150 { alloc_setup_cand[28] }
+  input 180 { alloc_setup_cand[104] }
+  input 210 { input_alloc_front_setup[189] input_alloc_front_setup[227]
+    input_alloc_front_setup[341] input_alloc_front_setup[379] input_alloc_front_setup[493] }
+  input 220 { input_alloc_front_setup[75] input_alloc_front_setup[265]
+    input_alloc_front_setup[531] }
+  input 230 { input_alloc_front_setup[37] input_alloc_front_setup[76]
+    input_alloc_front_setup[152:154] input_alloc_front_setup[190:195]
+    input_alloc_front_setup[228] input_alloc_front_setup[304:306]
+    input_alloc_front_setup[342:347] input_alloc_front_setup[380] input_alloc_front_setup[417]
+    input_alloc_front_setup[455:458] input_alloc_front_setup[494:499]
+    input_alloc_front_setup[532] input_alloc_front_setup[569] }
+  input 240 { input_alloc_front_setup[73:74] input_alloc_front_setup[77:78]
+    input_alloc_front_setup[113] input_alloc_front_setup[155:158]
+    input_alloc_front_setup[196:198] input_alloc_front_setup[307:310]
+    input_alloc_front_setup[418] input_alloc_front_setup[459:461] }
+  input 250 { input_alloc_front_setup[79:86] input_alloc_front_setup[111:112]
+    input_alloc_front_setup[151] input_alloc_front_setup[159:167]
+    input_alloc_front_setup[187:188] input_alloc_front_setup[199:205]
+    input_alloc_front_setup[225:226] input_alloc_front_setup[229:236]
+    input_alloc_front_setup[263:264] input_alloc_front_setup[303]
+    input_alloc_front_setup[311:319] input_alloc_front_setup[339:340]
+    input_alloc_front_setup[348:357] input_alloc_front_setup[377:378]
+    input_alloc_front_setup[381] input_alloc_front_setup[415:416] input_alloc_front_setup[419]
+    input_alloc_front_setup[432] input_alloc_front_setup[453:454]
+    input_alloc_front_setup[462:469] input_alloc_front_setup[471]
+    input_alloc_front_setup[500:508] input_alloc_front_setup[529]
+    input_alloc_front_setup[533:540] input_alloc_front_setup[567:568]
+    input_alloc_front_setup[607] input_alloc_front_setup[759] }
+  input 260 { input_alloc_front_setup[33] input_alloc_front_setup[35]
+    input_alloc_front_setup[87:91] input_alloc_front_setup[237:243]
+    input_alloc_front_setup[382:395] input_alloc_front_setup[420:431]
+    input_alloc_front_setup[433] input_alloc_front_setup[470] input_alloc_front_setup[491:492]
+    input_alloc_front_setup[509] input_alloc_front_setup[530] input_alloc_front_setup[541:547]
+    input_alloc_front_setup[622] input_alloc_front_setup[641] input_alloc_front_setup[643]
+    input_alloc_front_setup[681] input_alloc_front_setup[717] input_alloc_front_setup[719]
+    input_alloc_front_setup[721] input_alloc_front_setup[755] }
+  input 270 { input_alloc_front_setup[0:8] input_alloc_front_setup[36]
+    input_alloc_front_setup[38:46] input_alloc_front_setup[52] input_alloc_front_setup[71]
+    input_alloc_front_setup[114:118] input_alloc_front_setup[120:129]
+    input_alloc_front_setup[149:150] input_alloc_front_setup[266:267]
+    input_alloc_front_setup[337] input_alloc_front_setup[527] input_alloc_front_setup[565]
+    input_alloc_front_setup[570:571] input_alloc_front_setup[757] }
+  input 280 { input_alloc_front_setup[9:13] input_alloc_front_setup[15]
+    input_alloc_front_setup[47:51] input_alloc_front_setup[53] input_alloc_front_setup[185]
+    input_alloc_front_setup[223] input_alloc_front_setup[261] input_alloc_front_setup[280]
+    input_alloc_front_setup[301:302] input_alloc_front_setup[375] input_alloc_front_setup[413]
+    input_alloc_front_setup[451] input_alloc_front_setup[489] input_alloc_front_setup[584]
+    input_alloc_front_setup[605:606] input_alloc_front_setup[611]
+    input_alloc_front_setup[614:615] input_alloc_front_setup[642] input_alloc_front_setup[691]
+    input_alloc_front_setup[718] }
+  input 290 { input_alloc_front_setup[14] input_alloc_front_setup[109]
+    input_alloc_front_setup[147] input_alloc_front_setup[268:279] input_alloc_front_setup[281]
+    input_alloc_front_setup[572:583] input_alloc_front_setup[585]
+    input_alloc_front_setup[608:610] input_alloc_front_setup[612:613]
+    input_alloc_front_setup[616:617] input_alloc_front_setup[644]
+    input_alloc_front_setup[684:690] input_alloc_front_setup[692] input_alloc_front_setup[725]
+    input_alloc_front_setup[728:729] input_alloc_front_setup[756] }
+  input 300 { input_alloc_front_setup[618:621] input_alloc_front_setup[623]
+    input_alloc_front_setup[646:648] input_alloc_front_setup[650:651]
+    input_alloc_front_setup[654] input_alloc_front_setup[656:661] input_alloc_front_setup[682]
+    input_alloc_front_setup[693:694] input_alloc_front_setup[699] input_alloc_front_setup[720]
+    input_alloc_front_setup[722:724] input_alloc_front_setup[726:727]
+    input_alloc_front_setup[730:732] }
+  input 310 { input_alloc_front_setup[119] input_alloc_front_setup[224]
+    input_alloc_front_setup[299] input_alloc_front_setup[566] input_alloc_front_setup[603]
+    input_alloc_front_setup[649] input_alloc_front_setup[652:653] input_alloc_front_setup[679]
+    input_alloc_front_setup[695:698] input_alloc_front_setup[733:737]
+    input_alloc_front_setup[758] }
+  input 320 { input_alloc_front_setup[34] input_alloc_front_setup[72]
+    input_alloc_front_setup[110] input_alloc_front_setup[186] input_alloc_front_setup[262]
+    input_alloc_front_setup[338] input_alloc_front_setup[376] input_alloc_front_setup[414]
+    input_alloc_front_setup[452] input_alloc_front_setup[490] input_alloc_front_setup[528]
+    input_alloc_front_setup[645] input_alloc_front_setup[655] input_alloc_front_setup[683] }
+  input 340 { input_alloc_front_setup[680] }
+  input 350 { credit_alloc_avail_setup[16] credit_alloc_avail_setup[19]
+    credit_alloc_token_setup[0:1] credit_alloc_token_setup[4:5] credit_alloc_token_setup[8]
+    credit_alloc_token_setup[11:13] input_alloc_front_setup[300] }
+  input 360 { credit_alloc_avail_setup[0:3] credit_alloc_avail_setup[5]
+    credit_alloc_avail_setup[8:10] credit_alloc_avail_setup[12] credit_alloc_avail_setup[18]
+    credit_alloc_token_setup[2:3] credit_alloc_token_setup[6:7] credit_alloc_token_setup[9:10]
+    credit_alloc_token_setup[14:15] input_alloc_front_setup[148] input_alloc_front_setup[604] }
+  input 370 { credit_alloc_avail_setup[4] credit_alloc_avail_setup[6:7]
+    credit_alloc_avail_setup[11] credit_alloc_avail_setup[13:15] }
+  input 380 { credit_alloc_avail_setup[17] }
+  input 890 { bypass_alloc_local_win_setup[2] }
+  input 900 { bypass_alloc_local_win_setup[0] }
+  input 910 { bypass_alloc_local_win_setup[1] }
+  input 920 { bypass_alloc_local_win_setup[3] }
+  input 1260 { bypass_alloc_claim_setup[0:5] }
+  input 1270 { bypass_alloc_claim_setup[6] }
+  input 1280 { bypass_alloc_claim_setup[7:8] }
+  input 1290 { bypass_alloc_claim_setup[10] }
+  input 1300 { bypass_alloc_claim_setup[9] bypass_alloc_claim_setup[11:13] }
+  input 1310 { bypass_alloc_claim_setup[14:15] }
+  input 1490 { bypass_alloc_release_trav[3] bypass_alloc_release_trav[7]
+    bypass_alloc_release_trav[11] bypass_alloc_release_trav[15] }
+  input 1500 { bypass_alloc_release_trav[0:2] bypass_alloc_release_trav[4:6]
+    bypass_alloc_release_trav[8:10] bypass_alloc_release_trav[12:14] }
+  output 1100 { alloc_credit_free_setup[3] alloc_credit_free_setup[10] }
+  output 1110 { alloc_credit_free_setup[7] alloc_credit_free_setup[12]
+    alloc_credit_free_setup[15] alloc_credit_free_setup[18] }
+  output 1120 { alloc_credit_free_setup[0] alloc_credit_free_setup[4] alloc_credit_free_setup[6]
+    alloc_credit_free_setup[11] alloc_credit_free_setup[14] }
+  output 1130 { alloc_credit_free_setup[1] alloc_credit_free_setup[5]
+    alloc_credit_free_setup[8:9] alloc_credit_free_setup[13] }
+  output 1140 { alloc_credit_free_setup[16:17] alloc_credit_free_setup[19] }
+  output 1150 { alloc_credit_free_setup[2] alloc_credit_spend_setup[15]
+    alloc_token_spend_setup[15] }
+  output 1160 { alloc_credit_spend_setup[4:7] alloc_credit_spend_setup[13] }
+  output 1170 { alloc_credit_spend_setup[0] alloc_credit_spend_setup[11]
+    alloc_credit_spend_setup[14] alloc_token_spend_setup[4:7] alloc_token_spend_setup[13:14] }
+  output 1180 { alloc_credit_spend_setup[1:3] alloc_credit_spend_setup[8:10]
+    alloc_token_spend_setup[0:3] }
+  output 1190 { alloc_credit_spend_setup[12] }
+  output 1200 { alloc_token_spend_setup[8:12] }
+  output 1510 { alloc_credit_spend_setup[17] }
+  output 1530 { alloc_credit_spend_setup[19] }
+  output 1550 { alloc_credit_spend_setup[16] alloc_credit_spend_setup[18] }
+  output 1700 { setup_alloc_eligible_setup[1:2] setup_alloc_eligible_setup[7:9]
+    setup_alloc_eligible_setup[13] setup_alloc_eligible_setup[15:17] }
+  output 1710 { setup_alloc_eligible_setup[0] setup_alloc_eligible_setup[3]
+    setup_alloc_eligible_setup[6] setup_alloc_eligible_setup[10:12]
+    setup_alloc_eligible_setup[14] setup_alloc_eligible_setup[18:19] }
+  output 1730 { setup_alloc_eligible_setup[4:5] }
+  output 1800 { setup_alloc_vc_ok[0] }
+  output 1810 { setup_alloc_vc_ok[2] }
+  output 1830 { setup_alloc_vc_ok[1] }
+  output 1850 { setup_alloc_vc_ok[3:4] }
+  output 1970 { setup_bypass_aged_wait_setup[2] setup_bypass_aged_wait_setup[6]
+    setup_bypass_aged_wait_setup[10] }
+  output 1980 { setup_bypass_aged_wait_setup[0] setup_bypass_aged_wait_setup[3:4]
+    setup_bypass_aged_wait_setup[7:8] setup_bypass_aged_wait_setup[11:15] }
+  output 1990 { setup_bypass_aged_wait_setup[1] setup_bypass_aged_wait_setup[5]
+    setup_bypass_aged_wait_setup[9] }
+  output 2080 { alloc_output_held_q[1] alloc_output_held_q[6] }
+  output 2090 { alloc_output_held_q[2:3] alloc_output_held_q[9] alloc_output_held_q[15] }
+  output 2100 { alloc_output_held_q[0] alloc_output_held_q[4:5] alloc_output_held_q[7:8]
+    alloc_output_held_q[10:11] alloc_output_held_q[13:14] alloc_output_straight_q[3] }
+  output 2110 { alloc_output_held_q[12] alloc_output_straight_q[0:2] alloc_output_straight_q[4:5]
+    alloc_output_straight_q[8:10] alloc_output_straight_q[13:15] setup_alloc_aged_q[19] }
+  output 2120 { alloc_input_grant_q[3] alloc_input_grant_q[7] alloc_input_grant_q[15]
+    alloc_output_held_q[16:19] alloc_output_straight_q[6:7] alloc_output_straight_q[11:12]
+    setup_alloc_aged_q[8] setup_alloc_aged_q[15] setup_alloc_aged_q[17] }
+  output 2130 { setup_alloc_aged_q[0:2] setup_alloc_aged_q[4:5] setup_alloc_aged_q[9]
+    setup_alloc_aged_q[12:13] setup_alloc_aged_q[16] }
+  output 2140 { alloc_input_grant_q[1] alloc_input_grant_q[4:6] alloc_input_grant_q[8:14]
+    alloc_input_grant_q[16:19] setup_alloc_aged_q[3] setup_alloc_aged_q[6:7]
+    setup_alloc_aged_q[10:11] setup_alloc_aged_q[14] setup_alloc_aged_q[18] }
+  output 2150 { alloc_input_grant_q[0] alloc_input_grant_q[2] alloc_xbar_select_q[0:24] }
 }

@@ -4,80 +4,45 @@
 # of wp_node_hbm. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# Worst slack through a port of the unit in those netlists: 721.0 ps
+# wp_node_hbm: worst slack through a unit port 721.0 ps, arrivals scaled by 1.480
+# Worst slack through a port of this unit: 721.0 ps
 set unit_budgets {
+  input 380 { node_ni_req_valid }
+  input 480 { wgen_release_index }
+  input 500 { node_ni_req_flit[239] }
+  input 510 { node_ni_req_flit[12:13] node_ni_req_flit[120:151] node_ni_req_flit[241:247]
+    node_ni_req_flit[257] }
+  input 520 { node_ni_req_flit[15:16] node_ni_req_flit[20:27] node_ni_req_flit[36]
+    node_ni_req_flit[39] node_ni_req_flit[43:75] node_ni_req_flit[82:83] node_ni_req_flit[85:86]
+    node_ni_req_flit[88:99] node_ni_req_flit[256] }
+  input 530 { node_ni_req_flit[0:11] node_ni_req_flit[14] node_ni_req_flit[17:19]
+    node_ni_req_flit[28:35] node_ni_req_flit[37:38] node_ni_req_flit[40] node_ni_req_flit[76]
+    node_ni_req_flit[78] node_ni_req_flit[80] node_ni_req_flit[84] node_ni_req_flit[87]
+    node_ni_req_flit[100:119] node_ni_req_flit[248:255] wgen_slot }
+  input 540 { node_ni_req_flit[41:42] node_ni_req_flit[77] node_ni_req_flit[79]
+    node_ni_req_flit[81] node_ni_req_flit[152:238] node_ni_req_flit[240] }
+  input 570 { flush_issued }
   input 620 { answer_mode }
-  input 820 { node_ni_req_flit[86] }
-  input 830 { node_ni_req_flit[76] node_ni_req_flit[84:85] }
-  input 840 { node_ni_req_flit[77] }
-  input 850 { node_ni_req_flit[78] node_ni_req_flit[80] }
-  input 860 { node_ni_req_flit[79] }
-  input 890 { node_ni_req_flit[36] node_ni_req_valid }
-  input 910 { node_ni_req_flit[12] node_ni_req_flit[81] }
-  input 920 { node_ni_req_flit[13] node_ni_req_flit[37] wgen_release_index }
-  input 970 { node_ni_req_flit[82] }
-  input 1010 { wgen_slot }
-  input 1030 { node_ni_req_flit[38] }
-  input 1060 { node_ni_req_flit[7:8] }
-  input 1070 { node_ni_req_flit[11] }
-  input 1090 { node_ni_req_flit[39] }
-  input 1100 { node_ni_req_flit[40] }
-  input 1110 { node_ni_req_flit[10] node_ni_req_flit[28] node_ni_req_flit[31]
-    node_ni_req_flit[33] }
-  input 1120 { node_ni_req_flit[6] node_ni_req_flit[9] node_ni_req_flit[35] }
-  input 1130 { node_ni_req_flit[29:30] }
-  input 1140 { node_ni_req_flit[32] node_ni_req_flit[34] }
-  input 1160 { flush_issued }
-  input 1200 { node_ni_req_flit[42] }
-  input 1230 { node_ni_req_flit[41] }
-  input 1260 { node_ni_req_flit[88] }
-  input 1310 { wgen_flit[0] }
-  input 1320 { node_ni_req_flit[257] }
-  input 1420 { node_ni_req_flit[87] }
-  input 1530 { wgen_flit[1] }
-  input 1590 { node_ni_req_flit[256] }
-  input 1630 { node_ni_req_flit[15:16] node_ni_req_flit[20:27] node_ni_req_flit[43:75]
-    node_ni_req_flit[83] node_ni_req_flit[89:99] }
-  input 1640 { node_ni_req_flit[120:151] node_ni_req_flit[241:247] }
-  input 1650 { node_ni_req_flit[239] }
-  input 1660 { node_ni_req_flit[152:238] node_ni_req_flit[240] }
-  input 1710 { node_ni_req_flit[14] }
-  input 1770 { cmd_pop }
-  input 1810 { node_ni_req_flit[0:5] node_ni_req_flit[17:19] node_ni_req_flit[100:119]
-    node_ni_req_flit[248:255] }
-  input 1860 { wgen_release_valid }
-  input 1980 { slot_issue }
-  input 2000 { slot_release_now }
-  output 190 { wgen_data[0:246] wgen_data[255] }
-  output 200 { wgen_data[247:254] }
-  output 240 { cmd_req[0:11] cmd_req[32:75] wgen_strb[0] wgen_strb[7] wgen_strb[31] }
-  output 260 { cmd_req[76:78] wgen_strb[1:6] wgen_strb[8:13] wgen_strb[15:16] wgen_strb[19:24]
-    wgen_strb[30] }
-  output 270 { wgen_strb[14] wgen_strb[17] }
-  output 280 { wgen_strb[25:26] }
-  output 290 { wgen_strb[18] wgen_strb[27:29] }
-  output 390 { slot_req[0:11] slot_req[32:64] }
-  output 610 { cmd_req[79:91] }
-  output 620 { cmd_req[12:31] }
-  output 650 { slot_req[12:31] }
-  output 700 { slot_req[80:91] }
-  output 740 { ni_node_req_ready }
-  output 760 { slot_req[79] slot_req[106] }
-  output 1190 { cmd_req[94] cmd_req[99] cmd_req[102:103] }
-  output 1200 { cmd_req[92:93] cmd_req[104:105] }
-  output 1210 { cmd_req[95] cmd_req[97] }
-  output 1220 { cmd_req[96] cmd_req[98] cmd_req[100:101] }
-  output 1290 { slot_req[92] slot_req[94] slot_req[97] slot_req[99:102] }
-  output 1300 { slot_req[93] slot_req[104:105] }
-  output 1310 { slot_req[95:96] }
-  output 1320 { slot_req[98] }
-  output 1340 { slot_req[65] slot_req[72:74] slot_req[103] }
-  output 1350 { slot_req[66:67] slot_req[70] slot_req[75] slot_req[77:78] }
-  output 1360 { slot_req[68:69] }
-  output 1370 { slot_req[71] }
-  output 1390 { slot_req[76] }
-  output 1510 { slot_index }
-  output 1710 { cmd_valid }
-  output 1740 { cmd_req[106] }
-  output 1770 { slot_valid }
+  input 830 { slot_release_now }
+  input 910 { wgen_release_valid }
+  input 1000 { cmd_pop }
+  input 1020 { slot_issue }
+  input 1060 { wgen_flit[0] }
+  input 1130 { wgen_flit[1] }
+  output 650 { wgen_data[0:246] wgen_data[255] wgen_strb[0:31] }
+  output 700 { wgen_data[247:254] }
+  output 1220 { cmd_req[79:105] }
+  output 1230 { cmd_req[76:78] }
+  output 1250 { cmd_req[6:75] }
+  output 1270 { cmd_req[0:5] }
+  output 1300 { ni_node_req_ready }
+  output 1520 { slot_req[100:105] }
+  output 1530 { slot_req[92:99] }
+  output 1560 { slot_req[73:78] }
+  output 1570 { slot_req[65:72] slot_req[80:91] }
+  output 1640 { slot_req[12:31] slot_req[79] slot_req[106] }
+  output 1650 { slot_index slot_req[0:11] slot_req[32:64] }
+  output 1790 { cmd_req[106] }
+  output 1800 { cmd_valid }
+  output 1900 { slot_valid }
 }

@@ -4,93 +4,56 @@
 # of wp_node_hbm. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# Worst slack through a port of the unit in those netlists: 721.0 ps
+# wp_node_hbm: worst slack through a unit port 721.0 ps, arrivals scaled by 1.480
+# Worst slack through a port of this unit: 721.0 ps
 set unit_budgets {
-  input 460 { slot_valid[0] }
-  input 490 { cmd_req[106] }
-  input 500 { cmd_req[213] job_ready tile_live }
-  input 530 { cmd_valid[0] }
-  input 560 { buf_ready_lat }
-  input 620 { answer_mode }
-  input 640 { slot_valid[1] tile_ni_ar_ready }
-  input 650 { rd_ready_lat }
-  input 690 { cmd_valid[1] }
-  input 700 { ans_ready[0] tile_ni_aw_ready }
-  input 720 { slot_index[0] wr_ready_lat }
-  input 740 { slot_index[1] }
-  input 760 { ans_ready[1] }
-  input 770 { buf_ready_bulk }
-  input 840 { slot_req[76] }
-  input 850 { slot_req[183] }
-  input 860 { slot_req[71] }
-  input 870 { slot_req[68:69] }
-  input 880 { slot_req[66:67] slot_req[70] slot_req[77:78] slot_req[178] }
-  input 890 { rd_ready_bulk slot_req[65] slot_req[72:75] slot_req[103] slot_req[175:176] }
-  input 900 { slot_req[173:174] slot_req[177] slot_req[182] slot_req[184:185] }
-  input 910 { slot_req[98] slot_req[172] slot_req[179:181] slot_req[210] }
-  input 930 { slot_req[95:96] slot_req[105] wr_ready_bulk }
-  input 940 { slot_req[92:94] slot_req[97] slot_req[99:100] slot_req[102] slot_req[104]
-    slot_req[202:203] slot_req[205] }
-  input 950 { slot_req[101] slot_req[200] slot_req[211:212] }
-  input 960 { slot_req[199] slot_req[201] slot_req[204] slot_req[206:209] }
-  input 1010 { cmd_req[96] cmd_req[98] cmd_req[101] }
-  input 1020 { cmd_req[95] cmd_req[100] cmd_req[208] }
-  input 1030 { cmd_req[93] cmd_req[97] cmd_req[104] cmd_req[203] cmd_req[205] cmd_req[207] }
-  input 1040 { cmd_req[92] cmd_req[94] cmd_req[99] cmd_req[102:103] cmd_req[105] cmd_req[202]
-    cmd_req[204] cmd_req[211] }
-  input 1050 { cmd_req[200] }
-  input 1060 { cmd_req[199] cmd_req[201] cmd_req[206] cmd_req[209:210] cmd_req[212] }
-  input 1390 { buf_alloc_index[2] }
-  input 1420 { buf_alloc_index[4] }
-  input 1430 { buf_alloc_index[3] }
-  input 1470 { slot_req[79] slot_req[106] }
-  input 1530 { slot_req[80:91] }
-  input 1550 { slot_req[186] slot_req[213] }
-  input 1580 { slot_req[13:31] }
-  input 1590 { slot_req[12] }
-  input 1600 { slot_req[187:198] }
-  input 1610 { cmd_req[12:31] }
-  input 1620 { cmd_req[79:91] }
-  input 1660 { buf_alloc_index[0:1] slot_req[119:138] }
-  input 1670 { cmd_req[119:138] cmd_req[186:198] }
-  input 1840 { slot_req[0:11] slot_req[32:64] slot_req[107:118] slot_req[139:171] }
-  input 1970 { cmd_req[183:185] }
-  input 1990 { cmd_req[107:118] cmd_req[139:182] }
-  input 2050 { cmd_req[76:78] }
-  input 2060 { cmd_req[0:11] cmd_req[32:75] }
-  output 200 { ans_info[0:6] ans_info[28:34] }
-  output 210 { ans_info[7:26] ans_info[35:54] job[0] job[21] }
-  output 220 { job[1:19] }
-  output 240 { job[20] slot_release_now[1] }
-  output 250 { ans_info[27] ans_info[55] slot_issue[0] }
-  output 290 { slot_issue[1] }
-  output 320 { wr_alloc_info[26:38] wr_alloc_info[53] }
-  output 400 { rd_alloc_info[0:19] rd_alloc_info[26:38] }
-  output 430 { rd_alloc_info[53] slot_release_now[0] }
-  output 460 { cmd_pop[0] }
-  output 480 { rd_alloc_info[21] }
-  output 490 { cmd_pop[1] rd_alloc_info[20] }
-  output 590 { ans_push[0] }
-  output 620 { ans_push[1] }
-  output 680 { rd_alloc_info[23] }
-  output 700 { rd_alloc_info[24] }
-  output 710 { rd_alloc_info[22] }
-  output 780 { wr_alloc_valid }
-  output 820 { rd_alloc_valid }
-  output 840 { job_push }
-  output 900 { buf_alloc_valid }
-  output 990 { wr_alloc_info[48:49] }
-  output 1000 { ni_tile_ar[0:78] ni_tile_aw[0:78] wr_alloc_info[39] wr_alloc_info[44]
-    wr_alloc_info[46:47] wr_alloc_info[51:52] }
-  output 1010 { wr_alloc_info[40:43] }
-  output 1030 { ni_tile_ar_valid wr_alloc_info[45] }
-  output 1040 { ni_tile_aw_valid }
-  output 1050 { rd_alloc_info[39] rd_alloc_info[41] rd_alloc_info[46] rd_alloc_info[49:50]
-    rd_alloc_info[52] wr_alloc_info[50] }
-  output 1060 { rd_alloc_info[40] rd_alloc_info[51] }
-  output 1070 { rd_alloc_info[42] rd_alloc_info[44] }
-  output 1080 { rd_alloc_info[45] rd_alloc_info[47] }
-  output 1090 { rd_alloc_info[43] rd_alloc_info[48] }
-  output 1150 { wr_alloc_bulk }
-  output 1220 { rd_alloc_bulk }
+  input 290 { ans_ready[0:1] }
+  input 330 { slot_valid[1] }
+  input 350 { slot_valid[0] }
+  input 360 { job_ready }
+  input 430 { cmd_valid[1] }
+  input 440 { cmd_req[106] cmd_req[213] cmd_valid[0] }
+  input 490 { buf_ready_bulk buf_ready_lat }
+  input 500 { tile_live }
+  input 510 { buf_alloc_index[2] }
+  input 520 { buf_alloc_index[3] }
+  input 530 { buf_alloc_index[4] }
+  input 580 { slot_index[0:1] }
+  input 590 { slot_req[0:64] slot_req[79] slot_req[106:171] slot_req[186] slot_req[213]
+    tile_ni_ar_ready tile_ni_aw_ready }
+  input 600 { rd_ready_bulk rd_ready_lat }
+  input 610 { wr_ready_bulk }
+  input 620 { answer_mode wr_ready_lat }
+  input 660 { slot_req[172:179] }
+  input 670 { slot_req[65:78] slot_req[80:91] slot_req[180:185] slot_req[187:198] }
+  input 710 { slot_req[92:105] slot_req[199:212] }
+  input 830 { buf_alloc_index[0] }
+  input 850 { buf_alloc_index[1] }
+  input 970 { cmd_req[0:5] cmd_req[107:112] }
+  input 980 { cmd_req[6] cmd_req[113] }
+  input 990 { cmd_req[7:75] cmd_req[114:182] }
+  input 1000 { cmd_req[76:78] }
+  input 1010 { cmd_req[79:105] cmd_req[183:212] }
+  output 1080 { rd_alloc_info[39:42] }
+  output 1090 { rd_alloc_info[26:38] rd_alloc_info[43:52] }
+  output 1110 { rd_alloc_info[0:19] }
+  output 1120 { ans_info[0:16] ans_info[28:44] }
+  output 1130 { ans_info[17:26] ans_info[45:54] }
+  output 1180 { job[0:19] rd_alloc_valid wr_alloc_info[26:38] wr_alloc_info[44:53] }
+  output 1190 { wr_alloc_info[39:43] wr_alloc_valid }
+  output 1210 { rd_alloc_info[53] }
+  output 1220 { job[20:21] slot_issue[1] }
+  output 1230 { cmd_pop[0] }
+  output 1240 { buf_alloc_valid job_push }
+  output 1260 { rd_alloc_bulk }
+  output 1270 { ans_push[0] slot_issue[0] wr_alloc_bulk }
+  output 1280 { cmd_pop[1] }
+  output 1340 { ans_push[1] rd_alloc_info[21] }
+  output 1360 { rd_alloc_info[20] }
+  output 1380 { ans_info[27] ans_info[55] }
+  output 1400 { slot_release_now[0:1] }
+  output 1640 { ni_tile_ar_valid }
+  output 1660 { rd_alloc_info[24] }
+  output 1670 { ni_tile_aw_valid rd_alloc_info[22:23] }
+  output 2070 { ni_tile_ar[0:78] ni_tile_aw[0:78] }
 }

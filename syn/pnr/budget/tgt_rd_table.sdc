@@ -4,433 +4,100 @@
 # of wp_node_hbm. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# Worst slack through a port of the unit in those netlists: 721.0 ps
+# wp_node_hbm: worst slack through a unit port 721.0 ps, arrivals scaled by 1.480
+# Worst slack through a port of this unit: 721.0 ps
 set unit_budgets {
-  input 240 { release_index[6] }
-  input 280 { release_index[0] release_index[9:10] }
-  input 290 { rsp_id[0] rsp_id[7] rsp_id[12:13] }
-  input 300 { release_index[1] rsp_id[1:6] rsp_id[8:11] }
-  input 310 { release_index[2] release_index[8] }
-  input 320 { release_index[3:4] }
-  input 340 { release_index[5] release_index[11] }
-  input 350 { release_index[7] rsp_last }
-  input 550 { fill_done_index[0:3] }
-  input 560 { rsp_valid }
-  input 600 { fill_done_index[5] }
-  input 610 { fill_done_index[4] }
-  input 910 { fill_done_valid }
-  input 1020 { alloc_bulk }
-  input 1150 { alloc_info[43] alloc_info[45] alloc_info[48] }
-  input 1160 { alloc_info[42] alloc_info[47] flush_all }
-  input 1170 { alloc_info[40] alloc_info[44] alloc_info[51] }
-  input 1180 { alloc_info[39] alloc_info[41] alloc_info[50] alloc_info[52] }
-  input 1190 { alloc_info[46] alloc_info[49] }
-  input 1410 { alloc_valid }
-  input 1530 { alloc_info[22] alloc_info[24] }
-  input 1550 { alloc_info[23] }
-  input 1740 { alloc_info[20] }
-  input 1750 { alloc_info[21] }
-  input 1800 { alloc_info[53] }
-  input 1830 { alloc_info[0:19] }
-  input 1840 { alloc_info[26:38] }
-  input 1860 { release_valid[1] }
-  input 1870 { release_valid[0] }
-  output 110 { rsp_hit }
-  output 120 { rsp_index[0:5] rsp_info[0:11] rsp_info[13:24] }
-  output 140 { alloc_index[0:1] }
-  output 150 { alloc_index[2] }
-  output 210 { alloc_index[5] }
-  output 230 { alloc_index[3] rsp_answered }
-  output 290 { alloc_index[4] }
-  output 700 { info[66] info[79] info[120] info[133] info[174] info[187] info[228] info[241]
-    info[282] info[295] info[336] info[349] info[390] info[403] info[444] info[457] info[498]
-    info[511] info[552] info[565] info[606] info[619] info[660] info[673] info[714] info[727]
-    info[768] info[781] info[822] info[835] info[876] info[889] info[930] info[943] info[984]
-    info[997] info[1038] info[1051] info[1092] info[1105] info[1146] info[1159] info[1200]
-    info[1213] info[1254] info[1267] info[1308] info[1321] info[1362] info[1375] info[1416]
-    info[1429] info[1470] info[1483] info[1524] info[1537] info[1578] info[1591] info[1632]
-    info[1645] info[1686] info[1699] info[1740] info[1753] info[1794] info[1807] info[1848]
-    info[1861] info[1902] info[1915] info[1956] info[1969] info[2010] info[2023] info[2064]
-    info[2077] info[2118] info[2131] info[2172] info[2185] info[2226] info[2239] info[2280]
-    info[2293] info[2334] info[2347] info[2388] info[2401] info[2442] info[2455] info[2496]
-    info[2509] info[2550] info[2563] info[2604] info[2617] info[2658] info[2671] info[2712]
-    info[2725] info[2766] info[2779] info[2820] info[2833] info[2874] info[2887] info[2928]
-    info[2941] info[2982] info[2995] info[3036] info[3049] info[3090] info[3103] info[3144]
-    info[3157] info[3198] info[3211] info[3252] info[3265] info[3306] info[3319] info[3360]
-    info[3373] info[3414] info[3427] }
-  output 910 { info[12] info[25] }
-  output 1020 { outstanding }
-  output 1340 { alloc_ready_bulk }
-  output 1410 { info[60] info[67] info[226] info[449] info[977] info[1246] info[1728:1730]
-    info[1746] info[1801] info[1851] info[1947] info[1960] info[2006] info[2282] info[2437]
-    info[2547] info[2549] }
-  output 1420 { info[3] info[13] info[56] info[113] info[170] info[277] info[284] info[383]
-    info[391] info[554] info[609] info[652] info[664] info[667] info[708] info[713] info[766]
-    info[820] info[937] info[1030] info[1035] info[1188] info[1255] info[1260] info[1312]
-    info[1353] info[1365] info[1583] info[1793] info[1837] info[1845] info[1998] info[2001]
-    info[2123] info[2222] info[2232] info[2377] info[2385] info[2391:2392] info[2444] info[2538]
-    info[2540] info[2544] info[2555] info[2599] info[2707] info[2719] info[2764] info[2975]
-    info[3026] info[3079] info[3086] info[3096] info[3244] info[3246] info[3305] }
-  output 1430 { info[15] info[63] info[73] info[162:163] info[172] info[176] info[218] info[232]
-    info[275] info[278] info[333] info[335] info[379] info[381:382] info[384:385] info[387:389]
-    info[395] info[447] info[499] info[595] info[600] info[602:603] info[612] info[648]
-    info[650:651] info[653:654] info[656] info[659] info[662] info[665] info[702] info[704:706]
-    info[710] info[712] info[716] info[757] info[760] info[775] info[812] info[823] info[829]
-    info[868:869] info[926] info[972:975] info[979] info[983] info[985] info[987:991] info[1036]
-    info[1044] info[1086] info[1242] info[1248] info[1251:1252] info[1261] info[1303] info[1307]
-    info[1314] info[1351] info[1354] info[1363] info[1404] info[1412] info[1419] info[1474]
-    info[1518:1519] info[1631] info[1635:1636] info[1638] info[1678] info[1688] info[1692]
-    info[1735] info[1741] info[1785] info[1799:1800] info[1847] info[1853:1854] info[1895]
-    info[1948] info[1951] info[1954] info[1958] info[2005] info[2007] info[2012] info[2015]
-    info[2056] info[2058] info[2061] info[2068] info[2107] info[2114] info[2125] info[2215]
-    info[2229:2231] info[2271] info[2273] info[2278] info[2284] info[2324] info[2333] info[2378]
-    info[2381:2382] info[2389] info[2434:2435] info[2487] info[2497] info[2500] info[2546]
-    info[2548] info[2551] info[2553] info[2557] info[2593] info[2610] info[2651] info[2657]
-    info[2705] info[2754] info[2761] info[2769] info[2808] info[2810] info[2817] info[2824]
-    info[2870] info[2876] info[2935] info[2970] info[2973] info[3031] info[3037:3038]
-    info[3080:3081] info[3147] info[3149] info[3196] info[3200] info[3205] info[3257] info[3357]
-    info[3408] }
-  output 1440 { info[8] info[10] info[16] info[59] info[68:71] info[110] info[116] info[173]
-    info[180] info[271] info[328] info[330] info[380] info[386] info[450:451] info[500] info[505]
-    info[542] info[551] info[553] info[558] info[607] info[610] info[658] info[663] info[666]
-    info[721] info[761] info[765] info[771] info[810] info[813:815] info[866:867] info[870:871]
-    info[874] info[881] info[920] info[922] info[929] info[932] info[980] info[982] info[1031]
-    info[1083] info[1093] info[1134] info[1139] info[1148] info[1150] info[1206] info[1244]
-    info[1247] info[1297] info[1299] info[1305] info[1309] info[1315] info[1359:1360] info[1369]
-    info[1408] info[1413] info[1422:1423] info[1459] info[1461] info[1466] info[1469] info[1473]
-    info[1515:1516] info[1523] info[1531] info[1567] info[1569] info[1572] info[1620] info[1622]
-    info[1625] info[1634] info[1637] info[1691] info[1743] info[1792] info[1796] info[1838]
-    info[1841] info[1899] info[1906] info[1908] info[1946] info[1949:1950] info[1955] info[1963]
-    info[2013] info[2119] info[2166] info[2173] info[2217:2218] info[2275] info[2277]
-    info[2322:2323] info[2331:2332] info[2341] info[2376] info[2380] info[2383:2384] info[2390]
-    info[2393] info[2431] info[2436] info[2495] info[2539] info[2541:2543] info[2545] info[2554]
-    info[2556] info[2596] info[2601] info[2603] info[2609] info[2653] info[2656] info[2661]
-    info[2700] info[2717] info[2755] info[2758] info[2760] info[2762] info[2770] info[2816]
-    info[2818] info[2821] info[2823] info[2864] info[2871] info[2875] info[2877] info[2880]
-    info[2922] info[2924] info[2929] info[2933] info[2979] info[2984] info[2988] info[3024]
-    info[3032] info[3040] info[3078] info[3085] info[3097] info[3133] info[3148] info[3240]
-    info[3247] info[3250:3251] info[3256] info[3295] info[3300:3301] info[3309] info[3351]
-    info[3355] info[3365] info[3413] info[3415:3416] }
-  output 1450 { info[0] info[2] info[5:7] info[9] info[14] info[17] info[19] info[54] info[72]
-    info[114] info[164] info[220] info[223] info[227] info[231] info[285:287] info[289] info[325]
-    info[334] info[378] info[392] info[396:397] info[435] info[439] info[446] info[486] info[491]
-    info[550] info[557] info[611] info[649] info[763] info[772] info[818] info[864:865] info[873]
-    info[877] info[879:880] info[882:883] info[924] info[935] info[981] info[986] info[1034]
-    info[1082] info[1084] info[1143] info[1152] info[1197:1199] info[1249:1250] info[1253]
-    info[1258] info[1296] info[1298] info[1300:1301] info[1311] info[1313] info[1350] info[1405]
-    info[1415] info[1476] info[1517] info[1568] info[1573] info[1579] info[1624] info[1626:1628]
-    info[1630] info[1731] info[1744:1745] info[1797] info[1850] info[1900] info[1944:1945]
-    info[1952:1953] info[1957] info[1959] info[1962] info[2004] info[2009] info[2067] info[2071]
-    info[2110] info[2112] info[2162:2163] info[2168:2169] info[2216] info[2227] info[2268:2269]
-    info[2276] info[2285] info[2327] info[2338] info[2387] info[2443] info[2488] info[2498]
-    info[2611] info[2659:2660] info[2662] info[2809] info[2811] info[2814:2815] info[2819]
-    info[2918] info[2926] info[2976] info[2989] info[3027:3028] info[3035] info[3042]
-    info[3082:3083] info[3091:3092] info[3094] info[3193] info[3203:3204] info[3241] info[3243]
-    info[3245] info[3248:3249] info[3253:3254] info[3259] info[3297] info[3299] info[3304]
-    info[3354] info[3363] info[3405] info[3412] }
-  output 1460 { answered[42] info[546] info[872] info[875] info[878] info[1257] info[1259]
-    info[1566] info[1633] info[2602] info[2718] info[2812:2813] info[2869] info[2881] info[2919]
-    info[3087] info[3202] info[3242] info[3403] }
-  output 1470 { answered[3] answered[10] answered[60] }
-  output 1480 { answered[22] answered[24] answered[49] info[779] info[2398] }
-  output 1490 { answered[6] answered[23] info[75] info[668] info[672] info[939] info[993]
-    info[1373] info[2342] info[2344] info[2399] info[2453] info[2940] }
-  output 1500 { answered[11] answered[14] answered[45] answered[51] answered[63] info[131]
-    info[290] info[344] info[510] info[562] info[777] info[992] info[994] info[1101] info[1212]
-    info[1262] info[1264] info[1371] info[1644] info[1802] info[1910] info[1965] info[2182]
-    info[2291] info[2560:2561] info[2886] info[3044] info[3315] info[3317] }
-  output 1510 { answered[18] answered[59] info[57] info[64] info[119] info[175] info[324]
-    info[338] info[400] info[436] info[488] info[492] info[548] info[561] info[711] info[717]
-    info[776] info[941] info[1006] info[1081] info[1316] info[1372] info[1479] info[1482]
-    info[1761] info[1764] info[1798] info[1806] info[1843] info[1858] info[1978] info[2017]
-    info[2069] info[2190] info[2235] info[2290] info[2340] info[2615] info[2724] info[2759]
-    info[2832] info[2997] info[3262:3263] info[3368] }
-  output 1520 { info[1] info[11] info[36] info[109] info[112] info[117:118] info[122] info[125]
-    info[142] info[168] info[181] info[183] info[186] info[216] info[222] info[230] info[242]
-    info[272] info[281] info[331] info[350] info[352] info[394] info[437] info[462] info[497]
-    info[501] info[503] info[572] info[599] info[624] info[719] info[733] info[735] info[758]
-    info[780] info[837] info[931] info[946] info[951] info[1039] info[1042] info[1059] info[1080]
-    info[1103] info[1114] info[1135] info[1171] info[1190] info[1211] info[1218] info[1245]
-    info[1327] info[1426] info[1462:1463] info[1468] info[1521] info[1595] info[1651] info[1682]
-    info[1693] info[1790] info[1814] info[1839] info[1849] info[1867] info[1890] info[1893]
-    info[1897] info[1905] info[2016] info[2025] info[2032] info[2070] info[2116] info[2144]
-    info[2167] info[2183] info[2243] info[2287] info[2299] info[2306] info[2354] info[2438:2439]
-    info[2445] info[2621] info[2704] info[2716] info[2844] info[2868] info[2954] info[2999]
-    info[3006:3007] info[3108] info[3152] info[3169] info[3210] info[3318] info[3362] info[3366]
-    info[3431] }
-  output 1530 { answered[13] answered[16] answered[36] answered[39] info[22] info[28] info[35]
-    info[58] info[61] info[81] info[87:88] info[90] info[124] info[126] info[144:145] info[165]
-    info[177] info[182] info[197] info[221] info[233] info[270] info[273:274] info[276]
-    info[279:280] info[332] info[337] info[339:340] info[342] info[393] info[438] info[487]
-    info[489] info[493] info[496] info[502] info[514] info[541] info[544] info[549] info[556]
-    info[559] info[567] info[573:574] info[594] info[596] info[601] info[613] info[655] info[657]
-    info[703] info[707] info[709] info[715] info[718] info[720] info[732] info[759] info[762]
-    info[764] info[769:770] info[774] info[809] info[821] info[824:826] info[843] info[897]
-    info[921] info[925] info[927] info[933] info[936] info[1026] info[1040] info[1079] info[1136]
-    info[1138] info[1142] info[1153] info[1158] info[1191:1194] info[1196] info[1202]
-    info[1204:1205] info[1207] info[1214] info[1302] info[1306] info[1357:1358] info[1368]
-    info[1377] info[1407] info[1409] info[1414] info[1417] info[1420] info[1458] info[1465]
-    info[1475] info[1527] info[1529] info[1534] info[1545] info[1571] info[1576:1577] info[1599]
-    info[1646] info[1675:1677] info[1679] info[1684] info[1687] info[1689:1690] info[1704]
-    info[1732] info[1734] info[1737] info[1747] info[1757] info[1782] info[1784] info[1795]
-    info[1818] info[1874] info[1891] info[1894] info[1901] info[1903:1904] info[1909] info[1917]
-    info[1925] info[1961] info[1976] info[2002] info[2052:2054] info[2057] info[2059:2060]
-    info[2063] info[2065] info[2075] info[2084] info[2087] info[2106] info[2117] info[2124]
-    info[2134] info[2161] info[2165] info[2171] info[2179] info[2192] info[2213:2214] info[2220]
-    info[2223:2225] info[2228] info[2233] info[2244] info[2270] info[2283] info[2286] info[2325]
-    info[2328] info[2330] info[2335:2337] info[2339] info[2386] info[2394:2395] info[2430]
-    info[2432:2433] info[2440:2441] info[2446:2448] info[2457] info[2459] info[2485:2486]
-    info[2489:2492] info[2494] info[2501] info[2503] info[2552] info[2600] info[2619] info[2629]
-    info[2646:2647] info[2652] info[2654:2655] info[2663] info[2684] info[2706] info[2709]
-    info[2711] info[2713] info[2720] info[2731] info[2737] info[2756:2757] info[2768] info[2771]
-    info[2773] info[2786] info[2790] info[2826] info[2835] info[2866] info[2872] info[2878:2879]
-    info[2888] info[2916:2917] info[2920:2921] info[2927] info[2930:2931] info[2950]
-    info[2971:2972] info[2977:2978] info[2983] info[2985] info[2987] info[2998] info[3005]
-    info[3030] info[3033] info[3039] info[3046] info[3060] info[3106] info[3109] info[3131]
-    info[3136] info[3141] info[3143] info[3146] info[3155] info[3187] info[3189] info[3191]
-    info[3195] info[3197] info[3216] info[3275] info[3296] info[3303] info[3307:3308] info[3310]
-    info[3312:3313] info[3331] info[3348] info[3358] info[3369] info[3378:3379] info[3385]
-    info[3404] info[3406:3407] info[3409:3410] info[3423] info[3433] }
-  output 1540 { answered[2] answered[4] answered[15] answered[25] answered[27] answered[58]
-    info[18] info[55] info[62] info[65] info[108] info[111] info[115] info[121] info[123]
-    info[127] info[166:167] info[169] info[171] info[178:179] info[217] info[219] info[225]
-    info[229] info[234] info[283] info[326:327] info[329] info[341] info[343] info[432:434]
-    info[441] info[443] info[445] info[448] info[494:495] info[504] info[540] info[543] info[545]
-    info[547] info[555] info[563] info[597:598] info[604:605] info[608] info[661] info[738:739]
-    info[756] info[767] info[773] info[791] info[811] info[816:817] info[819] info[828] info[893]
-    info[918:919] info[923] info[928] info[978] info[1025] info[1028:1029] info[1033] info[1043]
-    info[1045] info[1058] info[1064] info[1085] info[1087] info[1089] info[1094:1098] info[1108]
-    info[1137] info[1144:1145] info[1151] info[1195] info[1203] info[1243] info[1304] info[1352]
-    info[1355:1356] info[1364] info[1421] info[1425] info[1464] info[1467] info[1471:1472]
-    info[1477:1478] info[1494] info[1513:1514] info[1520] info[1522] info[1525:1526] info[1528]
-    info[1530] info[1570] info[1574] info[1580] info[1584:1585] info[1623] info[1639] info[1685]
-    info[1710] info[1727] info[1733] info[1736] info[1738:1739] info[1742] info[1763] info[1783]
-    info[1786:1789] info[1820] info[1840] info[1842] info[1844] info[1846] info[1852] info[1855]
-    info[1864] info[1889] info[1892] info[1896] info[1898] info[1907] info[1972] info[1975]
-    info[1999:2000] info[2008] info[2011] info[2014] info[2062] info[2078] info[2086]
-    info[2108:2109] info[2111] info[2113] info[2115] info[2120:2122] info[2135] info[2138:2139]
-    info[2160] info[2164] info[2174:2177] info[2193] info[2195] info[2219] info[2272] info[2274]
-    info[2279] info[2281] info[2326] info[2329] info[2379] info[2429] info[2449] info[2465]
-    info[2483:2484] info[2493] info[2499] info[2502] info[2514] info[2518:2519] info[2564]
-    info[2569] info[2592] info[2595] info[2597:2598] info[2605:2606] info[2608] info[2648:2650]
-    info[2665:2666] info[2679] info[2701:2702] info[2710] info[2714:2715] info[2763] info[2765]
-    info[2772] info[2782] info[2788] info[2822] info[2825] info[2827] info[2862] info[2873]
-    info[2915] info[2923] info[2925] info[2934] info[2943] info[2953] info[2974] info[2980:2981]
-    info[2986] info[2996] info[3025] info[3034] info[3041] info[3043] info[3084] info[3088]
-    info[3093] info[3116] info[3132] info[3134] info[3137:3140] info[3145] info[3150] info[3154]
-    info[3164] info[3190] info[3192] info[3194] info[3201] info[3255] info[3277] info[3294]
-    info[3302] info[3311] info[3349:3350] info[3352] info[3356] info[3359] info[3361] info[3364]
-    info[3367] info[3402] info[3411] info[3417:3418] info[3420] }
-  output 1550 { answered[9] answered[21] answered[26] answered[31] answered[35] answered[55:56]
-    info[4] info[224] info[235] info[288] info[440] info[442] info[490] info[566] info[570]
-    info[728] info[827] info[934] info[976] info[1027] info[1032] info[1037] info[1041]
-    info[1088] info[1090:1091] info[1099] info[1140:1141] info[1147] info[1149] info[1189]
-    info[1201] info[1256] info[1310] info[1361] info[1366:1367] info[1406] info[1410:1411]
-    info[1418] info[1457] info[1460] info[1512] info[1575] info[1581:1582] info[1621] info[1629]
-    info[1674] info[1680:1681] info[1683] info[1791] info[1836] info[2003] info[2055] info[2066]
-    info[2085] info[2142] info[2170] info[2178] info[2221] info[2520] info[2594] info[2607]
-    info[2664] info[2703] info[2708] info[2767] info[2789] info[2863] info[2865] info[2867]
-    info[2900] info[2932] info[3029] info[3089] info[3095] info[3112] info[3135] info[3142]
-    info[3151] info[3160] info[3186] info[3188] info[3199] info[3258] info[3298] info[3323]
-    info[3326] info[3332] info[3353] info[3419] info[3421] }
-  output 1560 { answered[61] info[20] info[239] info[2289] info[2400] info[3371:3372] }
-  output 1570 { answered[53] info[128:129] info[292] info[346] info[453] info[507] info[938]
-    info[940] info[942] info[1046] info[1048:1049] info[1104] info[1208:1209] info[1266]
-    info[1320] info[1374] info[1427] info[1481] info[1535] info[1587] info[1589:1590] info[1640]
-    info[1694] info[1803] info[2019] info[2074] info[2181] info[2288] info[2343] info[2397]
-    info[2454] info[2504] info[2506] info[2667] info[2669:2670] info[2828] info[2831] }
-  output 1580 { alloc_ready_lat answered[5] answered[19:20] answered[29] answered[33:34]
-    answered[40] answered[43] answered[47:48] answered[54] answered[57] info[74] info[76:78]
-    info[132] info[184] info[236] info[238] info[345] info[347] info[398] info[402] info[452]
-    info[456] info[564] info[614:615] info[617:618] info[669] info[724] info[778] info[831:834]
-    info[885:886] info[888] info[995:996] info[1047] info[1102] info[1210] info[1263] info[1265]
-    info[1318:1319] info[1370] info[1424] info[1480] info[1533] info[1536] info[1586] info[1588]
-    info[1641] info[1643] info[1695:1696] info[1698] info[1748] info[1805] info[1856:1857]
-    info[1859:1860] info[1911:1912] info[1964] info[1966] info[2021] info[2072:2073] info[2076]
-    info[2126:2130] info[2180] info[2234] info[2236:2237] info[2292] info[2345] info[2452]
-    info[2558:2559] info[2612:2613] info[2721:2722] info[2774:2775] info[2777:2778]
-    info[2829:2830] info[2883] info[2937:2938] info[2991:2993] info[3098:3099] info[3102]
-    info[3153] info[3206] info[3208:3209] info[3261] info[3314] info[3422] }
-  output 1590 { answered[8] answered[17] answered[30] answered[37:38] answered[44] info[21]
-    info[23:24] info[130] info[143] info[185] info[237] info[240] info[291] info[293:294]
-    info[304:305] info[348] info[399] info[401] info[454:455] info[506] info[508:509] info[560]
-    info[616] info[670:671] info[678] info[722:723] info[725:726] info[830] info[884] info[887]
-    info[955] info[1050] info[1100] info[1154:1157] info[1226] info[1317] info[1428] info[1436]
-    info[1532] info[1642] info[1697] info[1749:1752] info[1804] info[1817] info[1913:1914]
-    info[1943] info[1967:1968] info[2018] info[2020] info[2022] info[2026] info[2029] info[2034]
-    info[2089] info[2133] info[2184] info[2238] info[2296] info[2346] info[2396] info[2450:2451]
-    info[2460] info[2505] info[2507:2508] info[2562] info[2570] info[2614] info[2616] info[2626]
-    info[2668] info[2723] info[2727] info[2776] info[2791] info[2837] info[2842] info[2882]
-    info[2884:2885] info[2895] info[2936] info[2939] info[2942] info[2990] info[2994] info[3045]
-    info[3047:3048] info[3062] info[3077] info[3100:3101] info[3104] info[3156] info[3207]
-    info[3260] info[3264] info[3271] info[3316] info[3370] info[3377] info[3381] info[3424:3426] }
-  output 1600 { answered[1] answered[7] answered[12] answered[28] answered[32] answered[41]
-    answered[46] answered[50] answered[52] answered[62] info[85] info[91] info[107] info[246]
-    info[248] info[252:254] info[298] info[353:354] info[356] info[362] info[415] info[468]
-    info[485] info[519] info[524] info[621] info[679] info[755] info[891] info[896] info[999]
-    info[1055] info[1113] info[1116] info[1165:1166] info[1269] info[1432] info[1547] info[1654]
-    info[1835] info[1865] info[2027] info[2030] info[2132] info[2197:2198] info[2240] info[2242]
-    info[2294] info[2297] info[2348:2349] info[2353] info[2355] info[2406] info[2408] info[2411]
-    info[2571] info[2622] info[2672] info[2681] info[2736] info[2897] info[3059] info[3061]
-    info[3170] info[3217] info[3268] info[3380] info[3382] }
-  output 1610 { answered[0] info[26:27] info[29] info[33] info[80] info[86] info[92] info[137]
-    info[146] info[190] info[192] info[194] info[196] info[199] info[244] info[249] info[269]
-    info[296:297] info[302:303] info[306] info[323] info[357] info[377] info[409] info[412]
-    info[414] info[461] info[464] info[467] info[470] info[515] info[517] info[521] info[568]
-    info[571] info[576] info[622] info[675] info[680] info[684:685] info[729:731] info[740]
-    info[785] info[790] info[792:793] info[840] info[842] info[848] info[863] info[890] info[895]
-    info[950] info[953] info[956] info[971] info[998] info[1005] info[1009] info[1052] info[1061]
-    info[1063] info[1111] info[1160] info[1164] info[1215] info[1222] info[1241] info[1271]
-    info[1276] info[1279] info[1295] info[1326] info[1331] info[1349] info[1376] info[1381]
-    info[1403] info[1437] info[1441] info[1487] info[1492] info[1496] info[1539:1540] info[1565]
-    info[1602] info[1650] info[1652] info[1656] info[1673] info[1701] info[1705] info[1712]
-    info[1759] info[1766] info[1808] info[1815:1816] info[1866] info[1868:1870] info[1873]
-    info[1921:1922] info[1973] info[1981:1982] info[1997] info[2024] info[2028] info[2031]
-    info[2033] info[2035] info[2081:2082] info[2090] info[2140] info[2187:2188] info[2191]
-    info[2194] info[2196] info[2241] info[2245] info[2248] info[2250] info[2298] info[2303]
-    info[2351:2352] info[2375] info[2410] info[2456] info[2458] info[2461] info[2468]
-    info[2510:2511] info[2513] info[2515:2517] info[2521:2522] info[2537] info[2567:2568]
-    info[2572:2575] info[2620] info[2624:2625] info[2673] info[2728] info[2730] info[2732]
-    info[2738] info[2780] info[2783:2784] info[2792] info[2834] info[2839:2840] info[2843]
-    info[2845:2846] info[2890] info[2892:2894] info[2896] info[2898:2899] info[2946] info[2951]
-    info[2969] info[3001] info[3051] info[3055] info[3105] info[3107] info[3110:3111]
-    info[3114:3115] info[3158:3159] info[3161] info[3165:3167] info[3212:3215] info[3218]
-    info[3220:3221] info[3223] info[3239] info[3267] info[3278] info[3293] info[3322]
-    info[3324:3325] info[3327:3330] info[3347] info[3374] info[3383:3384] info[3386] info[3432]
-    info[3434:3438] }
-  output 1620 { info[30:32] info[34] info[37:38] info[82:84] info[89] info[138] info[140]
-    info[200] info[215] info[243] info[245] info[247] info[250:251] info[300] info[307:308]
-    info[355] info[360] info[404:408] info[411] info[413] info[416] info[431] info[458:460]
-    info[463] info[469] info[512:513] info[516] info[518] info[539] info[569] info[575]
-    info[577:578] info[593] info[620] info[623] info[625] info[627:632] info[647] info[674]
-    info[676:677] info[681:683] info[686] info[734] info[736:737] info[782:784] info[786:789]
-    info[794] info[836] info[838:839] info[841] info[844:847] info[892] info[894] info[898:902]
-    info[917] info[944:945] info[947:949] info[952] info[954] info[1000:1002] info[1004]
-    info[1007:1008] info[1010] info[1053] info[1057] info[1060] info[1106:1107] info[1109]
-    info[1112] info[1115] info[1117] info[1133] info[1161:1163] info[1167:1170] info[1172]
-    info[1187] info[1216] info[1219:1221] info[1223:1225] info[1268] info[1270] info[1272:1274]
-    info[1277:1278] info[1280] info[1322:1325] info[1328:1330] info[1332:1334] info[1378:1380]
-    info[1382:1387] info[1430:1431] info[1433:1435] info[1438:1440] info[1442] info[1484:1486]
-    info[1488:1491] info[1493] info[1495] info[1511] info[1538] info[1541:1544] info[1546]
-    info[1548:1550] info[1592:1594] info[1596:1598] info[1600:1601] info[1603:1604] info[1619]
-    info[1647:1649] info[1653] info[1655] info[1657:1658] info[1700] info[1702:1703]
-    info[1706:1709] info[1711] info[1754:1756] info[1758] info[1760] info[1762] info[1765]
-    info[1781] info[1809:1813] info[1819] info[1862:1863] info[1871:1872] info[1916]
-    info[1918:1920] info[1923:1924] info[1926:1928] info[1970:1971] info[1974] info[1977]
-    info[1979:1980] info[2036] info[2051] info[2079:2080] info[2083] info[2088] info[2105]
-    info[2136:2137] info[2141] info[2143] info[2159] info[2186] info[2189] info[2246] info[2267]
-    info[2295] info[2300:2302] info[2304:2305] info[2321] info[2356] info[2358:2360]
-    info[2403:2405] info[2407] info[2409] info[2412] info[2414] info[2462:2464] info[2466:2467]
-    info[2512] info[2565:2566] info[2576] info[2591] info[2618] info[2623] info[2627:2628]
-    info[2630] info[2645] info[2674:2678] info[2680] info[2682:2683] info[2699] info[2726]
-    info[2729] info[2733:2735] info[2753] info[2781] info[2785] info[2787] info[2807] info[2836]
-    info[2838] info[2841] info[2861] info[2889] info[2891] info[2944:2945] info[2947:2949]
-    info[2952] info[3000] info[3002:3004] info[3023] info[3050] info[3052:3054] info[3056:3058]
-    info[3113] info[3162:3163] info[3168] info[3185] info[3219] info[3222] info[3224] info[3266]
-    info[3269:3270] info[3272:3274] info[3276] info[3320:3321] info[3375:3376] info[3401]
-    info[3428:3430] info[3439:3440] info[3455] }
-  output 1630 { info[53] info[134:136] info[139] info[141] info[161] info[188:189] info[191]
-    info[193] info[195] info[198] info[299] info[301] info[351] info[358:359] info[361] info[410]
-    info[465:466] info[520] info[522:523] info[626] info[701] info[1003] info[1054] info[1056]
-    info[1062] info[1110] info[1118] info[1217] info[1275] info[1388] info[2247] info[2249]
-    info[2251:2252] info[2350] info[2357] info[2402] info[2413] info[3008] }
-  output 1870 { info[417] info[420] info[3125] info[3129:3130] }
-  output 1880 { info[43:44] info[52] info[424] info[582] info[584] info[587] info[590] info[592]
-    info[633] info[637] info[646] info[687] info[695] info[699] info[905] info[908] info[913]
-    info[1019] info[1281] info[1287] info[1503] info[2147] info[2152] info[2157:2158] info[2253]
-    info[2255] info[2258] info[2264:2265] info[2419] info[2421] info[2428] info[2794] info[2798]
-    info[2849] info[2852] info[2858:2860] info[2957] info[2964:2965] info[2968] info[3009]
-    info[3013:3014] info[3066] info[3069] info[3071] info[3073] info[3076] info[3174]
-    info[3227:3228] info[3284] info[3388] info[3395] info[3445] }
-  output 1890 { info[96:98] info[100] info[105] info[471] info[475] info[478] info[481] info[484]
-    info[528:530] info[536:537] info[639] info[643] info[742] info[745] info[747] info[754]
-    info[799] info[802] info[805:806] info[808] info[853:854] info[857:858] info[862]
-    info[960:961] info[966] info[1011] info[1016:1017] info[1021] info[1068:1070] info[1073]
-    info[1076] info[1121] info[1124] info[1127:1128] info[1132] info[1176] info[1178] info[1182]
-    info[1185:1186] info[1229] info[1234:1235] info[1239:1240] info[1290] info[1499] info[1504]
-    info[1506] info[1510] info[1608:1610] info[1613] info[1615] info[1659] info[1665] info[1668]
-    info[1715] info[1717:1719] info[1723] info[1767] info[1771:1772] info[1776] info[1779]
-    info[1983] info[1989] info[1994] info[2154] info[2310:2313] info[2316] info[2472]
-    info[2474:2475] info[2479] info[2482] info[2525] info[2528] info[2531] info[2533] info[2796]
-    info[2803:2804] info[2962] info[3019:3020] info[3173] info[3175] info[3177] info[3180]
-    info[3226] info[3235] info[3237] info[3280:3281] info[3285] info[3288] info[3333] info[3337]
-    info[3342] info[3345:3346] info[3391] info[3393] info[3396] info[3443] info[3449] info[3451]
-    info[3454] }
-  output 1900 { info[39] info[41] info[46] info[49] info[368] info[418:419] info[421]
-    info[425:428] info[430] info[688:691] info[693:694] info[696] info[698] info[749]
-    info[903:904] info[906] info[909:912] info[916] info[965] info[970] info[1282:1286]
-    info[1288] info[1291] info[1293] info[1335] info[1341] info[1345] info[1660:1662] info[1664]
-    info[1669:1670] info[1825:1826] info[1829] info[1833:1834] info[1879:1880] info[1885:1886]
-    info[1888] info[1932:1934] info[1936] info[1940] info[2039] info[2042] info[2045:2046]
-    info[2050] info[2094] info[2097] info[2099] info[2101] info[2104] info[2199] info[2203:2204]
-    info[2210:2211] info[2363:2364] info[2366:2368] info[2415:2418] info[2422] info[2425:2427]
-    info[2529] info[2850] info[3117:3120] info[3122] info[3124] info[3126:3127] }
-  output 1910 { bulk[56] info[40] info[45] info[47] info[50] info[93:94] info[101] info[150:152]
-    info[155] info[157] info[202] info[205] info[207] info[209] info[212] info[257] info[259:260]
-    info[264:265] info[310] info[312:313] info[320:321] info[364] info[367] info[369:370]
-    info[472:474] info[476:477] info[479] info[482:483] info[527] info[531] info[579:581]
-    info[583] info[585:586] info[588:589] info[591] info[634:636] info[638] info[640:642]
-    info[644:645] info[797:798] info[803] info[850] info[852] info[860] info[957:959]
-    info[962:964] info[968:969] info[1012:1015] info[1018] info[1020] info[1022:1024]
-    info[1173:1175] info[1177] info[1179:1181] info[1183:1184] info[1230:1232] info[1236]
-    info[1238] info[1392:1394] info[1397] info[1399] info[1445] info[1449:1450] info[1454]
-    info[1456] info[1497:1498] info[1500:1502] info[1505] info[1507:1509] info[1554:1556]
-    info[1559:1560] info[1605:1607] info[1611] info[1614] info[1616:1618] info[1663] info[1667]
-    info[1713] info[1716] info[1725] info[1768] info[1770] info[1773] info[1777:1778]
-    info[1984:1985] info[1988] info[1993] info[1995] info[2145:2146] info[2148:2151] info[2153]
-    info[2155:2156] info[2254] info[2256:2257] info[2259:2263] info[2266] info[2309] info[2317]
-    info[2793] info[2795] info[2797] info[2799:2802] info[2805:2806] info[2847:2848] info[2851]
-    info[2853:2857] info[2903] info[2905:2906] info[2909:2910] info[2955:2956] info[2958:2961]
-    info[2963] info[2966:2967] info[3010:3012] info[3015:3018] info[3021:3022] info[3063:3065]
-    info[3067:3068] info[3070] info[3072] info[3074:3075] info[3171:3172] info[3176]
-    info[3178:3179] info[3181:3184] info[3225] info[3229:3234] info[3236] info[3238] info[3279]
-    info[3282:3283] info[3286:3287] info[3289:3292] info[3334:3336] info[3338:3341]
-    info[3343:3344] info[3387] info[3389:3390] info[3392] info[3394] info[3397:3400]
-    info[3441:3442] info[3444] info[3446:3448] info[3450] info[3452:3453] pending[56] }
-  output 1920 { bulk[35] bulk[55] info[95] info[99] info[102:104] info[106] info[422:423]
-    info[429] info[480] info[525:526] info[532:535] info[538] info[697] info[741] info[743:744]
-    info[746] info[748] info[750:753] info[795:796] info[800:801] info[804] info[807] info[849]
-    info[851] info[855:856] info[859] info[861] info[914] info[967] info[1065:1067]
-    info[1071:1072] info[1074:1075] info[1077:1078] info[1119:1120] info[1122:1123]
-    info[1125:1126] info[1129:1131] info[1227:1228] info[1233] info[1237] info[1289] info[1292]
-    info[1294] info[1336:1340] info[1343:1344] info[1346] info[1612] info[1666] info[1671:1672]
-    info[1714] info[1720:1722] info[1724] info[1726] info[1769] info[1774:1775] info[1780]
-    info[1822:1823] info[1828] info[1832] info[1878] info[1931] info[1986:1987] info[1991]
-    info[2037] info[2040] info[2043] info[2200] info[2202] info[2207:2209] info[2307:2308]
-    info[2314:2315] info[2318:2320] info[2361:2362] info[2365] info[2369:2374] info[2423]
-    info[2469:2471] info[2473] info[2476:2478] info[2480:2481] info[2523:2524] info[2526:2527]
-    info[2530] info[2532] info[2534:2536] info[2577] info[2583] info[2586:2587] info[2589]
-    info[2688] info[2690] info[2739] info[2743:2745] info[2751] info[3121] info[3123] info[3128]
-    pending[59] pending[61:62] }
-  output 1930 { bulk[39] info[42] info[48] info[51] info[147:149] info[153:154] info[156]
-    info[158:160] info[201] info[203:204] info[210:211] info[213:214] info[255:256] info[258]
-    info[261:263] info[266:268] info[309] info[311] info[314] info[317:319] info[363]
-    info[365:366] info[371:376] info[692] info[700] info[907] info[915] info[1389:1391]
-    info[1395] info[1400:1401] info[1444] info[1446:1447] info[1452] info[1455] info[1552:1553]
-    info[1563] info[1821] info[1824] info[1827] info[1830:1831] info[1875:1877] info[1881:1884]
-    info[1887] info[1929:1930] info[1935] info[1937:1939] info[1941:1942] info[1992] info[2038]
-    info[2041] info[2044] info[2047:2049] info[2091:2093] info[2095:2096] info[2098] info[2100]
-    info[2102:2103] info[2201] info[2205:2206] info[2212] info[2420] info[2424] info[2634:2636]
-    info[2639] info[2642] info[2689] info[2692] info[2696] info[2901:2902] info[2904]
-    info[2907:2908] info[2911:2914] pending[17] pending[35] pending[39] pending[49] pending[55]
-    pending[57:58] pending[60] pending[63] }
-  output 1940 { bulk[7] bulk[15] bulk[17] bulk[19] bulk[40] bulk[53] bulk[63] info[206] info[208]
-    info[315:316] info[322] info[1342] info[1347:1348] info[1396] info[1398] info[1402]
-    info[1443] info[1448] info[1451] info[1453] info[1551] info[1557:1558] info[1561:1562]
-    info[1564] info[1990] info[1996] info[2578:2582] info[2584:2585] info[2588] info[2590]
-    info[2740:2742] info[2746:2750] info[2752] pending[7] pending[15] pending[19] pending[27]
-    pending[29:31] pending[33] }
-  output 1950 { bulk[9:10] bulk[13] bulk[16] bulk[20:22] bulk[30] bulk[37] bulk[52] bulk[59]
-    info[2631:2633] info[2637:2638] info[2640:2641] info[2643:2644] info[2685:2687] info[2691]
-    info[2693:2695] info[2697:2698] pending[13] pending[25] pending[32] pending[40:41]
-    pending[44:45] pending[51] pending[53] }
-  output 1960 { bulk[8] bulk[24:29] bulk[31:33] bulk[36] bulk[38] bulk[42:43] bulk[45:51]
-    bulk[54] bulk[57] bulk[61] pending[0] pending[9:10] pending[16] pending[20:24] pending[37:38]
-    pending[50] pending[52] pending[54] }
-  output 1970 { bulk[3] bulk[5:6] bulk[11:12] bulk[14] bulk[41] bulk[44] bulk[58] bulk[62]
-    pending[1] pending[8] pending[11] pending[26] pending[28] pending[36] pending[42:43]
-    pending[46:48] }
-  output 1980 { bulk[0] bulk[4] bulk[18] bulk[23] bulk[34] bulk[60] pending[3:6] pending[12]
-    pending[14] pending[18] }
-  output 1990 { bulk[1:2] pending[2] pending[34] }
+  input 150 { fill_done_index[0:3] }
+  input 160 { fill_done_index[4:5] rsp_last }
+  input 180 { release_index[6] }
+  input 190 { rsp_id[0:13] }
+  input 200 { release_index[9:10] }
+  input 210 { release_index[0:1] }
+  input 230 { release_index[3:4] }
+  input 240 { release_index[8] }
+  input 250 { release_index[2] }
+  input 260 { release_index[5] release_index[11] }
+  input 270 { release_index[7] }
+  input 300 { fill_done_valid }
+  input 370 { rsp_valid }
+  input 560 { alloc_info[22:23] }
+  input 570 { alloc_info[24] flush_all }
+  input 870 { alloc_info[20] }
+  input 890 { alloc_info[21] }
+  input 970 { alloc_bulk }
+  input 1020 { alloc_info[53] }
+  input 1050 { alloc_valid }
+  input 1120 { alloc_info[0:19] }
+  input 1140 { alloc_info[34:38] alloc_info[44] alloc_info[49:50] }
+  input 1150 { alloc_info[26:33] alloc_info[39:43] alloc_info[45:48] alloc_info[51:52] }
+  input 1580 { release_valid[1] }
+  input 1640 { release_valid[0] }
+  output 1020 { alloc_index[0] }
+  output 1050 { alloc_index[1] }
+  output 1080 { rsp_index[0] }
+  output 1090 { rsp_hit }
+  output 1100 { rsp_info[3] rsp_info[10] }
+  output 1110 { rsp_index[5] rsp_info[4] rsp_info[6:7] rsp_info[11] rsp_info[17:19] rsp_info[22] }
+  output 1120 { rsp_info[0:2] rsp_info[5] rsp_info[8:9] rsp_info[13] rsp_info[15:16] rsp_info[21]
+    rsp_info[23:24] }
+  output 1130 { rsp_answered rsp_index[4] rsp_info[14] rsp_info[20] }
+  output 1140 { rsp_index[2:3] }
+  output 1150 { alloc_index[2] }
+  output 1180 { rsp_index[1] }
+  output 1270 { alloc_index[3] }
+  output 1440 { alloc_index[5] }
+  output 1490 { alloc_index[4] }
+  output 1630 { alloc_ready_bulk alloc_ready_lat }
+  output 1810 { outstanding }
+  output 2030 { bulk[55:56] pending[17] pending[56] pending[61:62] }
+  output 2040 { bulk[7] bulk[9] bulk[13] bulk[15] bulk[17] bulk[19] bulk[21] bulk[35] bulk[39]
+    bulk[53] pending[0:1] pending[7] pending[9] pending[13] pending[15] pending[19] pending[21]
+    pending[23] pending[25] pending[27] pending[29] pending[31] pending[33] pending[35]
+    pending[39] pending[41] pending[44:45] pending[49] pending[51] pending[53] pending[55]
+    pending[57:60] }
+  output 2050 { answered[1:63] bulk[0:1] bulk[3] bulk[5:6] bulk[8] bulk[10:12] bulk[14] bulk[16]
+    bulk[20] bulk[22:34] bulk[36:38] bulk[40:52] bulk[54] bulk[57] bulk[59] bulk[61] bulk[63]
+    pending[30] pending[32] pending[63] }
+  output 2060 { answered[0] bulk[2] bulk[4] bulk[18] pending[2:6] pending[8] pending[10:12]
+    pending[14] pending[16] pending[18] pending[20] pending[22] pending[24] pending[26]
+    pending[28] pending[34] pending[36:38] pending[40] pending[42:43] pending[46:48] pending[50]
+    pending[52] pending[54] }
+  output 2070 { bulk[58] bulk[60] bulk[62] info[39:52] info[75] info[93:106] info[131] info[142]
+    info[147:160] info[182:183] info[186] info[201:214] info[255:268] info[290] info[309:322]
+    info[363:376] info[400] info[417:430] info[471:484] info[510] info[525:538] info[579:592]
+    info[633:646] info[668] info[672] info[687:700] info[741:754] info[776:777] info[780]
+    info[795:808] info[849:862] info[903:916] info[939] info[957:970] info[992:994] info[1006]
+    info[1011:1024] info[1059] info[1064:1078] info[1101] info[1103] info[1119:1132] info[1158]
+    info[1173:1186] info[1211:1212] info[1227:1240] info[1262] info[1281:1294] info[1335:1348]
+    info[1371:1373] info[1389:1402] info[1443:1456] info[1497:1510] info[1551:1564]
+    info[1605:1618] info[1644] info[1646] info[1659:1672] info[1713:1727] info[1757] info[1761]
+    info[1764] info[1767:1780] info[1802] info[1821:1834] info[1875:1888] info[1925]
+    info[1929:1942] info[1965] info[1983:1996] info[2037:2050] info[2091:2104] info[2135]
+    info[2145:2158] info[2195] info[2199:2212] info[2235] info[2253:2266] info[2291]
+    info[2307:2320] info[2342] info[2344] info[2354] info[2361:2374] info[2398:2399] info[2412]
+    info[2415:2428] info[2469:2482] info[2523:2536] info[2560] info[2577:2590] info[2631:2644]
+    info[2685:2698] info[2724] info[2737] info[2739:2752] info[2793:2806] info[2847:2860]
+    info[2886] info[2901:2914] info[2955:2968] info[2996] info[3009:3022] info[3044]
+    info[3063:3076] info[3117:3131] info[3171:3184] info[3225:3238] info[3279:3292]
+    info[3333:3346] info[3387:3400] info[3441:3454] }
+  output 2080 { info[0:38] info[53:74] info[76:92] info[107:130] info[132:141] info[143:146]
+    info[161:181] info[184:185] info[187:200] info[215:254] info[269:289] info[291:308]
+    info[323:362] info[377:399] info[401:416] info[431:470] info[485:509] info[511:524]
+    info[539:578] info[593:632] info[647:667] info[669:671] info[673:686] info[701:740]
+    info[755:775] info[778:779] info[781:794] info[809:848] info[863:902] info[917:938]
+    info[940:956] info[971:991] info[995:1005] info[1007:1010] info[1025:1058] info[1060:1063]
+    info[1079:1100] info[1102] info[1104:1118] info[1133:1157] info[1159:1172] info[1187:1210]
+    info[1213:1226] info[1241:1261] info[1263:1280] info[1295:1334] info[1349:1370]
+    info[1374:1388] info[1403:1442] info[1457:1496] info[1511:1550] info[1565:1604]
+    info[1619:1643] info[1645] info[1647:1658] info[1673:1712] info[1728:1756] info[1758:1760]
+    info[1762:1763] info[1765:1766] info[1781:1801] info[1803:1820] info[1835:1874]
+    info[1889:1924] info[1926:1928] info[1943:1964] info[1966:1982] info[1997:2036]
+    info[2051:2090] info[2105:2134] info[2136:2144] info[2159:2194] info[2196:2198]
+    info[2213:2234] info[2236:2252] info[2267:2290] info[2292:2306] info[2321:2341] info[2343]
+    info[2345:2353] info[2355:2360] info[2375:2397] info[2400:2411] info[2413:2414]
+    info[2429:2468] info[2483:2522] info[2537:2559] info[2561:2576] info[2591:2630]
+    info[2645:2684] info[2699:2723] info[2725:2736] info[2738] info[2753:2792] info[2807:2846]
+    info[2861:2885] info[2887:2900] info[2915:2954] info[2969:2995] info[2997:3008]
+    info[3023:3043] info[3045:3062] info[3077:3116] info[3132:3170] info[3185:3224]
+    info[3239:3278] info[3293:3332] info[3347:3386] info[3401:3440] info[3455] }
 }

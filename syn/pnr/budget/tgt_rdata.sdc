@@ -4,59 +4,47 @@
 # of wp_node_hbm. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# Worst slack through a port of the unit in those netlists: 721.0 ps
+# wp_node_hbm: worst slack through a unit port 721.0 ps, arrivals scaled by 1.480
+# Worst slack through a port of this unit: 721.0 ps
 set unit_budgets {
-  input 190 { rd_flit[2] }
-  input 200 { rd_flit[0] }
-  input 360 { buf_release_index[0] buf_release_index[5] }
-  input 370 { buf_release_index[1] buf_release_index[6] }
-  input 440 { buf_release_index[4] buf_release_index[9] }
-  input 450 { rd_buf[0] rd_buf[5] }
-  input 470 { rd_buf[1] rd_buf[6] }
-  input 500 { buf_release_index[7] tile_live }
-  input 520 { buf_release_index[2] }
-  input 530 { buf_release_index[8] }
-  input 550 { rd_buf[4] rd_buf[9] }
-  input 570 { buf_release_index[3] }
-  input 650 { rd_buf[7] }
-  input 680 { rd_buf[2] rd_buf[8] }
-  input 750 { rd_buf[3] }
-  input 990 { rd_flit[1] }
-  input 1070 { rd_flit[3] }
-  input 1140 { buf_read_request[1] }
-  input 1180 { buf_read_request[0] }
-  input 1260 { tile_ni_r_valid }
-  input 1330 { buf_alloc_valid }
-  input 1780 { buf_release_valid[1] }
-  input 1790 { buf_release_valid[0] }
-  input 1890 { tile_ni_r[0:239] tile_ni_r[259] tile_ni_r[261:272] }
-  input 1900 { tile_ni_r[240:258] tile_ni_r[260] }
-  input 2000 { rsp_answered }
-  input 2110 { rsp_index[0:3] rsp_index[5] rsp_info[0:2] rsp_info[4:9] rsp_info[11]
-    rsp_info[13:16] rsp_info[20:24] }
-  input 2120 { rsp_hit rsp_index[4] rsp_info[3] rsp_info[10] rsp_info[17:19] }
-  output 290 { rd_codes[2:63] rd_codes[130:191] }
-  output 400 { rd_codes[0] rd_codes[128] }
-  output 450 { rd_codes[1] rd_codes[129] }
-  output 570 { buf_alloc_index[1] }
-  output 580 { buf_alloc_index[0] }
-  output 690 { rd_data[17:19] rd_data[36:58] }
-  output 710 { rd_data[0:16] rd_data[20:35] }
-  output 720 { rd_data[59:100] rd_data[248:255] }
-  output 730 { rd_data[101:247] }
-  output 800 { buf_alloc_index[3] }
-  output 810 { buf_alloc_index[4] }
-  output 840 { ni_tile_r_ready }
-  output 850 { buf_alloc_index[2] }
-  output 970 { buf_read_grant[0] }
-  output 980 { buf_read_grant[1] }
-  output 1320 { fill_done_valid }
-  output 1460 { buf_ready_bulk }
-  output 1630 { fill_done_index[4:5] }
-  output 1670 { buf_ready_lat }
-  output 1680 { fill_done_index[1:3] rsp_valid }
-  output 1690 { fill_done_index[0] }
-  output 1880 { rsp_last }
-  output 1930 { rsp_id[1:6] rsp_id[8:10] }
-  output 1940 { rsp_id[0] rsp_id[7] rsp_id[11:13] }
+  input 130 { rd_flit[0] rd_flit[2] }
+  input 160 { buf_release_index[0:1] buf_release_index[4:9] }
+  input 170 { buf_release_index[2:3] }
+  input 200 { rd_buf[0:1] rd_buf[5:8] }
+  input 210 { rd_buf[3:4] rd_buf[9] }
+  input 220 { rd_buf[2] }
+  input 270 { rd_flit[1] rd_flit[3] }
+  input 500 { tile_live }
+  input 540 { tile_ni_r_valid }
+  input 590 { tile_ni_r[0:272] }
+  input 1000 { buf_alloc_valid }
+  input 1050 { rsp_index[1] }
+  input 1070 { buf_read_request[0:1] }
+  input 1090 { rsp_index[3] }
+  input 1100 { rsp_index[2] rsp_index[4] }
+  input 1110 { rsp_answered rsp_info[0:2] rsp_info[5] rsp_info[8:9] rsp_info[13:14] rsp_info[16]
+    rsp_info[20:21] rsp_info[23] }
+  input 1120 { rsp_info[4] rsp_info[6:7] rsp_info[11] rsp_info[15] rsp_info[17] rsp_info[22]
+    rsp_info[24] }
+  input 1130 { rsp_index[5] rsp_info[3] rsp_info[10] rsp_info[18:19] }
+  input 1140 { rsp_hit }
+  input 1150 { rsp_index[0] }
+  input 1510 { buf_release_valid[1] }
+  input 1570 { buf_release_valid[0] }
+  output 1040 { buf_read_grant[0] }
+  output 1090 { buf_read_grant[1] }
+  output 1380 { buf_alloc_index[1] }
+  output 1410 { buf_alloc_index[0] }
+  output 1440 { rd_codes[0:63] rd_codes[128:191] }
+  output 1600 { ni_tile_r_ready }
+  output 1700 { buf_alloc_index[4] }
+  output 1710 { buf_alloc_index[3] }
+  output 1720 { buf_alloc_index[2] }
+  output 1740 { buf_ready_bulk buf_ready_lat }
+  output 1860 { rsp_valid }
+  output 1900 { rd_data[0:255] }
+  output 1930 { fill_done_valid }
+  output 2040 { rsp_id[0:13] }
+  output 2070 { fill_done_index[4:5] rsp_last }
+  output 2080 { fill_done_index[0:3] }
 }

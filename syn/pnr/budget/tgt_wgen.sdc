@@ -4,35 +4,23 @@
 # of wp_node_hbm. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# Worst slack through a port of the unit in those netlists: 721.0 ps
+# wp_node_hbm: worst slack through a unit port 721.0 ps, arrivals scaled by 1.480
+# Worst slack through a port of this unit: 721.0 ps
 set unit_budgets {
   input 500 { tile_live }
-  input 1310 { tile_ni_w_ready }
-  input 1390 { job_push }
-  input 1940 { wgen_strb[50] wgen_strb[59:61] }
-  input 1950 { wgen_strb[57:58] }
-  input 1970 { wgen_strb[2] wgen_strb[8] wgen_strb[10:13] wgen_strb[19] wgen_strb[22]
-    wgen_strb[30] wgen_strb[33] wgen_strb[37] wgen_strb[46:47] wgen_strb[49] wgen_strb[55] }
-  input 1980 { wgen_strb[18] wgen_strb[25:29] wgen_strb[35:36] wgen_strb[38] wgen_strb[41]
-    wgen_strb[48] wgen_strb[52:53] wgen_strb[56] }
-  input 1990 { wgen_strb[32] wgen_strb[39] wgen_strb[63] }
-  input 2000 { job[20] wgen_strb[14] wgen_strb[17] }
-  input 2010 { job[1:19] wgen_strb[1] wgen_strb[3:6] wgen_strb[9] wgen_strb[15:16]
-    wgen_strb[20:21] wgen_strb[23:24] wgen_strb[34] wgen_strb[40] wgen_strb[42:45] wgen_strb[51]
-    wgen_strb[54] wgen_strb[62] }
-  input 2020 { job[0] job[21] }
-  input 2030 { wgen_data[503:510] wgen_strb[0] wgen_strb[7] wgen_strb[31] }
-  input 2050 { wgen_data[256:502] wgen_data[511] }
-  input 2090 { wgen_data[0:255] }
-  output 370 { wgen_release_valid[0:1] }
-  output 710 { wgen_flit[1] }
-  output 920 { wgen_flit[0] }
-  output 940 { ni_tile_w[0] ni_tile_w[2] ni_tile_w[4:7] ni_tile_w[10] ni_tile_w[15:19]
-    ni_tile_w[21:22] ni_tile_w[24:25] ni_tile_w[28] ni_tile_w[30] ni_tile_w[33:288] }
-  output 950 { ni_tile_w[1] ni_tile_w[3] ni_tile_w[8:9] ni_tile_w[11:14] ni_tile_w[20]
-    ni_tile_w[23] ni_tile_w[26:27] ni_tile_w[29] ni_tile_w[31:32] }
-  output 1070 { ni_tile_w_valid }
-  output 1220 { wgen_slot }
-  output 1320 { wgen_release_index }
-  output 1740 { job_ready }
+  input 660 { tile_ni_w_ready }
+  input 990 { job_push }
+  input 1010 { job[20] }
+  input 1020 { job[21] }
+  input 1050 { job[0:19] }
+  input 1530 { wgen_data[247:254] wgen_data[503:510] }
+  input 1580 { wgen_data[0:246] wgen_data[255:502] wgen_data[511] wgen_strb[0:63] }
+  output 1100 { wgen_flit[1] }
+  output 1170 { wgen_flit[0] }
+  output 1330 { wgen_release_valid[0:1] }
+  output 1570 { ni_tile_w_valid }
+  output 1700 { wgen_slot }
+  output 1750 { wgen_release_index }
+  output 1870 { job_ready }
+  output 2070 { ni_tile_w[0:288] }
 }

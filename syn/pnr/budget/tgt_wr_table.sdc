@@ -4,162 +4,61 @@
 # of wp_node_hbm. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# Worst slack through a port of the unit in those netlists: 886.3 ps
+# wp_node_hbm: worst slack through a unit port 721.0 ps, arrivals scaled by 1.480
+# Worst slack through a port of this unit: 886.3 ps
 set unit_budgets {
-  input 260 { rsp_id[0] rsp_id[5] rsp_id[7] rsp_id[10] rsp_id[12] }
-  input 270 { rsp_id[3:4] rsp_id[6] rsp_id[8:9] rsp_id[11] rsp_id[13] }
-  input 280 { rsp_id[1:2] }
-  input 300 { release_index[0] rsp_valid }
-  input 310 { release_index[1] release_index[5:6] }
-  input 320 { release_index[2:3] }
-  input 340 { release_index[7:8] }
-  input 360 { release_index[4] release_index[9] }
-  input 830 { rsp_code[1] }
-  input 960 { rsp_code[0] }
-  input 1080 { alloc_bulk }
-  input 1160 { flush_all }
-  input 1180 { alloc_info[50] }
-  input 1200 { alloc_info[45] }
-  input 1220 { alloc_info[41:43] }
-  input 1230 { alloc_info[39:40] alloc_info[52] }
-  input 1240 { alloc_info[44] alloc_info[46:49] alloc_info[51] }
-  input 1450 { alloc_valid }
-  input 1820 { release_valid[1] }
-  input 1850 { release_valid[0] }
-  input 1910 { alloc_info[26:38] alloc_info[53] }
-  output 150 { alloc_index[0] }
-  output 170 { alloc_index[1] }
-  output 280 { alloc_index[2] }
-  output 300 { alloc_index[3:4] }
-  output 640 { rsp_hit }
-  output 700 { info[0:25] info[54:79] info[108:133] info[162:187] info[216:241] info[270:295]
-    info[324:349] info[378:403] info[432:457] info[486:511] info[540:565] info[594:619]
-    info[648:673] info[756:781] info[810:835] info[864:889] info[972:997] info[1134:1159]
-    info[1242:1267] info[1350:1375] info[1458:1483] info[1566:1591] }
-  output 810 { rsp_index[3] }
-  output 900 { info[726] info[919] info[922] info[930] info[936:943] info[1405] info[1408] }
-  output 910 { info[702:725] info[727] info[918] info[920:921] info[923:929] info[931:935]
-    info[1026:1051] info[1080:1105] info[1188:1213] info[1296:1321] info[1404] info[1406:1407]
-    info[1409:1429] info[1512:1537] info[1620:1645] info[1674:1699] }
-  output 990 { outstanding }
-  output 1080 { answered[0:1] answered[3] }
-  output 1100 { answered[17] }
-  output 1170 { answered[23] answered[27] }
-  output 1300 { alloc_ready_bulk }
-  output 1370 { code[10] code[42] }
-  output 1390 { code[22] code[44] code[60] }
-  output 1410 { code[19] code[29] }
-  output 1420 { code[63] }
-  output 1430 { code[4] code[17] code[47] code[51] code[53] }
-  output 1440 { code[0] code[7] code[25] code[36:37] code[41] }
-  output 1450 { code[9] }
-  output 1480 { code[6] code[14] code[18] code[30] code[58] info[80] info[407] info[516]
-    info[523] info[566] info[569] info[1437] info[1441] }
-  output 1490 { code[2] code[8] code[16] code[26] code[34] code[50] code[52] code[61] info[26]
-    info[134] info[139] info[143] info[195] info[197] info[215] info[243] info[247] info[302]
-    info[305:306] info[350] info[357] info[361:362] info[408] info[412:413] info[460] info[512]
-    info[519:521] info[574] info[676] info[739] info[896] info[950] info[1168] info[1214]
-    info[1222] info[1226] info[1273] info[1277] info[1295] info[1349] info[1381] info[1387:1388]
-    info[1431] info[1434:1435] info[1565] info[1649] info[1652:1653] info[1700] info[1727] }
-  output 1500 { code[57] info[82] info[85:86] info[91:92] info[138] info[193] info[254] info[359]
-    info[681] info[683] info[701] info[730] info[734] info[784:787] info[791:793] info[917]
-    info[945:946] info[948] info[954:955] info[1055] info[1060] info[1112:1113] info[1163]
-    info[1219:1220] info[1224] info[1268:1270] info[1275:1276] info[1278] info[1328] info[1378]
-    info[1382] info[1430] info[1488] info[1496] info[1543:1544] info[1592:1594] info[1596]
-    info[1599:1600] info[1604] info[1647] info[1650:1651] info[1654] info[1657:1658] }
-  output 1510 { alloc_ready_lat info[674] info[679] info[738] }
-  output 1520 { code[5] code[11] code[38] code[46] code[54] }
-  output 1530 { code[13] code[20:21] code[23] code[32] code[43] code[45] code[48:49] code[55]
-    code[59] code[62] }
-  output 1540 { code[1] code[3] code[12] code[15] code[24] code[27:28] code[31] code[33]
-    code[39:40] code[56] }
-  output 1550 { code[35] }
-  output 1570 { info[31] info[34] info[81] info[84] info[87] info[107] info[135:136] info[140]
-    info[189] info[191:192] info[194] info[251] info[269] info[299:300] info[303] info[307]
-    info[323] info[351] info[355] info[360] info[405] info[415:416] info[431] info[458] info[464]
-    info[466] info[468] info[513:514] info[518] info[522] info[783] info[788:789] info[836]
-    info[838] info[840] info[844:848] info[898:900] info[951] info[1052:1053] info[1058]
-    info[1110:1111] info[1115] info[1133] info[1161:1162] info[1165] info[1167] info[1170:1172]
-    info[1216:1217] info[1225] info[1271] info[1280] info[1322:1324] info[1326] info[1331:1334]
-    info[1376:1377] info[1379:1380] info[1383:1386] info[1436] info[1439] info[1442] info[1457]
-    info[1487] info[1539] info[1541:1542] info[1545] info[1549] info[1597] info[1603] info[1655]
-    info[1711] }
-  output 1580 { info[27:30] info[32:33] info[35:38] info[53] info[83] info[88:90] info[137]
-    info[141:142] info[144:146] info[161] info[188] info[190] info[196] info[198:200] info[242]
-    info[244:246] info[248:250] info[252:253] info[296:298] info[301] info[304] info[308]
-    info[352:354] info[356] info[358] info[377] info[404] info[406] info[409:411] info[414]
-    info[459] info[461:463] info[465] info[467] info[469:470] info[485] info[515] info[517]
-    info[524] info[539] info[567:568] info[570:573] info[575:578] info[593] info[620:632]
-    info[647] info[675] info[677:678] info[680] info[682] info[684:686] info[728:729]
-    info[731:733] info[735:737] info[740] info[755] info[782] info[790] info[794] info[809]
-    info[837] info[839] info[841:843] info[863] info[890:895] info[897] info[901:902] info[944]
-    info[947] info[949] info[952:953] info[956] info[971] info[998:1010] info[1025] info[1054]
-    info[1056:1057] info[1059] info[1061:1064] info[1079] info[1106:1109] info[1114]
-    info[1116:1118] info[1160] info[1164] info[1166] info[1169] info[1187] info[1215] info[1218]
-    info[1221] info[1223] info[1241] info[1272] info[1274] info[1279] info[1325] info[1327]
-    info[1329:1330] info[1403] info[1432:1433] info[1438] info[1440] info[1484:1486]
-    info[1489:1495] info[1511] info[1538] info[1540] info[1547:1548] info[1550] info[1595]
-    info[1598] info[1601:1602] info[1619] info[1646] info[1648] info[1656] info[1673]
-    info[1701:1710] info[1712] }
-  output 1590 { info[1546] }
-  output 1820 { info[905] info[907] info[913] info[960] info[1120:1121] info[1128] info[1175] }
-  output 1830 { info[202] info[311:312] info[316] info[365] info[962] info[966] info[1176]
-    info[1180] }
-  output 1840 { info[40:41] info[49] info[148] info[152] info[158] info[203] info[211]
-    info[256:257] info[264] info[367] info[373] info[473:474] info[483] info[903] info[908]
-    info[912] info[914] info[1119] info[1122:1123] info[1125:1126] info[1129:1130] info[1132]
-    info[1174] info[1390:1391] info[1398] info[1445:1446] info[1452] info[1499] info[1506]
-    info[1552:1553] info[1561] }
-  output 1850 { info[93] info[96] info[102] info[419:420] info[426] info[472] info[476] info[479]
-    info[482] info[581:582] info[588] info[904] info[906] info[910:911] info[957] info[963:964]
-    info[967] info[969] info[1173] info[1177] info[1179] info[1181:1184] info[1337:1338]
-    info[1344] info[1389] info[1394:1395] info[1397] info[1400] info[1443] info[1448] info[1500]
-    info[1608:1609] info[1615] info[1661:1662] info[1668] info[1715:1716] info[1722] }
-  output 1860 { info[39] info[147] info[150] info[156:157] info[201] info[206] info[210]
-    info[212:213] info[255] info[263] info[309:310] info[313] info[315] info[317:320] info[363]
-    info[366] info[471] info[475] info[478] info[480] info[690:691] info[696] info[798:799]
-    info[805] info[961] info[970] info[1014:1015] info[1020] info[1066:1067] info[1075]
-    info[1229:1230] info[1236] info[1282:1283] info[1291] info[1393] info[1396] info[1399]
-    info[1444] info[1447] info[1449] info[1451] info[1454] info[1456] info[1497:1498]
-    info[1502:1503] info[1505] info[1508:1510] info[1551] info[1554:1556] info[1558:1560]
-    info[1564] }
-  output 1870 { info[42:43] info[45] info[47:48] info[50] info[52] info[94] info[98]
-    info[100:101] info[103] info[106] info[151] info[155] info[159:160] info[207] info[214]
-    info[258:260] info[262] info[265:266] info[364] info[368] info[370:372] info[374] info[417]
-    info[527] info[529] info[535] info[579] info[583:585] info[590] info[592] info[635] info[637]
-    info[643] info[743] info[745] info[751] info[850:851] info[859] info[1011:1012]
-    info[1016:1017] info[1019] info[1021] info[1124] info[1127] info[1131] info[1227] info[1233]
-    info[1281] info[1284:1285] info[1288:1289] info[1294] info[1335] info[1341] info[1659]
-    info[1664:1665] info[1672] info[1713] info[1717] info[1719] pending[22] }
-  output 1880 { info[95] info[104] info[418] info[421:423] info[425] info[428] info[430]
-    info[481] info[525:526] info[528] info[530] info[533:534] info[536] info[580] info[587]
-    info[633] info[642] info[687] info[692:693] info[697] info[795] info[800] info[804] info[909]
-    info[915:916] info[958:959] info[965] info[968] info[1013] info[1022] info[1065]
-    info[1068:1070] info[1072:1074] info[1076] info[1178] info[1185:1186] info[1228]
-    info[1231:1232] info[1235] info[1238] info[1240] info[1286] info[1290] info[1336]
-    info[1339:1340] info[1343] info[1346] info[1348] info[1392] info[1401:1402] info[1450]
-    info[1453] info[1455] info[1504] info[1605:1606] info[1610:1614] info[1616] info[1660]
-    info[1663] info[1667] info[1670] info[1714] info[1718] info[1723:1724] info[1726] pending[16] }
-  output 1890 { info[153] info[204:205] info[208:209] info[267] info[314] info[321:322] info[369]
-    info[375:376] info[477] info[484] info[532] info[634] info[636] info[638] info[640:641]
-    info[644] info[688:689] info[695] info[698] info[741:742] info[744] info[746] info[748:750]
-    info[752] info[796] info[801:803] info[806] info[849] info[852:854] info[857:858] info[860]
-    info[862] info[1018] info[1023:1024] info[1071] info[1077:1078] info[1234] info[1237]
-    info[1239] info[1287] info[1292:1293] info[1501] info[1507] info[1557] info[1562:1563]
-    pending[9] pending[17] }
-  output 1900 { info[44] info[46] info[51] info[97] info[99] info[105] info[149] info[154]
-    info[261] info[268] info[429] info[531] info[537:538] info[586] info[589] info[591] info[639]
-    info[645:646] info[855:856] info[861] info[1342] info[1347] info[1666] info[1669] info[1671]
-    info[1720:1721] pending[4] pending[12] pending[20] pending[24] pending[31] }
-  output 1910 { info[424] info[427] info[694] info[699:700] info[747] info[753:754] info[797]
-    info[807:808] info[1345] info[1607] info[1617:1618] info[1725] pending[0] pending[2]
-    pending[5] pending[14] pending[18] pending[26] pending[28] pending[30] }
-  output 1920 { bulk[16:17] bulk[27] bulk[31] pending[1] pending[3] pending[6] pending[13]
-    pending[15] pending[21] pending[25] }
-  output 1930 { bulk[9] bulk[14] pending[8] pending[11] pending[19] pending[27] pending[29] }
-  output 1940 { bulk[3:4] bulk[15] bulk[19:22] bulk[24] pending[23] }
-  output 1950 { bulk[2] bulk[5:6] bulk[12:13] bulk[18] bulk[23] bulk[26] bulk[28] bulk[30]
-    pending[7] pending[10] }
-  output 1960 { bulk[0] bulk[7:8] bulk[11] bulk[25] }
-  output 1970 { bulk[1] bulk[10] bulk[29] }
+  input 150 { rsp_id[0:13] }
+  input 160 { rsp_code[0:1] rsp_valid }
+  input 210 { release_index[0:1] release_index[5:6] }
+  input 220 { release_index[2:3] }
+  input 230 { release_index[7:8] }
+  input 250 { release_index[4] release_index[9] }
+  input 570 { flush_all }
+  input 960 { alloc_bulk }
+  input 1040 { alloc_info[39:43] alloc_valid }
+  input 1050 { alloc_info[26:38] alloc_info[44:53] }
+  input 1500 { release_valid[1] }
+  input 1560 { release_valid[0] }
+  output 1150 { alloc_index[0] }
+  output 1270 { alloc_index[1] }
+  output 1360 { rsp_hit }
+  output 1480 { rsp_index[3] }
+  output 1520 { alloc_index[4] }
+  output 1530 { alloc_index[2] }
+  output 1540 { alloc_index[3] }
+  output 1610 { alloc_ready_lat }
+  output 1620 { alloc_ready_bulk }
+  output 1790 { outstanding }
+  output 2010 { pending[22] }
+  output 2020 { pending[30] }
+  output 2030 { answered[0:1] answered[3] answered[17] answered[23] answered[27] pending[0:1]
+    pending[4:5] pending[8:9] pending[12] pending[18] pending[26] }
+  output 2040 { bulk[27] pending[2] pending[6] pending[10:11] pending[13] pending[16:17]
+    pending[20] pending[24:25] pending[28:29] }
+  output 2050 { bulk[30] pending[3] pending[7] pending[14:15] pending[19] pending[21] pending[23]
+    pending[27] pending[31] }
+  output 2060 { bulk[0:26] bulk[28:29] bulk[31] code[2] code[6] code[8] code[10] code[14]
+    code[16] code[18] code[22] code[26] code[30] code[34] code[42] code[44] code[50] code[52]
+    code[58] code[60] }
+  output 2070 { code[17] code[19] code[47] code[49] code[57] code[59] code[61] code[63]
+    info[39:52] info[80] info[85:86] info[91] info[93:106] info[134] info[138:139] info[147:160]
+    info[195] info[197] info[201:214] info[243] info[247] info[255:268] info[302] info[305:306]
+    info[309:322] info[350] info[357] info[359] info[361:376] info[407:408] info[412:413]
+    info[416:430] info[471:484] info[512] info[516] info[525:538] info[569] info[574]
+    info[579:592] info[633:646] info[687:700] info[739] info[741:754] info[787] info[795:808]
+    info[849:862] info[903:916] info[957:970] info[1011:1024] info[1065:1078] info[1119:1132]
+    info[1173:1186] info[1227:1240] info[1281:1295] info[1335:1348] info[1389:1402]
+    info[1443:1456] info[1497:1510] info[1551:1564] info[1605:1618] info[1659:1672]
+    info[1713:1727] }
+  output 2080 { code[0:1] code[3:5] code[7] code[9] code[11:13] code[15] code[20:21] code[23:25]
+    code[27:29] code[31:33] code[35:41] code[43] code[45:46] code[48] code[51] code[53:56]
+    code[62] info[0:38] info[53:79] info[81:84] info[87:90] info[92] info[107:133] info[135:137]
+    info[140:146] info[161:194] info[196] info[198:200] info[215:242] info[244:246] info[248:254]
+    info[269:301] info[303:304] info[307:308] info[323:349] info[351:356] info[358] info[360]
+    info[377:406] info[409:411] info[414:415] info[431:470] info[485:511] info[513:515]
+    info[517:524] info[539:568] info[570:573] info[575:578] info[593:632] info[647:686]
+    info[701:738] info[740] info[755:786] info[788:794] info[809:848] info[863:902] info[917:956]
+    info[971:1010] info[1025:1064] info[1079:1118] info[1133:1172] info[1187:1226]
+    info[1241:1280] info[1296:1334] info[1349:1388] info[1403:1442] info[1457:1496]
+    info[1511:1550] info[1565:1604] info[1619:1658] info[1673:1712] }
 }
