@@ -285,6 +285,27 @@ proc write_fragments {} {
     if {[dict exists $sources $block]} {
       set designs [lsort [dict keys [dict get $sources $block]]]
     }
+    # Count the ports whose merged delay leaves a unit less than its delay in some netlist
+    set short 0
+    set shortest 0.0
+    foreach path $::env(BUDGET_TABLES) {
+      set input [open $path r]
+      while {[gets $input line] >= 0} {
+        lassign $line row_block port direction arrival slack
+        if {$row_block ne $block} {
+          continue
+        }
+        lassign [dict get $budgets [list $block $direction $port]] budget
+        set margin [expr {$direction eq "input" ? $arrival + $slack - $budget : \
+          $budget - $arrival}]
+        if {$margin < 0} {
+          incr short
+          set shortest [expr {min($shortest, $margin)}]
+        }
+      }
+      close $input
+    }
+
     set path [file join $::env(BUDGET_DIR) $block.sdc]
     set output [open $path w]
     puts $output "# Measured port budgets of $block"
@@ -300,6 +321,10 @@ proc write_fragments {} {
     }
     if {$worst ne ""} {
       puts $output [format "# Worst slack through a port of this unit: %.1f ps" $worst]
+    }
+    if {$short > 0} {
+      puts $output [format "# Ports whose delay leaves less than the netlist took: %d, worst %.1f ps" \
+        $short $shortest]
     }
     if {[dict exists $feedthroughs $block]} {
       puts $output "# Outputs driven from outside the unit: [lsort [dict keys \
@@ -320,7 +345,8 @@ proc write_fragments {} {
     }
     puts $output "\}"
     close $output
-    puts "budget: $block [dict size $groups] groups written to $path"
+    puts [format "budget: %s %d groups written to %s, %d ports short of their netlist delay\
+      (worst %.1f ps)" $block [dict size $groups] $path $short $shortest]
     if {$designs eq ""} {
       puts "budget: error no netlist has an instance of $block"
       set missing 1

@@ -8,6 +8,7 @@
 # wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # Worst slack through a port of this unit: 344.9 ps
+# Ports whose delay leaves less than the netlist took: 2, worst -13.1 ps
 set unit_budgets {
   input 110 { reg_urgency[0:1] }
   input 130 { err_ready rd_fw_logged[1] }

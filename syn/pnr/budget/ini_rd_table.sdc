@@ -8,6 +8,7 @@
 # wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # Worst slack through a port of this unit: 408.4 ps
+# Ports whose delay leaves less than the netlist took: 1, worst -26.4 ps
 set unit_budgets {
   input 110 { err_ready }
   input 120 { finish_entry[0:1] finish_entry[3:5] }

@@ -8,6 +8,7 @@
 # wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # Worst slack through a port of this unit: 378.8 ps
+# Ports whose delay leaves less than the netlist took: 21, worst -98.2 ps
 set unit_budgets {
   input 320 { req[8:10] req[12:19] req[23] req[31:32] }
   input 330 { req[20:21] req[24:27] req[29] }

@@ -6,6 +6,7 @@
 # (name[first:last] for a range).
 # wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.810
 # Worst slack through a port of this unit: -338.5 ps
+# Ports whose delay leaves less than the netlist took: 292, worst -350.7 ps
 set unit_budgets {
   input 110 { alloc_bypass_straight_q[7] alloc_bypass_straight_q[11:12] }
   input 120 { alloc_bypass_straight_q[0:2] alloc_bypass_straight_q[4:6]

@@ -6,6 +6,7 @@
 # (name[first:last] for a range).
 # wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.810
 # Worst slack through a port of this unit: -519.7 ps
+# Ports whose delay leaves less than the netlist took: 2926, worst -486.1 ps
 set unit_budgets {
   input 90 { alloc_input_grant_q[0] alloc_input_grant_q[2] bypass_input_head_q
     bypass_input_plan_q[0:15] bypass_input_tail_q }

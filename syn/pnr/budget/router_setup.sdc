@@ -6,6 +6,7 @@
 # (name[first:last] for a range).
 # wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.810
 # Worst slack through a port of this unit: -477.9 ps
+# Ports whose delay leaves less than the netlist took: 468, worst -413.6 ps
 set unit_budgets {
   input 80 { alloc_setup_cand[0:8] alloc_setup_cand[16] alloc_setup_cand[19]
     alloc_setup_cand[29:37] alloc_setup_cand[45] alloc_setup_cand[47] alloc_setup_cand[58:66]
