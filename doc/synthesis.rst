@@ -847,6 +847,16 @@ and ``rob_ram`` at 25). Pins are placed one track apart, twice as dense as the
 flow default. The first layout of ``router_setup`` at 30 percent stopped in pin
 placement with 2,046 pins for 1,660 positions (``PPL-0024``).
 
+Two settings differ by block. The link drivers of ``router_xbar``
+(``u_link_driver`` in ``wp_link_buf``) are marked dont-touch before the
+floorplan (``syn/pnr/dont_touch.tcl``), because the floorplan and placement
+steps remove buffers and the resizer would size the drivers for the pins of the
+block instead of the link wire. ``ini_rd_chunk`` repairs hold to a margin of
+20 ps (``HOLD_SLACK_MARGIN``) after clock tree synthesis and global route. The
+write address and data of its register file macros come straight from the
+block inputs, and a repair to zero on the estimated wires of global route left
+one address pin at -7.3 ps at the BC corner once it was detail-routed.
+
 Blocks
 ~~~~~~
 
@@ -998,6 +1008,13 @@ not parse, or a figure misses:
 * a macro that is not placed or has no timing,
 * more than 40,000 synthesized cells, or a step above 18 GB.
 
+The ports between units take the budgets of ``syn/pnr/budget/<block>.sdc``
+(Budgets of the unit ports below). ``make pnr-budgets`` measures them again
+from the hierarchical netlists of ``make synth-router`` and
+``make synth-node_<kind>`` in ``build/syn`` and rewrites the fragments. Run it
+after a change to the RTL of a router or node unit and commit the fragments
+with the change.
+
 ``make gate`` runs the routed netlist of ``router_credit`` in Icarus with the
 ASAP7 cell models. The flops start unknown, the inputs are held idle, and the
 reset is asserted for five cycles. The check fails if any output is unknown in
@@ -1014,10 +1031,8 @@ boundary of the mesh keep the budgets of the block constraints above, except
 the link ports of the router units, which still take the earlier fractions
 (flits by 35 percent, credits and tokens by 15 and setup requests by 45, with
 no distance and no link load) and the earlier feedthrough budget of 10
-percent. A port
-between two units gets half the cycle on each side, and a flop output of the
-neighbouring unit (a name ending in ``_q``) arrives by 5 percent of the cycle.
-Every minimum delay is 20 ps.
+percent. A port between two units takes the measured budget of its block
+(below). Every minimum delay is 20 ps.
 
 The delays of every port are taken against the clock pin of one register of
 the block. After clock tree synthesis the unit on the other side of a port is
@@ -1031,14 +1046,113 @@ false paths. Every other block takes its reset from a synchronizer flop on the
 network clock (20 percent of the cycle) and times it as recovery and removal.
 The flit feedthrough of the router keeps its ``set_max_delay`` budget.
 
+Budgets of the unit ports
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A port between two units gets an input delay at the unit that receives it and
+an output delay at the unit that drives it, and the two add up to the cycle.
+Each side gets time in proportion to the delay it has in the synthesized
+block. The budgets are measured by OpenSTA on the hierarchical netlists of
+``make synth``, in which every unit is a module instance, and each block has
+its own fragment ``syn/pnr/budget/<block>.sdc``, which
+``syn/pnr/constraint.sdc`` reads.
+
+``syn/pnr/budget.tcl`` loads each netlist (the router and the compute, host,
+peripheral and HBM nodes) with the slow corner libraries and the block SDC of
+``make synth``. For every pin of an instance of a layout unit it finds the cell
+that drives the net on the pin. It takes the latest arrival *A* at that cell
+and the worst slack of the paths through it, over both transitions and every
+load of the net. With *S* the worst such slack of any unit port in the netlist
+and *T* the period of 2,222 ps, the budget of the port is
+
+.. math::
+
+   B = A \cdot \frac{T}{T - S}
+
+*B* is the input delay of the receiving unit, and *T - B* the output delay of
+the driving unit. Every arrival of one netlist is scaled by the same factor, so
+on every path each unit gets its own delay times that factor, and while *S* is
+positive no unit gets less than it takes in the netlist. A factor per net would
+not do this. An input and an output of one unit can lie on paths of different
+slack, and their budgets would then leave the path between them less than its
+delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Worst slack of the block
+     - Worst slack through a unit port (*S*)
+     - Factor
+   * - ``wp_router``
+     - 102,735
+     - -519.7
+     - -519.7
+     - 0.810
+   * - ``wp_node_compute``, ``wp_node_host``
+     - 289,414
+     - +133.1
+     - +316.8
+     - 1.166
+   * - ``wp_node_periph``
+     - 262,994
+     - +133.1
+     - +316.8
+     - 1.166
+   * - ``wp_node_hbm``
+     - 156,284
+     - +133.1
+     - +721.0
+     - 1.480
+
+A few rules complete the budgets:
+
+* A pin whose net reaches a port of the router or node is on the block
+  boundary and keeps the budgets of the block constraints. Clocks and resets
+  keep their own rules.
+* Where a unit has several instances or appears in several node kinds, an
+  input takes the latest budget and an output the earliest. The target
+  interface units take only the HBM node, whose parameters they are laid out
+  with, and ``cdc`` only the wide initiator crossing.
+* Delays are rounded up to 10 ps, which costs a path between two units at most
+  20 ps.
+* A unit port with no timed path in any netlist, such as an output that the
+  node leaves open (``rsp_answered`` of the write table), keeps half the cycle,
+  and a flop output of the neighbouring unit (a name ending in ``_q``) 5
+  percent. The synthesis log of a layout (``1_synth.log``) counts the measured
+  ports and names the buses that fell back to these defaults.
+
+The script checks itself against the path search of OpenSTA. For the worst
+port of each unit it reports the worst path through the driving cell with
+``find_timing_paths`` and fails if the two slacks differ by more than 1 ps.
+Every unit passed this check on all five netlists. It also counts the ports
+whose merged budget leaves a unit less time than it took in one of the
+netlists, and the fragment states that count. Within one netlist this cannot
+happen while *S* is positive, so it comes only from node kinds that disagree:
+``ini_wbuf`` has 21 such ports (worst -98.2 ps), ``ini_inject`` 2 (-13.1 ps)
+and ``ini_rd_table`` 1 (-26.4 ps), all from the peripheral node. The router
+misses timing as synthesized, so its factor is below one and every router unit
+except the crossbar is short by up to 486 ps. Its budgets cannot be met until
+the router meets timing.
+
+The budgets come from netlists without placement, so they leave each unit the
+margin of its factor (17 percent in the initiator units, 48 percent in the
+target units) for the wires and buffers of the layout. The committed fragments
+were measured on netlists of the RTL as it stands. The node RTL changed after
+the compute, host and peripheral netlists were written only in the slot count
+parameter of ``wp_ni_rob_slots``, whose default is unchanged.
+
 Results
 ~~~~~~~
 
 The figures are from the routed database with extracted parasitics and
 propagated clocks. Slack is given in ps as the worst setup and hold slack of
 ``clk_noc`` at the WC and BC corners. Run time is the sum of the flow steps on
-3 cores of a machine shared with other jobs (load average 30 to 60 on 8
-cores), so it is longer than on an idle machine.
+2 cores (``PNR_CORES=2``) of a machine shared with other jobs, 3 cores for
+``router_credit``, so it is longer than on an idle machine. The last column
+gives the WC setup slack of the same block when every port between units took
+half the cycle on each side.
 
 .. list-table::
    :header-rows: 1
@@ -1051,6 +1165,7 @@ cores), so it is longer than on an idle machine.
      - DRC, unrouted nets
      - Run time, peak memory
      - Measured by
+     - Setup WC with half-cycle budgets
    * - ``router_credit``
      - 882, 1,409
      - 165.1, 26.5%
@@ -1059,66 +1174,58 @@ cores), so it is longer than on an idle machine.
      - 0, 0
      - 5.2 min, 1.5 GB
      - ``pnr-router_credit``
+     - (this row)
    * - ``node_inject``
-     - 1,935, 3,081
-     - 361.6, 66.3%
-     - -238.5, -113.6
-     - +22.7, +18.9
+     - 1,935, 3,065
+     - 359.6, 65.9%
+     - +76.1, +250.3
+     - +24.7, +20.4
      - 0, 0
-     - 13.0 min, 1.9 GB
+     - 13.3 min, 1.5 GB
      - ``pnr-node_inject``
+     - -238.5
    * - ``tgt_issue``
-     - 1,097, 1,881
-     - 230.4, 78.9%
-     - -276.5, -134.0
+     - 1,097, 1,724
+     - 210.8, 72.2%
+     - -32.7, +18.6
      - 0.0, 0.0
      - 0, 0
-     - 8.7 min, 1.6 GB
-     - ``pnr-tgt_issue``
-   * - ``tgt_wgen``
-     - 2,515, 3,321
-     - 405.5, 60.1%
-     - -115.9, -56.6
-     - +23.5, +20.5
-     - 0, 0
      - 9.1 min, 2.8 GB
+     - ``pnr-tgt_issue``
+     - -276.5
+   * - ``tgt_wgen``
+     - 2,515, 3,318
+     - 404.1, 59.9%
+     - +7.7, +85.4
+     - +9.7, +13.1
+     - 0, 0
+     - 10.1 min, 1.7 GB
      - ``pnr-tgt_wgen``
-   * - ``ini_rd_chunk``
-     - 11,659, 12,444 (4 macros)
-     - 2,081.4, 53.0%
-     - -278.0, -134.4
-     - +21.1, -7.3
-     - 0, 0
-     - 27.5 min, 4.2 GB
-     - ``pnr-ini_rd_chunk``
-   * - ``tgt_wr_table``
-     - 11,248, 13,769
-     - 1,973.9, 58.3%
-     - -600.4, -304.1
-     - +12.5, +15.8
-     - 0, 0
-     - 36.1 min, 4.8 GB
-     - ``pnr-tgt_wr_table``
+     - -115.9
+RESULTS_MORE
 
-The hold slack of zero in ``router_credit`` is the path from
-``alloc_input_grant_q`` to ``rtr_link_credit``, a wire through the unit whose
-minimum input and output delays cancel. ``make gate`` passes on the routed
-credit unit. Every output is unknown before the reset and known in the last
-reset cycle and in the ten cycles after it.
+``router_credit`` was laid out with the half-cycle budgets and has not been
+laid out again with its measured budgets. Its fragment gives 152 of its ports
+less than their delay in the router netlist (up to 454 ps), because the router
+misses timing as synthesized, so it is expected to miss once it is run again.
+The hold slack of zero in ``router_credit`` and ``tgt_issue`` is a wire
+through the unit (``alloc_input_grant_q`` to ``rtr_link_credit``,
+``buf_alloc_index`` to ``rd_alloc_info``) whose minimum input and output delays
+cancel. ``make gate`` passes on the routed credit unit. Every output is unknown
+before the reset and known in the last reset cycle and in the ten cycles after
+it.
 
-The five node units after ``router_credit`` route completely and without DRC
-violations, but each misses setup on a path from an input port to an output
-port: ``init_node_req_valid`` to ``node_targ_rsp_ready`` in ``node_inject``,
-``slot_valid`` to ``wr_alloc_info`` in ``tgt_issue``, ``tile_ni_w_ready`` to
-``wgen_release_valid`` in ``tgt_wgen``, ``halt`` to ``link_valid`` in
-``ini_rd_chunk`` and ``rsp_id`` to ``rsp_answered`` in ``tgt_wr_table``. Each of these ports takes half the cycle on either side of
-the unit boundary, so a path that runs through the unit from one port to
-another has no time for its own logic. The same paths meet timing in the
-synthesis of the whole node (``make synth-node_hbm``, +133 ps), so the budgets
-of the ports between units, not the RTL, are at fault. They need a split of
-the cycle per port that follows where each path spends its time in the node,
-measured on the node netlist. In ``ini_rd_chunk`` the write address of one
-register file macro also misses hold by 7.3 ps at the BC corner.
+With half the cycle on each side, every node unit missed setup on a path from
+an input port to an output port, because such a path had no time for its own
+logic. The measured budgets give these paths their delay in the node netlist
+times the factor of the netlist. ``node_inject`` and ``tgt_wgen`` now meet
+timing. ``tgt_issue`` still misses by 32.7 ps on ``cmd_req`` to ``ans_info``,
+a path of 65 ps in the HBM node, which the factor of 1.48 and the rounding
+give 82 ps. In the layout the path takes 115 ps, 49 ps of it in the input and
+output buffers that the flow puts on every port of a block and that the node
+netlist does not have. The proportional split gives every unit port no fixed
+allowance for these buffers, so short paths through a unit are the ones left
+short.
 
 Three more blocks of the same run have no result. The detailed route of
 ``tgt_rdata`` at its full size (four ``fakeregfile_128x64`` macros) was stopped
@@ -1159,11 +1266,12 @@ What was not run
 * The gate-level check on any block other than ``router_credit``.
 * A top-level test on the netlist of the whole top. ``make gate-top`` puts
   only the routers at gate level (Top-level test on a netlist below).
-* Timing between blocks. Each block meets its own budgets, and the budgets of
-  the ports between units are not checked against each other.
-* A layout of ``router_xbar`` with the link drivers. The layout configuration
-  does not mark them dont-touch, and the floorplan step of the flow removes
-  buffers that are not.
+* Timing between blocks. The budgets of the ports between units add up to the
+  cycle by construction, but no run times two laid-out units together.
+* A layout of ``router_xbar`` with the link drivers. They are now marked
+  dont-touch, and the block has not been laid out since.
+* A layout of any router unit with its measured budgets. The router misses
+  timing as synthesized, so those budgets are short of the delay of its units.
 
 
 Top-level test on a netlist

@@ -44,6 +44,7 @@ block holds the firewall, the per-node settings, error logs and counters.
 | `make synth-router` | router block synthesis and timing on ASAP7 (outside CI) |
 | `make pnr` | layout of every unit of the 3x3 mesh through the OpenROAD flow on ASAP7, one block at a time, with a report per block (outside CI) |
 | `make pnr-router_credit` | layout of one block and its report (outside CI) |
+| `make pnr-budgets` | the budgets of the ports between layout units, measured with OpenSTA on the netlists of `make synth-router` and `make synth-node_<kind>` and written to `syn/pnr/budget` (outside CI) |
 | `make gate` | the routed netlist of a block in Icarus from unknown values, checking that its outputs are known after reset (outside CI) |
 | `make gate-cells` | the Verilator models of the netlist's flops and clock gate, in flop chains and against the PDK cells in Icarus (outside CI) |
 | `make gate-top` | `random_traffic` on the 2x2 minimum build with its four routers replaced by their synthesized ASAP7 netlist, over the PDK combinational cells and those models (outside CI) |
