@@ -103,8 +103,8 @@ proc measure {} {
   set units {}
   foreach cell [get_cells -hierarchical -filter "is_hierarchical == 1" *] {
     set module [string map {\\ {}} [get_property $cell ref_name]]
-    foreach {block designs pattern} $block_instances {
-      if {[string match $designs $design] && [string match $pattern $module]} {
+    foreach {block netlists pattern} $block_instances {
+      if {[string match $netlists $design] && [string match $pattern $module]} {
         lappend units $block $cell
         break
       }
@@ -263,7 +263,7 @@ proc write_fragments {} {
 
   # Round input and output delays up to the grid, and group ports of equal delay
   file mkdir $::env(BUDGET_DIR)
-  foreach {block designs pattern} $block_instances {
+  foreach {block netlists pattern} $block_instances {
     set groups [dict create]
     set worst {}
     dict for {key entry} $budgets {
@@ -285,6 +285,7 @@ proc write_fragments {} {
     if {[dict exists $sources $block]} {
       set designs [lsort [dict keys [dict get $sources $block]]]
     }
+
     # Count the ports whose merged delay leaves a unit less than its delay in some netlist
     set short 0
     set shortest 0.0
