@@ -1202,7 +1202,6 @@ half the cycle on each side.
      - 10.1 min, 1.7 GB
      - ``pnr-tgt_wgen``
      - -115.9
-RESULTS_MORE
 
 ``router_credit`` was laid out with the half-cycle budgets and has not been
 laid out again with its measured budgets. Its fragment gives 152 of its ports
@@ -1227,10 +1226,21 @@ netlist does not have. The proportional split gives every unit port no fixed
 allowance for these buffers, so short paths through a unit are the ones left
 short.
 
-Three more blocks of the same run have no result. The detailed route of
-``tgt_rdata`` at its full size (four ``fakeregfile_128x64`` macros) was stopped
-by the kernel when the shared machine ran out of memory, after global route
-had left it at -487 ps on the same kind of path (``rd_buf`` to ``rd_codes``).
+``ini_rd_chunk`` has no final figures with the measured budgets. After global
+route it stood at -183 ps on ``req_ready`` with 183 failing endpoints, and hold
+had been repaired with the 20 ps margin (no hold violation after global
+route). Its detailed route was then stopped by the kernel when the shared
+machine ran out of memory (26.5 min into the run, at 4.1 GB), and it has not
+been run again. An earlier layout with a budget factor per net, the rule
+replaced above, stood at -107 ps on the same output after global route and
+was stopped in detailed route. ``tgt_wr_table`` has not been laid out with the
+measured budgets.
+
+Three blocks of the earlier run with half-cycle budgets have no result. The
+detailed route of ``tgt_rdata`` at its full size (four ``fakeregfile_128x64``
+macros) was stopped by the kernel when the shared machine ran out of memory,
+after global route had left it at -487 ps on the same kind of path
+(``rd_buf`` to ``rd_codes``).
 The pin placement of ``tgt_inject`` failed at 50 percent utilization because
 its 6,136 pins need a die perimeter of 295 um (``PPL-0024``), and the block now
 starts at 20 percent, which has not been run.
@@ -1256,9 +1266,11 @@ What was not run
 ~~~~~~~~~~~~~~~~
 
 * Every block missing from the results table. ``make pnr`` has not been run
-  over the whole list, so the mesh has no layout figures yet. The last run
-  took 8 of the 29 blocks in turn on a machine shared with other jobs, and it
-  was stopped in the layout of ``rob_ram``.
+  over the whole list, so the mesh has no layout figures yet. With the
+  measured budgets, ``node_inject``, ``tgt_issue``, ``tgt_wgen`` and
+  ``ini_rd_chunk`` were laid out one at a time with ``make pnr-<block>`` on 2
+  cores, and ``ini_rd_chunk`` was stopped for memory. ``tgt_wr_table``,
+  ``tgt_inject`` and ``rob_ram`` were not run again.
 * A layout at the 40,000-cell size. No run has shown the memory and run time
   of the largest blocks.
 * KLayout DRC and LVS of the final GDS. The DRC count is that of the
