@@ -1174,7 +1174,7 @@ half the cycle on each side.
      - 0, 0
      - 5.2 min, 1.5 GB
      - ``pnr-router_credit``
-     - (this row)
+     - +92.8
    * - ``node_inject``
      - 1,935, 3,065
      - 359.6, 65.9%
