@@ -113,6 +113,8 @@ define formal_run_tasks
 	  status=$(FORMAL_BUILD)/proof_$$task/status; \
 	  grep -E 'summary: (engine|Elapsed clock|successful)' $(FORMAL_BUILD)/$$task.log | sed 's/^.*summary: /    /'; \
 	  grep -E 'Checking assertions in step' $(FORMAL_BUILD)/$$task.log | tail -n 1 | sed 's/^.*Checking/    last step started: checking/'; \
+	  grep -E 'engine_[0-9]+: [0-9]+ \+ :' $(FORMAL_BUILD)/$$task.log | tail -n 1 | \
+	    sed 's/^.*engine_[0-9]*: \([0-9]*\) + :.*/    last bmc3 frame passed: \1/'; \
 	  if [ -f $$status ] && grep -q '^PASS' $$status; then \
 	    echo "PASS formal_$$task"; \
 	  else \

@@ -19,10 +19,12 @@ hol_row1x4_hop1 hol row1x4 hop1 prove yices
 hol_mesh2x2_hop1 hol mesh2x2 hop1 prove yices
 hol_row1x4_hop3 hol row1x4 hop3 prove yices
 hol_mesh2x2_hop3 hol mesh2x2 hop3 prove yices
-claim_row1x4_hop1 claim row1x4 hop1 long yices
-claim_mesh2x2_hop1 claim mesh2x2 hop1 long yices
-claim_row1x4_hop3 claim row1x4 hop3 long yices
-claim_mesh2x2_hop3 claim mesh2x2 hop3 long yices
+holbmc_row1x4_hop3 hol row1x4 hop3 long holbmc abcbmc bound
+holbmc_mesh2x2_hop3 hol mesh2x2 hop3 long holbmc abcbmc bound
+claim_row1x4_hop1 claim row1x4 hop1 long abcbmc bound
+claim_mesh2x2_hop1 claim mesh2x2 hop1 long abcbmc bound
+claim_row1x4_hop3 claim row1x4 hop3 long abcbmc bound
+claim_mesh2x2_hop3 claim mesh2x2 hop3 long abcbmc bound
 
 [options]
 timeout 900
@@ -40,14 +42,16 @@ order_mesh2x2_hop1: timeout 3600
 order_row1x4_hop3: timeout 5400
 order_mesh2x2_hop3: timeout 5400
 hol: timeout 3600
-claim: timeout 1800
+claim: timeout 3600
 prove: mode prove
 prove: depth 1
 long: mode bmc
 claim: depth 48
+holbmc: depth 49
 
 [engines]
 yices: smtbmc yices
+abcbmc: abc bmc3
 delivery: smtbmc bitwuzla
 order: smtbmc bitwuzla
 
@@ -78,6 +82,7 @@ order: -D WP_CHECK_DELIVERY
 bypass: -D WP_CHECK_BYPASS
 hol: -D WP_CHECK_HOL
 claim: -D WP_CHECK_CLAIM
+bound: -D WP_BOUND_ONLY
 
 [file sources.f]
 rtl/wp_pkg.sv

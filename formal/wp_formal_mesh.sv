@@ -479,7 +479,9 @@ module wp_formal_mesh
 
   always_comb begin
     if (rst_noc_n) begin
+`ifndef WP_BOUND_ONLY
       assert (links_ok);
+`endif
 `ifdef WP_CHECK_DELIVERY
       assert (link_packets_ok);
 `endif

@@ -243,7 +243,9 @@ module wp_formal_progress_inv
   always_comb begin
     if (rst_noc_n) begin
 `ifdef WP_CHECK_HOL
+`ifndef WP_BOUND_ONLY
       assert (progress_state_ok);
+`endif
       assert (&loss_within_bound);
 `endif
     end

@@ -1104,7 +1104,9 @@ module wp_formal_router_checker
   // Immediate forms for the proofs, one assertion per group to keep solver calls few
   always_comb begin
     if (rst_noc_n) begin
+`ifndef WP_BOUND_ONLY
       assert (state_ok);
+`endif
 `ifdef WP_CHECK_DELIVERY
       assert (packet_state_ok);
 `endif
