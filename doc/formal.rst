@@ -22,15 +22,15 @@ folder you name in ``FORMAL_BUILD``, with one work folder per task
 ``make formal-ci`` is the per-landing subset. It runs the four simulations and
 the proof tasks listed in ``FORMAL_CI_TASKS``, two at a time
 (``FORMAL_CI_JOBS``), and prints the same lines. A listed task that has no
-verdict after 2,400 s (``FORMAL_CI_TIMEOUT``) is killed and fails, and each task
-also stops at its own limit in the SymbiYosys file (3,600 s for the hol tasks,
-1,800 s for ``buffer_mesh2x2_hop1``). The list holds ``hol_row1x4_hop1``, the
-head-of-line bound on the 1x4 row, and ``buffer_mesh2x2_hop1``, no flit at a
-full buffer on the 2x2 mesh, both at a hop limit of 1 and both proved on the
-router as it stands. The head-of-line proof on the 2x2 mesh
-(``hol_mesh2x2_hop1``) runs in ``make formal`` only, because its last run
-stopped at 1,500 s without a verdict. Every task other than the two listed runs
-only in ``make formal``.
+verdict after 2,400 s (``FORMAL_CI_TIMEOUT``) is killed and fails, and each
+task also stops at its own limit in the SymbiYosys file (3,600 s for the hol
+tasks, 1,800 s for ``buffer_mesh2x2_hop1``). The list holds
+``hol_row1x4_hop1``, the head-of-line bound on the 1x4 row, and
+``buffer_mesh2x2_hop1``, no flit at a full buffer on the 2x2 mesh, both at a
+hop limit of 1 and both proved on the router before the link drivers (Results).
+The head-of-line proof on the 2x2 mesh (``hol_mesh2x2_hop1``) runs in
+``make formal`` only, because its last run stopped at 1,500 s without a
+verdict. Every task other than the two listed runs only in ``make formal``.
 
 Proof environment
 -----------------
@@ -182,29 +182,29 @@ watched head is not eligible in that cycle.
 Induction invariants
 --------------------
 
-Every task also asserts the invariants of its group below. They hold in every
-reachable state and make the buffer, bypass, delivery and order groups and, with
-a hop limit of 1, the hol group inductive. The order tasks assert the delivery
-group as well, properties and invariants, because the watched packet can only be
-followed through buffers whose chains are known to be well formed. The
-invariants compare the port view of the checker with the state of
+Every induction task also asserts the invariants of its group below. They hold
+in every reachable state and make the buffer, bypass, delivery and order groups
+and, with a hop limit of 1, the hol group inductive. The order tasks assert the
+delivery group as well, properties and invariants, because the watched packet
+can only be followed through buffers whose chains are known to be well formed.
+The invariants compare the port view of the checker with the state of
 ``wp_router_input``, ``wp_router_setup``, ``wp_router_credit`` and
 ``wp_router_bypass``. The checker reads that state only through the ``tap_``
 signals at the head of its invariant section and the per-VC buffer taps below
 them, so a renamed or retimed register needs a change there and nowhere else.
 The progress invariants are kept in ``wp_formal_progress_inv``, which is bound
 into every ``wp_router`` beside the checker and reads the aging, rotation and
-buffer state through its own ``tap_`` signals. The watched-packet invariants and
-``order_route_state`` are kept in ``wp_formal_order_inv``, bound the same way.
-It reads the tracker of the checker and the buffers through its own ``tap_``
-signals and exports the tail bit, head destination and occupancy that the
-wrapper needs for its path invariant.
+buffer state through its own ``tap_`` signals. The watched-packet invariants
+and ``order_route_state`` are kept in ``wp_formal_order_inv``, bound the same
+way. It reads the tracker of the checker and the buffers through its own
+``tap_`` signals and exports the tail bit, head destination and occupancy that
+the wrapper needs for its path invariant.
 
 The invariants of a link tie its two ends together. With a hop limit of 3 a
-mesh input VC holds three credit slots and one landing slot. Its landing slot is
-in use while ``reserve_used_q`` is set or while a refilling token is on its way
-back, and every flit it holds outside that slot is a credit that the sender has
-lent.
+mesh input VC holds three credit slots and one landing slot. Its landing slot
+is in use while ``reserve_used_q`` is set or while a refilling token is on its
+way back, and every flit it holds outside that slot is a credit that the sender
+has lent.
 
 .. list-table::
    :header-rows: 1
@@ -330,43 +330,69 @@ Results
 
 The buffer, bypass, delivery, order and hol tasks run k-induction at depth 1,
 so a pass is an unbounded proof. The delivery and order tasks use ``smtbmc``
-with bitwuzla and every other task ``smtbmc`` with yices. On this router yices
-ran the induction step of ``delivery_row1x4_hop1`` for 11 minutes without a
-verdict, where bitwuzla passed it in 271 s on the same model. The claim tasks
-run BMC, and a bounded depth of N means that every assertion holds in cycles 0
-to N-1 after reset. The required depth of a bounded task is the longest path of
-the check plus its bound. For claim it is 48 (aging, four lost claims of at
-least two cycles each and a final window). A task that stops before its depth
-fails and its result gives the cycles it checked.
+with bitwuzla and the other induction tasks ``smtbmc`` with yices. On this
+router yices ran the induction step of ``delivery_row1x4_hop1`` for 11 minutes
+without a verdict, where bitwuzla passed it in 271 s on the same model.
+
+The claim and holbmc tasks run BMC with ``abc bmc3``. They are built with
+``WP_BOUND_ONLY``, which asserts only the property of the task and leaves out
+the invariants, because the induction tasks prove those and their logic slows
+every frame. A bounded depth of N means that every assertion holds in cycles 0
+to N-1 after reset, and ``make formal`` prints the last frame that passed. The
+required depth of a bounded task is the longest path of the check plus its
+bound:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tasks
+     - Required depth
+     - Reason
+   * - claim
+     - 48
+     - aging, four lost claims of at least two cycles each and a final window
+   * - holbmc
+     - 49
+     - a front flit is first eligible two cycles after reset, and a violation
+       of ``vc_loss_bound`` needs ``T(c) + 44 = 47`` consecutive lost cycles
+       in the bulk class
+
+Note that BMC from reset covers only a violation whose window opens within the
+first few cycles, which limits what these depths show. A task that stops before
+its depth fails, and its result gives the frames it checked.
 
 The delivery and order tasks with a hop limit of 3 stop after 5,400 s, the hol,
-bypass and hop-limit-1 order tasks after 3,600 s, and the other induction tasks
-with a hop limit of 3 and the delivery tasks with a hop limit of 1 after 1,800
-s, because Yosys alone takes 7 to 25 minutes to prepare their model on a loaded
-machine. Run times are wall-clock times on a shared eight-core machine at a load
-of 8 to 25, where a task got a quarter to half of a core. Every row
-is one clean run of its task.
+holbmc, claim, bypass and hop-limit-1 order tasks after 3,600 s, and the other
+induction tasks with a hop limit of 3 and the delivery tasks with a hop limit
+of 1 after 1,800 s, because Yosys alone takes 7 to 25 minutes to prepare their
+model on a loaded machine. Run times are wall-clock times on a shared
+eight-core machine at a load of 8 to 25, where a task got a quarter to half of
+a core. Every row is one clean run of its task.
 
-The rows name one of two routers. The router as it stands applies a
-candidate's allocation effects only where the candidate is the front flit of
-its VC and stops passing heads where an aged head waits for their output VC
-(Router design). The register-array router is the one before these two
-changes, with the input buffers in the register array and allocation ordering
-request pairs before arbitration. The two changes elaborate nothing with a hop
-limit of 1, and the one other change since, one shared round-robin function,
-was proved equivalent with eqy for the allocator on both builds, so every
-hop-limit-1 row holds for the router as it stands. On the register-array router
-``buffer_mesh2x2_hop1``, ``buffer_mesh2x2_hop3`` and ``delivery_mesh2x2_hop3``
-failed their induction step on states that cannot occur: a crossbar select that
-sends an input back out its own port, and a link flit that differs from the
-registered decision of the receiver. The first is now part of ``router_state``,
-and the delivery group now asserts the bypass rules as invariants. With them
-``buffer_mesh2x2_hop3`` and ``delivery_mesh2x2_hop3`` are proved on the router
-as it stands and ``buffer_mesh2x2_hop1`` on its hop-limit-1 logic. The other
-buffer and delivery rows were run before these two additions.
+The rows name one of four routers. The router as it stands is the RTL of
+commit b76cdf9. The router before the link drivers differs from it only in the
+link drivers (``wp_link_buf``), which buffer every mesh output and the write
+fan-out of every mesh input, and in the place of the bypass multiplexer, which
+moved from the crossbar to the output link driver. That move was checked
+equivalent with eqy on both builds, and nothing else in the router logic
+changed, so the proofs on the router before the link drivers hold for the
+router as it stands. That router applies a candidate's allocation effects only
+where the candidate is the front flit of its VC and stops passing heads where
+an aged head waits for their output VC (Router design). The register-array
+router is the one before these two changes, with the input buffers in the
+register array and allocation ordering request pairs before arbitration. The
+two changes elaborate nothing with a hop limit of 1, and the one other change
+since, one shared round-robin function, was proved equivalent with eqy for the
+allocator on both builds, so every hop-limit-1 row holds for the router as it
+stands. On the register-array router ``buffer_mesh2x2_hop1``,
+``buffer_mesh2x2_hop3`` and ``delivery_mesh2x2_hop3`` failed their induction
+step on states that cannot occur: a crossbar select that sends an input back
+out its own port, and a link flit that differs from the registered decision of
+the receiver. The first is now part of ``router_state``, and the delivery group
+now asserts the bypass rules as invariants. The other buffer and delivery rows
+at a hop limit of 1 were run before these two additions.
 
-These rows have not been run on the router as it stands. They must be rerun
-before their results can be taken for it:
+These rows have not been run on the router as it stands:
 
 .. list-table::
    :header-rows: 1
@@ -374,9 +400,16 @@ before their results can be taken for it:
    * - Tasks
      - Last run on
      - Holds for the router as it stands
-   * - ``buffer_row1x4_hop3``, ``delivery_row1x4_hop3``,
-       ``bypass_row1x4_hop3``, ``bypass_mesh2x2_hop3``,
-       ``order_row1x4_hop3``, ``order_mesh2x2_hop3``
+   * - ``buffer_mesh2x2_hop1``, ``buffer_mesh2x2_hop3``,
+       ``delivery_mesh2x2_hop3``, ``hol_row1x4_hop1``
+     - router before the link drivers
+     - yes, by the equivalence of the link drivers
+   * - ``buffer_row1x4_hop1``, ``delivery_row1x4_hop1``,
+       ``delivery_mesh2x2_hop1``, ``order_row1x4_hop1``,
+       ``order_mesh2x2_hop1``, ``hol_mesh2x2_hop1``
+     - register-array router
+     - yes, by the equivalence argument above
+   * - ``order_mesh2x2_hop3``
      - register-array router
      - not known, because the stop for passing heads and the front condition
        change the logic at a hop limit of 3
@@ -384,13 +417,8 @@ before their results can be taken for it:
      - router before the front condition
      - not known, and their induction step has no invariants for allocation
        one cycle ahead (Not proved)
-   * - ``buffer_row1x4_hop1``, ``delivery_row1x4_hop1``,
-       ``delivery_mesh2x2_hop1``, ``order_row1x4_hop1``,
-       ``order_mesh2x2_hop1``, ``hol_mesh2x2_hop1``
-     - register-array router
-     - yes, by the equivalence argument above, but not by a run
-   * - ``claim_row1x4_hop1``
-     - an earlier router, bounded at 5
+   * - ``holbmc_mesh2x2_hop3``, ``claim_mesh2x2_hop1``, ``claim_mesh2x2_hop3``
+     - never run
      - not known
 
 .. list-table::
@@ -416,23 +444,23 @@ before their results can be taken for it:
      - k-induction
      - 1
      - proved, with the crossbar select invariant. Proved again on the
-       router as it stands, once with 720 s of processor time (1,099 s
-       wall-clock time) and last in 244 s in the ``make formal-ci`` part of a
-       per-landing run on the RTL of commit 7da7ef3
+       router before the link drivers, once with 720 s of processor time
+       (1,099 s wall-clock time) and last in 244 s in the ``make formal-ci``
+       part of a per-landing run on the RTL of commit 7da7ef3
      - 523 s
    * - ``buffer_row1x4_hop3``
      - 1x4
      - 3
      - k-induction
      - 1
-     - proved, register-array router
-     - 1,021 s
+     - proved, router as it stands
+     - 1,586 s (model 787 s)
    * - ``buffer_mesh2x2_hop3``
      - 2x2
      - 3
      - k-induction
      - 1
-     - proved, router as it stands
+     - proved, router before the link drivers
      - 1,521 s (model 1,232 s)
    * - ``delivery_row1x4_hop1``
      - 1x4
@@ -453,29 +481,32 @@ before their results can be taken for it:
      - 3
      - k-induction, bitwuzla
      - 1
-     - proved, register-array router
-     - 1,667 s (966 s to prepare the model, 718 s for the induction step)
+     - proved, router as it stands. A first run passed the base case, and the
+       kernel stopped its solver for memory after 10 minutes of the induction
+       step.
+     - 2,924 s (1,468 s to prepare the model, 1,456 s for the base case and
+       the induction step)
    * - ``delivery_mesh2x2_hop3``
      - 2x2
      - 3
      - k-induction, bitwuzla
      - 1
-     - proved, router as it stands
+     - proved, router before the link drivers
      - 1,929 s (768 s to prepare the model, 1,161 s for the induction step)
    * - ``bypass_row1x4_hop3``
      - 1x4
      - 3
      - k-induction
      - 1
-     - proved, register-array router
-     - 1,506 s
+     - proved, router as it stands
+     - 2,206 s (model 810 s)
    * - ``bypass_mesh2x2_hop3``
      - 2x2
      - 3
      - k-induction
      - 1
-     - proved, register-array router
-     - 1,523 s
+     - proved, router as it stands
+     - 3,060 s (model 1,079 s)
    * - ``order_row1x4_hop1``
      - 1x4
      - 1
@@ -495,9 +526,10 @@ before their results can be taken for it:
      - 3
      - k-induction, bitwuzla
      - 1
-     - proved, register-array router, with the route invariants of
-       ``order_route_state`` asserted only with a hop limit of 1
-     - 1,476 s (695 s to prepare the model, 781 s for the induction step)
+     - proved, router as it stands, with ``order_route_state`` asserted in
+       full
+     - 4,448 s (2,008 s to prepare the model, 2,440 s for the base case and
+       the induction step)
    * - ``order_mesh2x2_hop3``
      - 2x2
      - 3
@@ -510,8 +542,9 @@ before their results can be taken for it:
      - 1
      - k-induction
      - 1
-     - proved on the router as it stands, last in the ``make formal-ci`` part
-       of a per-landing run on the RTL of commit 7da7ef3
+     - proved on the router before the link drivers, last in the
+       ``make formal-ci`` part of a per-landing run on the RTL of commit
+       7da7ef3
      - 381 s (914 s in an earlier run)
    * - ``hol_mesh2x2_hop1``
      - 2x2
@@ -519,8 +552,9 @@ before their results can be taken for it:
      - k-induction
      - 1
      - proved, one run of ``make formal-ci`` on the register-array router. On
-       the router as it stands one run beside the coverage run stopped at the
-       earlier limit of 1,500 s in its induction step, without a verdict.
+       the router before the link drivers one run beside the coverage run
+       stopped at the earlier limit of 1,500 s in its induction step, without
+       a verdict.
      - 936 s
    * - ``hol_row1x4_hop3``
      - 1x4
@@ -529,7 +563,8 @@ before their results can be taken for it:
      - 1
      - fails on the router before the front condition, where the bound does
        not hold (Router design, Head-of-line bound). The base case passes and
-       the induction step fails on ``vc_loss_bound``. Not rerun since.
+       the induction step fails on ``vc_loss_bound``. Not rerun since, because
+       the invariants it needs are not written (Not proved).
      - 895 s (model 690 s, induction 205 s)
    * - ``hol_mesh2x2_hop3``
      - 2x2
@@ -538,33 +573,53 @@ before their results can be taken for it:
      - 1
      - no verdict, the base case passes and the induction step fails on
        ``router_state`` and ``progress_state``. The run predates the front
-       condition.
+       condition and has not been repeated.
      - 954 s (model 765 s, induction 189 s)
+   * - ``holbmc_row1x4_hop3``
+     - 1x4
+     - 3
+     - BMC, abc
+     - 49
+     - bounded at 15 on the router as it stands. Frames 0 to 14 passed in
+       99 s of solving, and frame 15 had no answer after 16 minutes, when the
+       run was stopped. Fails.
+     - 2,485 s (model 1,411 s)
+   * - ``holbmc_mesh2x2_hop3``
+     - 2x2
+     - 3
+     - BMC, abc
+     - 49
+     - not run
+     - none
    * - ``claim_row1x4_hop1``
      - 1x4
      - 1
-     - BMC
+     - BMC, abc
      - 48
-     - bounded at 5, stopped at the limit
-     - 903 s, fails
+     - bounded at 16 on the router as it stands. Frames 0 to 15 passed in
+       159 s of solving, and frame 16 had no answer after 22 minutes, when the
+       run was stopped. Fails. With yices an earlier router was bounded at 5.
+     - 2,692 s (model 1,164 s)
    * - ``claim_mesh2x2_hop1``
      - 2x2
      - 1
-     - BMC
+     - BMC, abc
      - 48
      - not run
      - none
    * - ``claim_row1x4_hop3``
      - 1x4
      - 3
-     - BMC
+     - BMC, abc
      - 48
-     - not run
-     - none
+     - bounded at 16 on the router as it stands. Frames 0 to 15 passed in
+       149 s of solving, and frame 16 had no answer after 12 minutes, when the
+       run was stopped. Fails.
+     - 2,622 s (model 1,709 s)
    * - ``claim_mesh2x2_hop3``
      - 2x2
      - 3
-     - BMC
+     - BMC, abc
      - 48
      - not run
      - none
@@ -633,22 +688,41 @@ commit 7da7ef3, whose router is that of commit c872d6d.
 Not proved
 ----------
 
-The claim group is bounded, and a BMC run of this size with yices reaches only
-5 to 10 steps in 900 s, far below its required depth, so it is not proved at
-any size. Making it inductive needs invariants over the round-robin pointers of
-the input and output arbiters.
+The claim group is bounded, and no claim task reaches its required depth of 48.
+With yices a BMC run of this size reached only 5 to 10 steps in 900 s. With
+``abc bmc3`` and only the claim property asserted, ``claim_row1x4_hop3`` and
+``claim_row1x4_hop1`` pass frames 0 to 15 in 149 s and 159 s of solving, and
+frame 16 had no answer after 12 and 22 minutes (Results). The time per frame
+grew from seconds to minutes at frame 15, so a longer run is not expected to
+reach 48. Making the group inductive needs invariants over the round-robin
+pointers of the input and output arbiters. A shorter row has not been tried.
+Fewer VCs would check a weaker rule, because the other VCs of a router compete
+with the waiting head for the rotation and the outputs.
 
 The head-of-line bound is proved per VC with a hop limit of 1 only. With a hop
 limit of 3 it is argued on the Router design page (Head-of-line bound) and
 checked in simulation, by the random runs of the concurrent forms and by the
-directed case ``hol_pending_candidate``. Its proof needs invariants over the
-candidate register, the kept rotation pick, the front condition and the
-qualification of every candidate, which are not written, so the induction step
-of both hop-3 hol tasks fails. On the 2x2 mesh it also fails on a credit
-balance of ``router_state``, which the hol group asserts without the buffer
-properties, and on a lost-cycle counter that wraps, because nothing bounds it
-with a hop limit of 3. The watched-flit form of the bound is checked only in
-simulation.
+directed case ``hol_pending_candidate``. The bounded form
+``holbmc_row1x4_hop3`` passes frames 0 to 14 in 99 s of solving, and frame 15
+had no answer after 16 minutes, against a required depth of 49.
+
+An induction proof at a hop limit of 3 needs a ranking invariant like the one
+of ``progress_state`` at a hop limit of 1: an aged VC that keeps losing is the
+rotation pick or lies within a distance of the rotation pointer that shrinks
+with its lost cycles, here by one request for every two cycles and with the
+pick made one cycle ahead. It must also cover the candidate register, the kept
+rotation pick, the front condition and the qualification of every candidate. It
+is not written, and neither hop-3 hol task has been rerun on the router as it
+stands. In their last runs, before the front condition, the induction step of
+``hol_row1x4_hop3`` failed on ``vc_loss_bound``. Note that the Router design
+page lists two cases that the bound assumes but does not show (a pick whose
+return arrives when none is due, and candidates of different inputs that take
+the pick's last credit and lose their link in turn). Such an invariant holds
+only if those cases cannot break the bound. On the 2x2 mesh the induction step
+failed on a credit balance of ``router_state``, which the hol group asserts
+without the buffer properties, and on a lost-cycle counter that wraps, because
+nothing bounds it with a hop limit of 3. The watched-flit form of the bound is
+checked only in simulation.
 
 The following are not covered at all:
 
