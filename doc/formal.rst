@@ -417,7 +417,7 @@ These rows have not been run on the router as it stands:
      - router before the front condition
      - not known, and their induction step has no invariants for allocation
        one cycle ahead (Not proved)
-   * - ``holbmc_mesh2x2_hop3``, ``claim_mesh2x2_hop1``, ``claim_mesh2x2_hop3``
+   * - ``claim_mesh2x2_hop1``
      - never run
      - not known
 
@@ -589,8 +589,10 @@ These rows have not been run on the router as it stands:
      - 3
      - BMC, abc
      - 49
-     - not run
-     - none
+     - bounded at 14 on the router as it stands. Frames 0 to 13 passed in
+       368 s of solving, and the run was stopped 7 minutes into the solving.
+       Fails.
+     - 1,631 s (model 1,211 s)
    * - ``claim_row1x4_hop1``
      - 1x4
      - 1
@@ -621,8 +623,10 @@ These rows have not been run on the router as it stands:
      - 3
      - BMC, abc
      - 48
-     - not run
-     - none
+     - bounded at 16 on the router as it stands. Frames 0 to 15 passed in
+       64 s of solving, and frame 16 had no answer after 5 minutes, when the
+       run was stopped. Fails.
+     - 1,631 s (model 1,254 s)
 
 Simulation of the concurrent forms
 ----------------------------------
@@ -692,19 +696,21 @@ The claim group is bounded, and no claim task reaches its required depth of 48.
 With yices a BMC run of this size reached only 5 to 10 steps in 900 s. With
 ``abc bmc3`` and only the claim property asserted, ``claim_row1x4_hop3`` and
 ``claim_row1x4_hop1`` pass frames 0 to 15 in 149 s and 159 s of solving, and
-frame 16 had no answer after 12 and 22 minutes (Results). The time per frame
-grew from seconds to minutes at frame 15, so a longer run is not expected to
-reach 48. Making the group inductive needs invariants over the round-robin
-pointers of the input and output arbiters. A shorter row has not been tried.
-Fewer VCs would check a weaker rule, because the other VCs of a router compete
-with the waiting head for the rotation and the outputs.
+frame 16 had no answer after 12 and 22 minutes. ``claim_mesh2x2_hop3`` also
+stops at frame 16 (Results). The time per frame grew from seconds to minutes at
+frame 15, so a longer run is not expected to reach 48. Making the group
+inductive needs invariants over the round-robin pointers of the input and
+output arbiters. A shorter row has not been tried. Fewer VCs would check a
+weaker rule, because the other VCs of a router compete with the waiting head
+for the rotation and the outputs.
 
 The head-of-line bound is proved per VC with a hop limit of 1 only. With a hop
 limit of 3 it is argued on the Router design page (Head-of-line bound) and
 checked in simulation, by the random runs of the concurrent forms and by the
 directed case ``hol_pending_candidate``. The bounded form
 ``holbmc_row1x4_hop3`` passes frames 0 to 14 in 99 s of solving, and frame 15
-had no answer after 16 minutes, against a required depth of 49.
+had no answer after 16 minutes, against a required depth of 49. On the 2x2 mesh
+``holbmc_mesh2x2_hop3`` passes frames 0 to 13.
 
 An induction proof at a hop limit of 3 needs a ranking invariant like the one
 of ``progress_state`` at a hop limit of 1: an aged VC that keeps losing is the
