@@ -984,33 +984,63 @@ time tier favoured the older packet. The hotspot share is measured at the
 priority register step. If it falls, the wait tier takes a coarse age carried
 in the head flit instead, a 3-bit log2 of the cycles since injection.
 
-**First builds of steps 3 and 5.** Both steps were built and measured apart,
-each on the router with the injection-time tier, and neither is in the RTL,
-because each misses targets that the router meets now (6x6 harness, seed 1):
+**Builds of steps 3 and 5.** Each step was built twice, apart from the other
+and on the router with the injection-time tier, and neither is in the RTL,
+because each misses a figure that the router as built meets. The figures are
+from the 6x6 harness at seed 1 (``make test-top HARNESS_SIZES=6x6``) and from
+``make synth-router``:
 
-============================ ========= ========== ========= ==================
-Build                        Uniform   Hotspot    Isolation Allocation, sized
-============================ ========= ========== ========= ==================
-Router as built              0.355     6.3%       9 cycles  -358 ps
-Priority register (step 3)   0.341     49.4%      10 cycles -76 ps
-Setup from flops (step 5)    0.342     not run    not run   -521 ps
-============================ ========= ========== ========= ==================
+================================ ======= ======= ========= ===================
+Build                            Uniform Hotspot Isolation Worst path, ps
+================================ ======= ======= ========= ===================
+Router as built                  0.355   6.3%    9 cycles  -520, -358 sized
+Priority register, first build   0.341   49.4%   10 cycles -359, -145 sized
+Priority register, second build  0.334   29.8%   10 cycles -736, -437 sized
+Setup from flops, first build    0.342   not run not run   -799, -521 sized
+Setup from flops, second build   0.353   3.3%    10 cycles -762, -508 sized
+================================ ======= ======= ========= ===================
 
-The priority register took the router to 81,340 cells and moved the worst
-path to the setup-request output. An age since injection formed at the
-router in place of the wait class (a 5-bit code saturating at 512 cycles, and
-a 6-bit code over the whole injection time) left the hotspot share at 50.4%
-and 52.4%, so the shortfall of the initiators beside the HBM port is not the
-local reach of the wait class alone, and its cause is not known. Setup from
-flops needed the fallback of the saturation paragraph above, and a due token
-that does not come falls back to one hop on a credit, because with the base
-rules one VC streamed only 0.428 flits per cycle (``chain_stream``). Its
-setup-request output then left at 683 ps against 556 ps, and the case
-``mesh_pass_two_stream_starve`` failed at hop limits 4 and 3. In both builds
-the east and west links stood idle with a candidate that had no credit or
-token in 11 to 14% of their setup cycles, against 0.8% in the router as
-built. The same symptom in two unrelated changes points to a common cause
-outside the key and the grant check, which has not been found.
+The idle candidates that both first builds seemed to add were a misreading of
+the probe of ``figure_uniform``. The router as built also leaves its east and
+west links idle with a candidate that lacks its credit or token, in 10.8% and
+12.9% of their setup cycles. The 0.8% quoted for it was only the part in which
+an eligible flit waited at another input without a candidate.
+
+The priority register loses the age order at merges. In its first build a
+candidate without its credit made its VC offer the flit behind it, which then
+failed the front check, so at router (0,1) the east input qualified in 94 of
+its 2,761 candidate cycles against 710 of 2,495 for the north input, and the
+initiators of row 1 fell short. The second build offers the front flit again
+while the candidate lacks its resource, counting the returns of its setup
+cycle. That brought row 1 within 5.8% of its share but put the credit return
+on the allocation path (allocation -502 ps synthesized and -210 ps sized,
+against -272 ps and -76 ps in the first build). The remaining shortfall is at
+the far end of rows 4 and 5, because every router of column 0 splits its
+output evenly between its two inputs (router (0,4) served row 5 450 times and
+row 4 474 times, against configured rates of 53 and 60), where the
+injection-time tier served the older request. The 99th-percentile latency of
+the uniform case rose from 648 to 740 cycles in the latency class. In that
+build ``router_single_flit_pass`` also lost its purpose at hop limit 4, because
+the local head was granted on the first credit back and never aged. An age
+since injection in the key on top of the second build is the remedy that
+follows, and it has not been built.
+
+Setup from flops first dropped a winner that held no credit or token at
+qualification, so a return that arrived in its setup cycle went unused (0.93%
+and 1.01% of the east and west setup cycles). The second build registers every
+winner with its planned ``hops``, sends it when a return comes in its setup
+cycle and takes a token that arrives then, otherwise falling back to one hop on
+a credit. It meets the uniform, hotspot and isolation figures and passes every
+router and mesh case that was run on it, and ``mesh_pass_two_stream_starve``
+sees 24 stream passes against 40 on the router as built. Its setup-request
+output leaves at 738 ps against 556 ps (910 ps as built), but qualification in
+the allocation cycle lengthens the worst path, which runs from the candidate
+position register through both arbitration stages and qualification into the
+setup-request register. Without the priority register to shorten allocation,
+setup from flops alone makes the router slower, so it is not kept. Its timing
+was taken one RTL change before its last build, ``make synth-bypass`` was not
+run on it, and its mesh testbench accepted a withheld request wherever the
+grant check failed, a weaker check than the one of the router as built.
 
 **Cells.** The router synthesized to 100,647 cells before the link drivers
 (``make synth-router``). Logic is counted at four cells per multiplexed bit,
