@@ -409,10 +409,6 @@ These rows have not been run on the router as it stands:
        ``order_mesh2x2_hop1``, ``hol_mesh2x2_hop1``
      - register-array router
      - yes, by the equivalence argument above
-   * - ``order_mesh2x2_hop3``
-     - register-array router
-     - not known, because the stop for passing heads and the front condition
-       change the logic at a hop limit of 3
    * - ``hol_row1x4_hop3``, ``hol_mesh2x2_hop3``
      - router before the front condition
      - not known, and their induction step has no invariants for allocation
@@ -535,8 +531,9 @@ These rows have not been run on the router as it stands:
      - 3
      - k-induction, bitwuzla
      - 1
-     - proved, register-array router
-     - 1,536 s (699 s to prepare the model, 837 s for the induction step)
+     - proved, router as it stands
+     - 2,392 s (1,354 s to prepare the model, 1,039 s for the base case and
+       the induction step)
    * - ``hol_row1x4_hop1``
      - 1x4
      - 1

@@ -176,7 +176,7 @@ Each line is a failing test, a missed target or a feature not built yet.
 - Of the `make pnr` blocks only `router_credit` meets timing after layout, with `make gate` passing on its netlist. `node_inject`, `tgt_issue`, `tgt_wgen`, `ini_rd_chunk` and `tgt_wr_table` route with every net and no DRC violation but miss setup by 116 to 600 ps at the WC corner, each on a path that runs through the unit from one port to another, because the ports between the units of a node take half the cycle on each side. The same paths meet timing in the node synthesis, so the budgets of those ports must follow the node's paths (synthesis document, Layout). `ini_rd_chunk` also misses hold by 7.3 ps at the BC corner on the write address of a register file macro. `tgt_rdata` was stopped for memory in detailed route, `rob_ram` has not finished a layout, `tgt_inject` failed pin placement and now starts at a lower utilization (not run), and the other blocks have not been laid out, so the mesh has no layout figures and no tile-clock check after layout has been run. Block timing of `make synth` is taken on synthesized netlists, sized without placement.
 - The first phase of the target testbench case `fence_age_limit` (300 requests taken at once must not fence at a stall limit of 100) fails at seeds 2, 7 and 9 of seeds 1 to 11 (`make test-ni_targ SEED=2`, listed in `dv/known_failures.txt`), where a request waits 102 cycles at its stream. Seed 7 failed before the response buffers moved to RAM. Seeds 2 and 9 fail since the two class sequencers share one buffer read port, which gives the target one response flit per cycle, the rate of the node's injection, while the testbench accepts up to 0.8 flits per cycle on each class stream. The case leaves the stall limit too little margin over the queueing of its own traffic.
 - Only the routers have run a top-level test at gate level. `make gate-top` passes `random_traffic` (seed 1, 1,156 transactions) on the 2x2 minimum build with the synthesized router (79,403 cells) in all four positions and the nodes and register block in RTL. It ran on the router before the link drivers were added and has not been rerun since. The netlist is synthesized, not laid out, and its flops and clock gates run on Verilator models of the three sequential cells (`make gate-cells`), because with the PDK models Verilator 5.052 lets a flop take the new value of the flop in front of it at the same edge. The whole 2x2 top could not be synthesized here, because the machine ran out of memory and the kernel stopped Yosys after 12 minutes at 3 GB (synthesis document, Top-level test on a netlist).
-- Formal (`make formal`): no flit at a full buffer, exactly-once delivery (counted per VC) and the order of a watched packet are proved by k-induction on the 1x4 row and the 2x2 mesh at hop limits 1 and 3, bypass agreement on both at hop limit 3, and the head-of-line bound at hop limit 1. At hop limit 3 `buffer_row1x4_hop3`, `delivery_row1x4_hop3`, `bypass_row1x4_hop3`, `bypass_mesh2x2_hop3` and `order_row1x4_hop3` are proved on the router as it stands, and the other proved rows ran on earlier routers that differ from it only in logic proved equivalent or left out at their hop limit (formal document, Results). `order_mesh2x2_hop3` last ran on the register-array router, before the stop for passing heads and the front condition, and has no result on the router as it stands. The head-of-line bound at hop limit 3 is not proved, and the claim and bounded head-of-line checks stop far short of their depth.
+- Formal (`make formal`): no flit at a full buffer, exactly-once delivery (counted per VC) and the order of a watched packet are proved by k-induction on the 1x4 row and the 2x2 mesh at hop limits 1 and 3, bypass agreement on both at hop limit 3, and the head-of-line bound at hop limit 1. At hop limit 3 `buffer_row1x4_hop3`, `delivery_row1x4_hop3`, `bypass_row1x4_hop3`, `bypass_mesh2x2_hop3`, `order_row1x4_hop3` and `order_mesh2x2_hop3` are proved on the router as it stands, and the other proved rows ran on earlier routers that differ from it only in logic proved equivalent or left out at their hop limit (formal document, Results). The head-of-line bound at hop limit 3 is not proved, and the claim and bounded head-of-line checks stop far short of their depth.
 - With a hop limit above 1 the head-of-line bound (T(c) + 43 lost cycles, router document) is argued and checked in simulation (`hol_pending_candidate` of `make formal-ci` and the random runs), not proved. The hol tasks at hop limit 3 have no invariants for allocation one cycle ahead, whose ranking of an aged VC against the rotation pointer is not written, so their induction step fails, and they have not been rerun on the router as it stands. The bounded form `holbmc_row1x4_hop3` (abc bmc3, required depth 49) passes frames 0 to 14, and frame 15 had no answer after 16 minutes. On the 2x2 mesh it passes frames 0 to 13. Before allocation applied only the effects of candidates at the front of their VC, that directed case broke the bound.
 - An aged head loses no output VC claim to passing packets (router document, Lost claims). The limit of four claims that it can lose to the heads of other inputs of its own router is tested in the router and mesh cases at every hop limit, not proved. The claim tasks of `make formal` run BMC with abc bmc3 on the claim property alone. On the 1x4 row at hop limits 1 and 3 and on the 2x2 mesh at hop limit 3 they pass frames 0 to 15 of the 48 they need, and frame 16 had no answer after 5 to 22 minutes. `claim_mesh2x2_hop1` has not run (formal document, Not proved).
 - The Murphi bypass model injects at most four flits per run and models only the output VC part of the front condition of allocation, so it no longer catches the removal of the owner check from its forecast (planted fault B12, models document). The registered front bit of the allocator is compared with the allocator's own front check only by a simulation run outside the testbench (design review, sixth review).
