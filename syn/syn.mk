@@ -2,6 +2,9 @@
 
 SYN_WORK := $(CURDIR)/build/syn
 SYN_BLOCKS := router node_compute node_hbm node_host node_periph regs
+
+# Blocks timed on their own and left out of the mesh total
+SYN_OTHER_BLOCKS := router_min
 SYN_JOBS ?= 2
 
 # Instances of each block in the 6x6 default build
@@ -15,7 +18,8 @@ SYN_COUNT_regs := 1
 syn_flow = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/$(1)/config.mk \
   WORK_HOME=$(SYN_WORK) NUM_CORES=1
 
-.PHONY: synth $(addprefix synth-,$(SYN_BLOCKS)) $(addprefix size-,$(SYN_BLOCKS))
+.PHONY: synth $(addprefix synth-,$(SYN_BLOCKS) $(SYN_OTHER_BLOCKS)) \
+  $(addprefix size-,$(SYN_BLOCKS) $(SYN_OTHER_BLOCKS))
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
@@ -24,7 +28,7 @@ synth:
 	@sh syn/assemble.sh $(SYN_WORK) $(foreach block,$(SYN_BLOCKS),$(block):$(SYN_COUNT_$(block)))
 	$(MAKE) synth-bypass
 
-$(addprefix synth-,$(SYN_BLOCKS)): synth-%:
+$(addprefix synth-,$(SYN_BLOCKS) $(SYN_OTHER_BLOCKS)): synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth-$*: FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
 	@mkdir -p $(SYN_WORK)/logs
 	@echo "synth-$*: synthesis of $* on ASAP7"
@@ -38,7 +42,7 @@ $(addprefix synth-,$(SYN_BLOCKS)): synth-%:
 	@$(MAKE) --no-print-directory size-$*
 
 # Time again after the stock repair_design and repair_timing, without placement
-$(addprefix size-,$(SYN_BLOCKS)): size-%:
+$(addprefix size-,$(SYN_BLOCKS) $(SYN_OTHER_BLOCKS)): size-%:
 	@test -n "$(FLOW_HOME)" || { echo "size-$*: FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
 	@echo "size-$*: gate sizing and timing of $* without placement"
 	$(call syn_flow,$*) RUN_SCRIPT=$(CURDIR)/syn/size.tcl RUN_LOG_NAME_STEM=synth_sized run \
