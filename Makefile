@@ -12,10 +12,12 @@ YOSYS ?= yosys
 export TMPDIR := /tmp
 
 # Cache compiled objects in the build folder, so testbench builds share the Verilator runtime
-# and a mutant build recompiles only what its fault changed
+# and a mutant build recompiles only what its fault changed. Paths below the base folder are
+# hashed as relative paths, so that a mutant copy in build/mutants hits the objects of this tree.
 ifneq ($(shell command -v ccache),)
   export OBJCACHE ?= ccache
   export CCACHE_DIR ?= $(CURDIR)/build/ccache
+  export CCACHE_BASEDIR ?= $(CURDIR)
 endif
 
 # Run lint, test and elab side by side when only they and the coverage and formal checks are

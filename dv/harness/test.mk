@@ -7,9 +7,10 @@ HARNESS_VLT := dv/harness/wp_probe.vlt
 HARNESS_DEFINES = $(foreach param,$(TOP_PARAMS),-CFLAGS -DWP_$(param))
 # Limited unrolling and no inlining shrink the generated C++ to less than half, and the build time with it
 # The long 6x6 figure runs need the evaluation code optimized, while the code that runs once
-# (constructors, initial values) is compiled unoptimized. The files are grouped into one compile
-# per job, because every compile loads the 90 MB precompiled header of the 6x6 model.
-HARNESS_VFLAGS := --unroll-count 4 --unroll-stmts 100 -fno-inline --output-groups $(JOBS) \
+# (constructors, initial values) is compiled unoptimized. The files are grouped into four
+# compiles, because every compile loads the 90 MB precompiled header of the 6x6 model. The count
+# does not follow JOBS, so that a mutant build with one job reuses the cached groups of this tree.
+HARNESS_VFLAGS := --unroll-count 4 --unroll-stmts 100 -fno-inline --output-groups 4 \
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 # The longest 2x2 case goes first, so it does not run alone at the end
 HARNESS_CASES_2X2 := target_stall_no_fence random_traffic decode_error_order \
