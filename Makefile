@@ -33,11 +33,12 @@ ifeq ($(filter-out all lint test elab coverage formal-ci,$(PER_LANDING_GOALS)),)
   endif
 endif
 
-# On fewer than four cores the formal subset waits for the tests. Its proofs stop at a
-# wall-clock limit, which they would spend waiting for a core beside the tests.
+# On fewer than four cores the proofs wait for the tests. They stop at a wall-clock limit,
+# which they would spend waiting for a core beside the tests. The simulations of formal-sva
+# take job slots among the tests.
 ifneq ($(filter test,$(PER_LANDING_GOALS)),)
   ifeq ($(shell [ $(JOBS) -lt 4 ] && echo small),small)
-    formal-sva formal-ci-proofs: | test
+    formal-ci-proofs: | test
   endif
 endif
 

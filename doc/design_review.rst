@@ -509,7 +509,7 @@ of the router design and the pipeline rules of the Murphi models document.
        its output VC as qualification needs.
      - ``formal_sva_row1x4_hop3``, ``formal_sva_mesh2x2_hop3`` (formal-sva of
        formal-ci)
-     - pass, 192 and 199 of 200 watched packets delivered, make formal-ci
+     - pass, 194 and 192 of 200 watched packets delivered, make formal-sva
    * - H3
      - The microarchitecture specification and the Murphi model rule still
        stated the spend without the front condition.

@@ -599,8 +599,10 @@ Each run also counts the flits that pass a router in bypass and fails when
 none does with a hop limit above 1 on the row. A 2x2 mesh has no straight path
 past a router, so there every setup request stops at the next router and the
 bypass checks see only that. The last run, at seed 1, gave these results. It
-was the ``make formal-ci`` part of a per-landing run on the RTL last changed in
-commit 7da7ef3, whose router is that of commit c872d6d.
+was ``make formal-sva`` on the RTL of commit b76cdf9. The wrapper is built with
+limited unrolling and no inlining, as the mesh tests are. That build orders the
+random initial values differently, so the counts differ from those of the
+earlier build (196, 192, 195 and 199 of 200) on the same RTL.
 
 .. list-table::
    :header-rows: 1
@@ -610,19 +612,19 @@ commit 7da7ef3, whose router is that of commit c872d6d.
      - Flits passed in bypass
      - Result
    * - ``formal_sva_row1x4_hop1``
-     - 196 of 200
+     - 193 of 200
      - 0
      - pass
    * - ``formal_sva_row1x4_hop3``
-     - 192 of 200
-     - 20,783
+     - 194 of 200
+     - 20,194
      - pass
    * - ``formal_sva_mesh2x2_hop1``
-     - 195 of 200
+     - 197 of 200
      - 0
      - pass
    * - ``formal_sva_mesh2x2_hop3``
-     - 199 of 200
+     - 192 of 200
      - 0
      - pass
    * - ``hol_pending_candidate``

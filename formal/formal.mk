@@ -8,8 +8,12 @@ SEED_ARGS ?= +verilator+rand+reset+2 +verilator+seed+$(SEED)
 VERILATOR_TB_FLAGS ?= --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -j $(JOBS) -O2 -CFLAGS -O1 -CFLAGS -std=c++17
 
-# Keep the formal wrapper out of the coverage data, which make coverage reads from the tests only
+# Keep the formal wrapper out of the coverage data, which make coverage reads from the tests only.
+# Limited unrolling and no inlining halve the build of the wrapper, as they do for the mesh tests.
 FORMAL_TB_FLAGS = $(filter-out --coverage-line --coverage-user,$(VERILATOR_TB_FLAGS))
+FORMAL_SVA_VFLAGS := --unroll-count 4 --unroll-stmts 100 -fno-inline
+# A random run takes about 90 s alone. The limit allows for two cores shared with the tests.
+FORMAL_SVA_TIMEOUT ?= 900
 
 FORMAL_BUILD ?= build/formal
 FORMAL_SBY := formal/wp_formal_mesh.sby
@@ -45,32 +49,18 @@ FORMAL_CI_TIMEOUT ?= 2400
 .PHONY: formal formal-sva formal-proofs formal-ci formal-ci-proofs
 formal:
 	@status=0; \
-	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-sva || status=1; \
+	$(MAKE) --no-print-directory -j$(words $(FORMAL_CONFIGS)) -f $(firstword $(MAKEFILE_LIST)) formal-sva || status=1; \
 	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-proofs || status=1; \
 	exit $$status
 
-# Concurrent forms in Verilator with random stimulus, then the directed cases of each build
-formal-sva:
-	@mkdir -p $(addprefix $(FORMAL_BUILD)/sva_,$(FORMAL_CONFIGS))
-	@$(foreach config,$(FORMAL_CONFIGS), \
-	  echo "formal-sva: building and running $(config)"; \
-	  rm -f $(FORMAL_BUILD)/sva_$(config)/tb_formal_mesh $(FORMAL_BUILD)/sva_$(config)/*.log \
-	    $(FORMAL_BUILD)/sva_$(config)/*.status; \
-	  ( $(VERILATOR) $(FORMAL_TB_FLAGS) --binary --Mdir $(FORMAL_BUILD)/sva_$(config) \
-	      -o tb_formal_mesh --top-module tb_formal_mesh $(FORMAL_PARAMS_$(config)) \
-	      $(FORMAL_SOURCES) formal/tb_formal_mesh.sv \
-	      >$(FORMAL_BUILD)/sva_$(config)/build.log 2>&1 && \
-	    timeout 300 $(FORMAL_BUILD)/sva_$(config)/tb_formal_mesh +case=formal_sva_$(config) \
-	      $(SEED_ARGS) >$(FORMAL_BUILD)/sva_$(config)/run.log 2>&1; \
-	    echo $$? >$(FORMAL_BUILD)/sva_$(config)/run.status; \
-	    for name in $(patsubst $(config):%,%,$(filter $(config):%,$(FORMAL_DIRECTED))); do \
-	      [ -x $(FORMAL_BUILD)/sva_$(config)/tb_formal_mesh ] || break; \
-	      timeout 300 $(FORMAL_BUILD)/sva_$(config)/tb_formal_mesh +case=$$name $(SEED_ARGS) \
-	        >$(FORMAL_BUILD)/sva_$(config)/$$name.log 2>&1; \
-	      echo $$? >$(FORMAL_BUILD)/sva_$(config)/$$name.status; \
-	    done ) & ) \
-	wait; \
-	failed=0; \
+# Concurrent forms in Verilator with random stimulus, then the directed cases of each build.
+# Every size and hop limit is a make target of its own, so the builds take job slots like the
+# tests, and the simulations run at the lower priority of the tests beside the proofs.
+FORMAL_SVA_RUNS := $(addprefix formal-sva-,$(FORMAL_CONFIGS))
+.PHONY: $(FORMAL_SVA_RUNS)
+
+formal-sva: $(FORMAL_SVA_RUNS)
+	@failed=0; \
 	for config in $(FORMAL_CONFIGS); do \
 	  name=formal_sva_$$config; folder=$(FORMAL_BUILD)/sva_$$config; \
 	  if [ ! -x $$folder/tb_formal_mesh ]; then \
@@ -98,6 +88,26 @@ formal-sva:
 	  fi; \
 	done; \
 	exit $$failed
+
+# Build one size and hop limit, then run its random case and its directed cases. The verdicts
+# are printed by formal-sva, so a failure here still lets the other builds finish.
+$(FORMAL_SVA_RUNS): formal-sva-%:
+	@mkdir -p $(FORMAL_BUILD)/sva_$*
+	@rm -f $(FORMAL_BUILD)/sva_$*/tb_formal_mesh $(FORMAL_BUILD)/sva_$*/*.log $(FORMAL_BUILD)/sva_$*/*.status
+	@echo "formal-sva: building $*"
+	@nice -n 10 $(VERILATOR) $(FORMAL_TB_FLAGS) $(FORMAL_SVA_VFLAGS) --binary --Mdir $(FORMAL_BUILD)/sva_$* \
+	  -o tb_formal_mesh --top-module tb_formal_mesh $(FORMAL_PARAMS_$*) $(FORMAL_SOURCES) \
+	  formal/tb_formal_mesh.sv >$(FORMAL_BUILD)/sva_$*/build.log 2>&1 || true
+	@echo "formal-sva: running $*"
+	@folder=$(FORMAL_BUILD)/sva_$*; \
+	[ -x $$folder/tb_formal_mesh ] || exit 0; \
+	nice -n 10 timeout $(FORMAL_SVA_TIMEOUT) $$folder/tb_formal_mesh +case=formal_sva_$* $(SEED_ARGS) >$$folder/run.log 2>&1; \
+	echo $$? >$$folder/run.status; \
+	for name in $(patsubst $*:%,%,$(filter $*:%,$(FORMAL_DIRECTED))); do \
+	  nice -n 10 timeout $(FORMAL_SVA_TIMEOUT) $$folder/tb_formal_mesh +case=$$name $(SEED_ARGS) >$$folder/$$name.log 2>&1; \
+	  echo $$? >$$folder/$$name.status; \
+	done
+	@echo "formal-sva: $* finished"
 
 # Run the SymbiYosys tasks of $(1), $(2) at a time, and print one verdict line each.
 # Every task gets its own work folder, because sby -f with a shared prefix deletes the
