@@ -33,15 +33,6 @@ ifeq ($(filter-out all lint test elab coverage formal-ci,$(PER_LANDING_GOALS)),)
   endif
 endif
 
-# On fewer than four cores the proofs wait for the tests. They stop at a wall-clock limit,
-# which they would spend waiting for a core beside the tests. The simulations of formal-sva
-# take job slots among the tests.
-ifneq ($(filter test,$(PER_LANDING_GOALS)),)
-  ifeq ($(shell [ $(JOBS) -lt 4 ] && echo small),small)
-    formal-ci-proofs: | test
-  endif
-endif
-
 ifeq ($(BUILD),min)
   TOP_PARAMS := HOP_LIMIT=1 HAS_REGULATORS=0 HAS_CDC=0
 else
@@ -77,6 +68,17 @@ include $(sort $(wildcard dv/*/test.mk))
 -include formal/formal.mk
 -include syn/syn.mk
 -include syn/pnr.mk
+
+# The builds of formal-sva queue behind the test targets, which make otherwise starts after
+# them because they wait for test-start. On fewer than four cores the proofs wait for the
+# tests. They stop at a wall-clock limit, which they would spend waiting for a core beside the
+# tests.
+ifneq ($(filter test,$(PER_LANDING_GOALS)),)
+  $(FORMAL_SVA_RUNS): | test-start
+  ifeq ($(shell [ $(JOBS) -lt 4 ] && echo small),small)
+    formal-ci-proofs: | test
+  endif
+endif
 
 # Lint: Verilator -Wall and slang on every shipped build
 lint: $(addprefix lint-build-,$(BUILDS))

@@ -60,14 +60,15 @@ harness:
 	@cp build/default/harness/6x6/wp_harness build/wp_harness
 	@echo "harness: build/wp_harness ready"
 
-# Run cases in parallel, the long 6x6 ones first, then print the verdicts in order
+# Run cases in parallel, the longest 2x2 case and the 6x6 ones first, then print the verdicts in order
 test-top: $(foreach size,$(HARNESS_SIZES),$(BUILD_DIR)/harness/$(size)/wp_harness)
 	@if [ "$(BUILD)" = default ] && [ -n "$(HARNESS_RUN_6X6)" ]; then \
 	  cp $(BUILD_DIR)/harness/6x6/wp_harness build/wp_harness; fi
 	@rm -f $(BUILD_DIR)/harness/*.result
 	@echo "test-top: $(words $(HARNESS_RUN_2X2)) cases on 2x2, $(words $(HARNESS_RUN_6X6)) on 6x6, seed $(SEED)"
-	@( for c in $(HARNESS_RUN_6X6); do echo "6x6 $$c"; done; \
-	   for c in $(HARNESS_RUN_2X2); do echo "2x2 $$c"; done ) | \
+	@( for c in $(firstword $(HARNESS_RUN_2X2)); do echo "2x2 $$c"; done; \
+	   for c in $(HARNESS_RUN_6X6); do echo "6x6 $$c"; done; \
+	   for c in $(wordlist 2,$(words $(HARNESS_RUN_2X2)),$(HARNESS_RUN_2X2)); do echo "2x2 $$c"; done ) | \
 	  xargs -P $(JOBS) -L 1 sh -c 'log=$(BUILD_DIR)/harness/$$1.log; \
 	    echo "test-top: running $$1 on $$0"; \
 	    timeout 900 $(BUILD_DIR)/harness/$$0/wp_harness --test $$1 --seed $(SEED) $(SIM_ARGS) > $$log 2>&1; \
