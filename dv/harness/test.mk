@@ -10,8 +10,8 @@ HARNESS_DEFINES = $(foreach param,$(TOP_PARAMS),-CFLAGS -DWP_$(param))
 # (constructors, initial values) is compiled unoptimized. The files are grouped into four
 # compiles, because every compile loads the 90 MB precompiled header of the 6x6 model. The count
 # does not follow JOBS, so that a mutant build with one job reuses the cached groups of this tree.
-HARNESS_VFLAGS := --unroll-count 4 --unroll-stmts 100 -fno-inline --output-groups 4 \
-  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+HARNESS_VFLAGS := --unroll-count 4 --unroll-stmts 100 -fno-inline --output-groups 4
+HARNESS_MAKE_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # The longest 2x2 case goes first, so it does not run alone at the end
 HARNESS_CASES_2X2 := target_stall_no_fence random_traffic decode_error_order \
   firewall_write_midburst firewall_write_wstall firewall_read_held exclusive_pairs \
@@ -39,17 +39,22 @@ HARNESS_RUN_6X6 := $(if $(filter 6x6,$(HARNESS_SIZES)),$(HARNESS_CASES_6X6))
 TEST_TARGETS += test-top
 .PHONY: test-top harness FORCE_HARNESS
 
-# Verilate one mesh size: $(1) folder, $(2) MESH_X, $(3) MESH_Y
+# Verilate one mesh size, then compile it: $(1) folder, $(2) MESH_X, $(3) MESH_Y. The compile
+# runs after Verilator has exited, because Verilator would hold its 2 to 3 GB of the 6x6 model
+# through the whole compile.
 define harness_rule
 $(BUILD_DIR)/harness/$(1)/wp_harness: FORCE_HARNESS
 	@mkdir -p $(BUILD_DIR)/harness/$(1)
 	@echo "harness: building the $(1) mesh ($(BUILD) build)"
-	$(VERILATOR) $(VERILATOR_TB_FLAGS) $(HARNESS_VFLAGS) --cc --exe --build --top-module wp_noc \
+	$(VERILATOR) $(VERILATOR_TB_FLAGS) $(HARNESS_VFLAGS) --cc --exe --top-module wp_noc \
 	  $(HARNESS_VLT) -f $(RTL_F) $(HARNESS_SVA) -GMESH_X=$(2) -GMESH_Y=$(3) $(addprefix -G,$(TOP_PARAMS)) \
 	  -CFLAGS -DWP_MESH_X=$(2) -CFLAGS -DWP_MESH_Y=$(3) $(HARNESS_DEFINES) \
 	  -CFLAGS -I$(CURDIR)/dv/harness --Mdir $(BUILD_DIR)/harness/$(1) -o wp_harness \
 	  $(abspath $(HARNESS_SRCS)) > $(BUILD_DIR)/harness/$(1)/build.log 2>&1 \
 	  || { tail -n 30 $(BUILD_DIR)/harness/$(1)/build.log; exit 1; }
+	@echo "harness: compiling the $(1) mesh ($(BUILD) build)"
+	$(MAKE) --no-print-directory -C $(BUILD_DIR)/harness/$(1) -f Vwp_noc.mk -j$(JOBS) $(HARNESS_MAKE_OPT) \
+	  >> $(BUILD_DIR)/harness/$(1)/build.log 2>&1 || { tail -n 30 $(BUILD_DIR)/harness/$(1)/build.log; exit 1; }
 endef
 $(eval $(call harness_rule,2x2,2,2))
 $(eval $(call harness_rule,6x6,6,6))
