@@ -1045,12 +1045,17 @@ same way for the rows of every unit whose own tests pass (clock crossing,
 width converter, both network interfaces with the regulator, register block,
 router and top level), which at present is every row. Those rows run as make
 jobs of the test run after the unit tests, whose builds fill the compiler
-cache that the mutant builds reuse.
+cache that the mutant builds reuse. The cache hashes the paths below the
+repository as relative paths, so a copy in ``build/mutants`` finds the objects
+of the tree, and the harness is compiled in a fixed number of groups, so a
+mutant of one module recompiles only the groups that hold it.
 
 A row's test column is a make target followed by any make arguments it needs
 (``test-top BUILD=min HARNESS_SIZES=2x2``), placed after the script's own
 defaults so the row's build wins. ``HARNESS_SIZES=2x2`` builds and runs only
-the 2x2 harness cases. A row can also name ``equiv-node``, which proves the
+the 2x2 harness cases, and ``HARNESS_CASES_2X2`` names the cases. Rows 18, 32
+and 40 run only the case that catches them, because the whole 2x2 list took 11
+to 15 minutes a row on two cores. A row can also name ``equiv-node``, which proves the
 mutated ``wp_node`` of one node kind equivalent to the unmutated one with eqy
 on both builds, and a proof counts as a pass.
 
@@ -1079,7 +1084,7 @@ test:
      - ``test-dwc``
      - killed, scoreboard errors in the random bursts of ``test-dwc``
    * - 18
-     - ``test-top HARNESS_SIZES=2x2``
+     - ``test-top HARNESS_SIZES=2x2 HARNESS_CASES_2X2=drain_status``
      - killed, ``top_drain_status``
    * - 25
      - ``test-ni_init``
@@ -1091,9 +1096,9 @@ test:
      - ``test-ni_init``
      - killed, ``ni_init_random``
    * - 32
-     - ``test-top BUILD=min HARNESS_SIZES=2x2``
-     - killed, ``top_random_traffic`` and every other 2x2 case but the firewall
-       cases
+     - ``test-top BUILD=min HARNESS_SIZES=2x2 HARNESS_CASES_2X2=random_traffic``
+     - killed, ``top_random_traffic`` (the whole 2x2 list failed every case but
+       the firewall cases)
    * - 33
      - ``test-ni_targ``
      - killed, ``ni_targ_random``
@@ -1116,8 +1121,9 @@ test:
      - ``test-cdc``
      - killed, ``axi_cdc_manager_reset``
    * - 40
-     - ``test-top HARNESS_SIZES=2x2``
-     - killed, ``top_random_traffic`` and seven other 2x2 cases
+     - ``test-top HARNESS_SIZES=2x2 HARNESS_CASES_2X2=random_traffic``
+     - killed, ``top_random_traffic`` (the whole 2x2 list failed it and seven
+       other cases)
    * - 41
      - ``test-regs``
      - killed, ``fence_clear_after_write`` assertion in ``regs_reset_values``
