@@ -24,11 +24,10 @@ endif
 # named. The tests keep most cores busy, and lint and elaboration are single-threaded jobs that
 # fill the gaps. A lint or Yosys job of the 6x6 mesh takes about 3 GB, so unless lint or elab
 # runs alone, each of them runs one job at a time. The formal subset starts with the tests,
-# because its proofs are the longest single jobs of the run. On fewer than four cores the run
-# takes one job slot per core, because lint beside two 6x6 builds ran out of memory there.
+# because its proofs are the longest single jobs of the run.
 PER_LANDING_GOALS := $(or $(MAKECMDGOALS),all)
 ifeq ($(filter-out all lint test elab coverage formal-ci,$(PER_LANDING_GOALS)),)
-  MAKEFLAGS += -j$(shell [ $(JOBS) -lt 4 ] && echo $(JOBS) || echo $$(( $(JOBS) + 1 )))
+  MAKEFLAGS += -j$(shell echo $$(( $(JOBS) + 1 )))
   ifneq ($(filter-out lint elab,$(PER_LANDING_GOALS))$(word 2,$(PER_LANDING_GOALS)),)
     .NOTPARALLEL: lint elab
   endif
