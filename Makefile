@@ -12,10 +12,12 @@ YOSYS ?= yosys
 export TMPDIR := /tmp
 
 # Cache compiled objects in the build folder, so testbench builds share the Verilator runtime
-# and a mutant build recompiles only what its fault changed
+# and a mutant build recompiles only what its fault changed. Paths below the base folder are
+# hashed as relative paths, so that a mutant copy in build/mutants hits the objects of this tree.
 ifneq ($(shell command -v ccache),)
   export OBJCACHE ?= ccache
   export CCACHE_DIR ?= $(CURDIR)/build/ccache
+  export CCACHE_BASEDIR ?= $(CURDIR)
 endif
 
 # Run lint, test and elab side by side when only they and the coverage and formal checks are
@@ -28,14 +30,6 @@ ifeq ($(filter-out all lint test elab coverage formal-ci,$(PER_LANDING_GOALS)),)
   MAKEFLAGS += -j$(shell echo $$(( $(JOBS) + 1 )))
   ifneq ($(filter-out lint elab,$(PER_LANDING_GOALS))$(word 2,$(PER_LANDING_GOALS)),)
     .NOTPARALLEL: lint elab
-  endif
-endif
-
-# On fewer than four cores the formal subset waits for the tests. Its proofs stop at a
-# wall-clock limit, which they would spend waiting for a core beside the tests.
-ifneq ($(filter test,$(PER_LANDING_GOALS)),)
-  ifeq ($(shell [ $(JOBS) -lt 4 ] && echo small),small)
-    formal-sva formal-ci-proofs: | test
   endif
 endif
 
@@ -74,6 +68,17 @@ include $(sort $(wildcard dv/*/test.mk))
 -include formal/formal.mk
 -include syn/syn.mk
 -include syn/pnr.mk
+
+# The builds of formal-sva queue behind the test targets, which make otherwise starts after
+# them because they wait for test-start. On fewer than four cores the proofs wait for the
+# tests. They stop at a wall-clock limit, which they would spend waiting for a core beside the
+# tests.
+ifneq ($(filter test,$(PER_LANDING_GOALS)),)
+  $(FORMAL_SVA_RUNS): | test-start
+  ifeq ($(shell [ $(JOBS) -lt 4 ] && echo small),small)
+    formal-ci-proofs: | test
+  endif
+endif
 
 # Lint: Verilator -Wall and slang on every shipped build
 lint: $(addprefix lint-build-,$(BUILDS))

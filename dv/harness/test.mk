@@ -7,10 +7,11 @@ HARNESS_VLT := dv/harness/wp_probe.vlt
 HARNESS_DEFINES = $(foreach param,$(TOP_PARAMS),-CFLAGS -DWP_$(param))
 # Limited unrolling and no inlining shrink the generated C++ to less than half, and the build time with it
 # The long 6x6 figure runs need the evaluation code optimized, while the code that runs once
-# (constructors, initial values) is compiled unoptimized. The files are grouped into one compile
-# per job, because every compile loads the 90 MB precompiled header of the 6x6 model.
-HARNESS_VFLAGS := --unroll-count 4 --unroll-stmts 100 -fno-inline --output-groups $(JOBS) \
-  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+# (constructors, initial values) is compiled unoptimized. The files are grouped into four
+# compiles, because every compile loads the 90 MB precompiled header of the 6x6 model. The count
+# does not follow JOBS, so that a mutant build with one job reuses the cached groups of this tree.
+HARNESS_VFLAGS := --unroll-count 4 --unroll-stmts 100 -fno-inline --output-groups 4
+HARNESS_MAKE_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # The longest 2x2 case goes first, so it does not run alone at the end
 HARNESS_CASES_2X2 := target_stall_no_fence random_traffic decode_error_order \
   firewall_write_midburst firewall_write_wstall firewall_read_held exclusive_pairs \
@@ -38,17 +39,22 @@ HARNESS_RUN_6X6 := $(if $(filter 6x6,$(HARNESS_SIZES)),$(HARNESS_CASES_6X6))
 TEST_TARGETS += test-top
 .PHONY: test-top harness FORCE_HARNESS
 
-# Verilate one mesh size: $(1) folder, $(2) MESH_X, $(3) MESH_Y
+# Verilate one mesh size, then compile it: $(1) folder, $(2) MESH_X, $(3) MESH_Y. The compile
+# runs after Verilator has exited, because Verilator would hold its 2 to 3 GB of the 6x6 model
+# through the whole compile.
 define harness_rule
 $(BUILD_DIR)/harness/$(1)/wp_harness: FORCE_HARNESS
 	@mkdir -p $(BUILD_DIR)/harness/$(1)
 	@echo "harness: building the $(1) mesh ($(BUILD) build)"
-	$(VERILATOR) $(VERILATOR_TB_FLAGS) $(HARNESS_VFLAGS) --cc --exe --build --top-module wp_noc \
+	$(VERILATOR) $(VERILATOR_TB_FLAGS) $(HARNESS_VFLAGS) --cc --exe --top-module wp_noc \
 	  $(HARNESS_VLT) -f $(RTL_F) $(HARNESS_SVA) -GMESH_X=$(2) -GMESH_Y=$(3) $(addprefix -G,$(TOP_PARAMS)) \
 	  -CFLAGS -DWP_MESH_X=$(2) -CFLAGS -DWP_MESH_Y=$(3) $(HARNESS_DEFINES) \
 	  -CFLAGS -I$(CURDIR)/dv/harness --Mdir $(BUILD_DIR)/harness/$(1) -o wp_harness \
 	  $(abspath $(HARNESS_SRCS)) > $(BUILD_DIR)/harness/$(1)/build.log 2>&1 \
 	  || { tail -n 30 $(BUILD_DIR)/harness/$(1)/build.log; exit 1; }
+	@echo "harness: compiling the $(1) mesh ($(BUILD) build)"
+	$(MAKE) --no-print-directory -C $(BUILD_DIR)/harness/$(1) -f Vwp_noc.mk -j$(JOBS) $(HARNESS_MAKE_OPT) \
+	  >> $(BUILD_DIR)/harness/$(1)/build.log 2>&1 || { tail -n 30 $(BUILD_DIR)/harness/$(1)/build.log; exit 1; }
 endef
 $(eval $(call harness_rule,2x2,2,2))
 $(eval $(call harness_rule,6x6,6,6))
@@ -59,14 +65,15 @@ harness:
 	@cp build/default/harness/6x6/wp_harness build/wp_harness
 	@echo "harness: build/wp_harness ready"
 
-# Run cases in parallel, the long 6x6 ones first, then print the verdicts in order
+# Run cases in parallel, the longest 2x2 case and the 6x6 ones first, then print the verdicts in order
 test-top: $(foreach size,$(HARNESS_SIZES),$(BUILD_DIR)/harness/$(size)/wp_harness)
 	@if [ "$(BUILD)" = default ] && [ -n "$(HARNESS_RUN_6X6)" ]; then \
 	  cp $(BUILD_DIR)/harness/6x6/wp_harness build/wp_harness; fi
 	@rm -f $(BUILD_DIR)/harness/*.result
 	@echo "test-top: $(words $(HARNESS_RUN_2X2)) cases on 2x2, $(words $(HARNESS_RUN_6X6)) on 6x6, seed $(SEED)"
-	@( for c in $(HARNESS_RUN_6X6); do echo "6x6 $$c"; done; \
-	   for c in $(HARNESS_RUN_2X2); do echo "2x2 $$c"; done ) | \
+	@( for c in $(firstword $(HARNESS_RUN_2X2)); do echo "2x2 $$c"; done; \
+	   for c in $(HARNESS_RUN_6X6); do echo "6x6 $$c"; done; \
+	   for c in $(wordlist 2,$(words $(HARNESS_RUN_2X2)),$(HARNESS_RUN_2X2)); do echo "2x2 $$c"; done ) | \
 	  xargs -P $(JOBS) -L 1 sh -c 'log=$(BUILD_DIR)/harness/$$1.log; \
 	    echo "test-top: running $$1 on $$0"; \
 	    timeout 900 $(BUILD_DIR)/harness/$$0/wp_harness --test $$1 --seed $(SEED) $(SIM_ARGS) > $$log 2>&1; \
