@@ -36,7 +36,8 @@ are in ``syn/<block>/config.mk`` and share the platform settings of
    * - ``make synth-router``
      - Router block only (also ``synth-node_compute``, ``synth-node_hbm``,
        ``synth-node_host``, ``synth-node_periph``, ``synth-regs``), followed
-       by ``size-router``
+       by ``size-router``. ``make synth-router_min`` times the router of the
+       minimum build, which the mesh totals leave out
    * - ``make size-router``
      - Sizes the gates of the router netlist already in ``build/syn`` and
        times it again (also ``size-node_compute`` and the other blocks)
@@ -815,7 +816,9 @@ What was not run
 * The top level itself. ``wp_noc`` and ``wp_mesh`` add only wiring, tie offs
   and one reset synchronizer, and the wires between blocks are covered by the
   budget allowances only.
-* The minimum build.
+* The minimum build, apart from its router (``make synth-router_min``: 94,659
+  cells and -389 ps as synthesized, from the grant register to the credit
+  counters).
 * Removal of the input units that face the mesh edge. One router netlist
   serves every position, so the 24 edge-facing input units of the 6x6 mesh are
   counted although their inputs are tied off.

@@ -26,6 +26,18 @@ block holds the firewall, the per-node settings, error logs and counters.
  APB4 ------------------------------> wp_regs (firewall, tenants, logs, counters)
 ```
 
+## Release
+
+This is release 1.0. Every feature listed below is in the RTL and tested at
+the top level, and no known issue is a data corruption, a hang or a missing
+feature. The release misses some of its targets, each listed under known
+issues with its best figure: the 450 MHz network clock of the router (-358 ps
+after gate sizing without placement), the setup paths across three and four
+links, the layout timing of most `make pnr` blocks, the per-landing CI time on
+two cores, and the proofs of the head-of-line bound at hop limit 3 and of the
+claim limit to their depth. `make pnr` lays the 3x3 mesh out unit by unit,
+with the slot unit of the reorder buffer at 48 of its 64 slots.
+
 ## Usage
 
 | Command | What it does |
@@ -41,7 +53,7 @@ block holds the firewall, the per-node settings, error logs and counters.
 | `make coverage` | runs `make test` and reports line, branch and cover point coverage of all its runs |
 | `make mutants` | runs every row of `dv/mutants.tsv` (outside CI), and `make mutant-N` runs row N |
 | `make synth` | block synthesis and timing of the 6x6 default build on ASAP7, and the bypass paths with link wires (outside CI) |
-| `make synth-router` | router block synthesis and timing on ASAP7 (outside CI) |
+| `make synth-router` | router block synthesis and timing on ASAP7 (outside CI), `make synth-router_min` for the router of the minimum build |
 | `make pnr` | layout of every unit of the 3x3 mesh through the OpenROAD flow on ASAP7, one block at a time, with a report per block (outside CI) |
 | `make pnr-router_credit` | layout of one block and its report (outside CI) |
 | `make pnr-budgets` | the budgets of the ports between layout units, measured with OpenSTA on the netlists of `make synth-router` and `make synth-node_<kind>` and written to `syn/pnr/budget` (outside CI) |
@@ -146,7 +158,7 @@ These work and are tested in `make test`:
 | Hotspot, worst deviation from the configured share | at most 10% | 6.3% (5.7% without escalation) | no regulators | `make test` (test-top) |
 | Slow target, other tenant's worst latency beside it, stall limit 300 | at most its unloaded worst plus 4 x 300 + 256 cycles | 677 cycles (99 alone, bound 1,555) | 674 cycles (76 alone, bound 1,532) | `make test` (test-top) |
 | One VC streaming through a row of routers | 1 flit per cycle | 1.000 | 1.000 | `make test` (test-mesh) |
-| Router, ASAP7 slow corner, 2,222 ps, synthesized and sized without placement | no negative slack | -520 ps synthesized and -358 ps sized, 102,735 cells with clock-gated input buffers and link drivers | | `make synth-router`, `make size-router` |
+| Router, ASAP7 slow corner, 2,222 ps, synthesized and sized without placement | no negative slack | -520 ps synthesized and -358 ps sized, 102,735 cells with clock-gated input buffers and link drivers | -389 ps synthesized, 94,659 cells, on the path from the grant register to the credit counters | `make synth-router`, `make size-router`, `make synth-router_min` |
 | Four-link traversal with 348 um links, synthesized | no negative slack | +246 ps (-568 ps before the link drivers) | | `make synth-bypass` |
 | Setup path across three links, synthesized | no negative slack | -474 ps (-563 ps across four) | | `make synth-bypass` |
 | Nodes, synthesized and sized, worst path of each clock with the RAM macros | no negative slack | network clock +133 ps and tile clock +1,565 ps at compute, host and HBM nodes, +133 ps and +1,594 ps at peripheral nodes. Cells: compute and host 289,414 (387,654 before node storage moved into RAM macros), HBM 156,284 (438,207), peripheral 262,994 (359,460) | | `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph` |
