@@ -272,6 +272,15 @@ begin
   return v;
 end;
 
+-- Output VC owner that a candidate needs: free for a head, its own input for a body flit
+function finds_owner(k: router_t; c: candidate_t): boolean;
+begin
+  if c.head then
+    return owner[k][c.vc] = OWNER_FREE;
+  end;
+  return owner[k][c.vc] = owner_of(c.port);
+end;
+
 -- Effects of this cycle's candidate on the allocation view (the front condition): it is the
 -- front flit of its VC, finds the registered owner as it needs and, with setup from flops,
 -- sends a request
@@ -285,10 +294,7 @@ begin
   if SETUP_FROM_FLOPS & !c.sent then
     return false;
   end;
-  if c.head then
-    return owner[k][c.vc] = OWNER_FREE;
-  end;
-  return owner[k][c.vc] = owner_of(c.port);
+  return finds_owner(k, c);
 end;
 
 -- Resource that the candidate takes in the view. The router as built takes the token where the
@@ -335,10 +341,7 @@ begin
   if c.offset = 0 & buffers[k][c.port][c.vc].count > 0 then
     return false;
   end;
-  if c.head then
-    return owner[k][c.vc] = OWNER_FREE;
-  end;
-  return owner[k][c.vc] = owner_of(c.port);
+  return finds_owner(k, c);
 end;
 
 -- Credits and tokens are not checked: a flit that lacks only those is offered
