@@ -1202,6 +1202,15 @@ half the cycle on each side.
      - 10.1 min, 1.7 GB
      - ``pnr-tgt_wgen``
      - -115.9
+   * - ``tgt_wr_table``
+     - 11,248, 14,590
+     - 2,056.5, 60.7%
+     - -19.5, +65.1
+     - +27.6, +25.0
+     - 0, 0
+     - 67.1 min, 4.6 GB
+     - ``pnr-tgt_wr_table``
+     - -600.4
 
 ``router_credit`` was laid out with the half-cycle budgets and has not been
 laid out again with its measured budgets. Its fragment gives 152 of its ports
@@ -1233,8 +1242,10 @@ route). Its detailed route was then stopped by the kernel when the shared
 machine ran out of memory (26.5 min into the run, at 4.1 GB), and it has not
 been run again. An earlier layout with a budget factor per net, the rule
 replaced above, stood at -107 ps on the same output after global route and
-was stopped in detailed route. ``tgt_wr_table`` has not been laid out with the
-measured budgets.
+was stopped in detailed route. ``tgt_wr_table`` misses by 19.5 ps on a flop
+that drives an output port directly (``info[774]``), where the flop's clock
+arrives late through the clock tree and the output buffer adds its own delay,
+neither of which the output budget allows for.
 
 Three blocks of the earlier run with half-cycle budgets have no result. The
 detailed route of ``tgt_rdata`` at its full size (four ``fakeregfile_128x64``
@@ -1269,7 +1280,7 @@ What was not run
   over the whole list, so the mesh has no layout figures yet. With the
   measured budgets, ``node_inject``, ``tgt_issue``, ``tgt_wgen`` and
   ``ini_rd_chunk`` were laid out one at a time with ``make pnr-<block>`` on 2
-  cores, and ``ini_rd_chunk`` was stopped for memory. ``tgt_wr_table``,
+  cores, then ``tgt_wr_table``, and ``ini_rd_chunk`` was stopped for memory.
   ``tgt_inject`` and ``rob_ram`` were not run again.
 * A layout at the 40,000-cell size. No run has shown the memory and run time
   of the largest blocks.
