@@ -25,6 +25,10 @@ ifeq ($(BUILD),min)
   HARNESS_CASES_6X6 := $(filter-out figure_hotspot% figure_aggressor_regulated,$(HARNESS_CASES_6X6))
 endif
 
+# Wall-clock limit of one case. target_stall_no_fence needs about 540 s of processor time,
+# and beside the 6x6 cases on two cores it ran past 900 s in both builds.
+HARNESS_TIMEOUT ?= 1800
+
 # Mesh sizes to build and run (HARNESS_SIZES=2x2 leaves out the 6x6 build and its cases)
 HARNESS_SIZES ?= 2x2 6x6
 ifneq ($(filter-out 2x2 6x6,$(HARNESS_SIZES)),)
@@ -76,7 +80,7 @@ test-top: $(foreach size,$(HARNESS_SIZES),$(BUILD_DIR)/harness/$(size)/wp_harnes
 	   for c in $(wordlist 2,$(words $(HARNESS_RUN_2X2)),$(HARNESS_RUN_2X2)); do echo "2x2 $$c"; done ) | \
 	  xargs -P $(JOBS) -L 1 sh -c 'log=$(BUILD_DIR)/harness/$$1.log; \
 	    echo "test-top: running $$1 on $$0"; \
-	    timeout 900 $(BUILD_DIR)/harness/$$0/wp_harness --test $$1 --seed $(SEED) $(SIM_ARGS) > $$log 2>&1; \
+	    timeout $(HARNESS_TIMEOUT) $(BUILD_DIR)/harness/$$0/wp_harness --test $$1 --seed $(SEED) $(SIM_ARGS) > $$log 2>&1; \
 	    echo $$? > $(BUILD_DIR)/harness/$$1.result; echo "test-top: $$1 finished"'
 	@status=0; \
 	for c in $(HARNESS_RUN_2X2) $(HARNESS_RUN_6X6); do \
