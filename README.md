@@ -55,8 +55,9 @@ build is instrumented for line, branch and cover point coverage, and every
 simulation writes its own data file, so `make coverage` needs no build or run
 of its own. `COVERAGE=0` leaves the instrumentation out of a quick local run
 or of `build/wp_harness` (`make harness COVERAGE=0`).
-The formal subset starts beside the tests on four or more cores and after them
-on fewer. The minimum build (`BUILD=min`) has a hop limit of one, no regulators
+The proofs of the formal subset start beside the tests on four or more cores
+and after them on fewer, and the `formal-sva` wrappers are built and run as make
+jobs among the tests. The minimum build (`BUILD=min`) has a hop limit of one, no regulators
 and direct tile connections on the network clock.
 
 `make pnr` lays the 3x3 mesh out unit by unit, because a router (about
@@ -152,19 +153,33 @@ These work and are tested in `make test`:
 | Whole 6x6 mesh, sum of the blocks | | 13,070,194 cells (17.8 million before node storage moved into RAM macros) | | `make synth-router`, `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph`, `make synth-regs` |
 | RTL line and branch coverage of every test of both builds, 6x6 cases included, with the exclusions of `cov/exclusions.tsv` | 90% | 99.6% lines (94.8% without exclusions), 99.6% branch arms (95.0% without), 38 of 38 cover points | | `make coverage` |
 | Per-landing `.ci/run` on 8 cores, clean clone | about 30 minutes | 26 minutes (1,540 s), 257 passed, 0 failed, on the tree before the link drivers and the new mesh cases; not rerun on 8 cores since | | `.ci/run` |
-| Per-landing `.ci/run` on 2 cores | under 90 minutes | 91 minutes (5,437 s) to the end of `make test`, which failed on one mutant row past its time limit, so coverage and `formal-ci` did not run after it (below) | | `.ci/run` under `taskset -c` on two cores |
+| Per-landing `.ci/run` on 2 cores | under 90 minutes | missed: 90 minutes (5,396 s) to the end of `make test` on commit 2b29546, with 261 passed and 2 failed (`top_target_stall_no_fence` past its 900 s limit in both builds), so coverage and `formal-ci-proofs` did not run after it (below) | | `.ci/run` under `taskset -c 4,5` |
 
-The CI time on 2 cores was measured with `.ci/run` on a clean clone under
-`taskset -c` on two cores of a shared machine, while other jobs used the other
-six. Lint and elaboration were clean, and `make test` ended after 5,437 s with
-262 passed and one failed: mutant row 18, whose test was the whole 2x2
-top-level list, ran past the mutant time limit of 900 s and is no kill. Its
-test is now the case that catches it (`top_drain_status`). The 6x6 top-level
-cases took 4,400 s as one make job, `figure_aggressor` the longest at 573 s
-against the case limit of 900 s. Coverage and `formal-ci`, which wait for the
-tests on fewer than four cores, did not run. Their last 8-core figures (381 s
-and 244 s for the two proofs) give an estimate, not measured, of about 100
-minutes for the whole run.
+The CI time on 2 cores was measured with `.ci/run` on a clean clone of commit
+2b29546 under `taskset -c 4,5`, two cores of a shared 8-core machine whose other
+six cores ran other builds, proofs and a layout. Lint and elaboration of the
+default and the minimum build were clean, and the four `formal-sva` cases and
+`hol_pending_candidate` passed among the tests. The longest make jobs took
+these times, beside those of the earlier run on commit 65a3f5b:
+
+| Make job | Commit 65a3f5b | Commit 2b29546 |
+|---|---|---|
+| test-top, default build | 4,400 s | 3,807 s |
+| test-top, minimum build | 2,104 s | 2,034 s |
+| test-mesh, default build | 2,501 s | 3,600 s |
+| test-mesh, minimum build | 986 s | 1,127 s |
+| The ten unit target runs, added | 733 s | 875 s |
+| test-mutants | 1,919 s | 1,030 s |
+
+`top_target_stall_no_fence`, which now starts beside the 6x6 cases, ran past
+the case limit of 900 s in both builds. The limit is now 1,800 s, which has not
+been run on two cores. `figure_aggressor` took 721 s. In the earlier run
+`make test` ended after 5,437 s with mutant row 18 past its time limit. That
+row and rows 32 and 40 now run one harness case each, and all 40 rows were
+killed or waived. Coverage follows the tests, and the proofs wait for them on
+fewer than four cores, so neither ran in either run. With the proofs of about
+15 minutes after the tests, the whole run is estimated at 105 minutes, not
+measured.
 
 ## Known issues
 
@@ -187,5 +202,5 @@ Each line is a failing test, a missed target or a feature not built yet.
 - The cover points of review findings T1 and T2 rest on their unit and top-level cases alone, without a cover property, because the issue order of same-ID requests and the wait of a request at the intake are internal to the target interface's command queues.
 - The flat latch, loop and net check of `make elab` runs on the 2x2 mesh, which holds every module and node kind. On the 6x6 mesh Yosys reads and elaborates the whole design, but the flat check did not finish within 20 minutes.
 - The head-of-line proof on the 2x2 mesh at hop limit 1 (`hol_mesh2x2_hop1`, 936 s in its last proved run, and one later run stopped at 1,500 s without a verdict) left the per-landing CI to save time and runs in `make formal` only. In its place `make formal-ci` proves no flit at a full buffer on the 2x2 mesh (`buffer_mesh2x2_hop1`, proved on the router as it stands with 720 s of processor time), beside the head-of-line proof on the 1x4 row (`hol_row1x4_hop1`, 914 s). Per landing, the head-of-line bound on the 2x2 mesh is therefore checked only in simulation.
-- The per-landing CI on 2 cores misses its aim of 90 minutes: `make test` alone took 91 minutes (5,437 s, measured results), and coverage and the proofs come after it. The wall-clock limits of single cases (900 s for a top-level case, 300 s for a unit or mesh case) were set on 8 cores; on 2 cores the longest 6x6 case took 573 s. The per-landing proofs stop at the limits of the SymbiYosys file (1,800 s for `buffer_mesh2x2_hop1`, 3,600 s for `hol_row1x4_hop1`), and on a shared machine at a load of 30 to 50 the buffer proof reached its limit while Yosys was still preparing the model. On fewer than four cores they therefore start after the tests, and on more the tests run beside them at a lower priority.
+- The per-landing CI on 2 cores misses its aim of 90 minutes (measured results). The last clean-clone run took 90 minutes (5,396 s) to the end of `make test`, which failed `top_target_stall_no_fence` on its 900 s limit in both builds, and the two proofs of about 15 minutes come after it. Most of the time goes to the 6x6 harness and mesh builds and the 6x6 figure runs, none of which was shortened. The wall-clock limits of single cases were set on 8 cores. A top-level case now has 1,800 s, a `formal-sva` run 900 s and a unit or mesh case 300 s, and on 2 cores `figure_aggressor` took 721 s. The per-landing proofs stop at the limits of the SymbiYosys file (1,800 s for `buffer_mesh2x2_hop1`, 3,600 s for `hol_row1x4_hop1`), and on a shared machine at a load of 30 to 50 the buffer proof reached its limit while Yosys was still preparing the model. On fewer than four cores they therefore start after the tests, and on more the tests run beside them at a lower priority.
 - At peripheral nodes the width converter keeps at most four reads and four writes outstanding per direction, and a FIXED read wider than 8 bytes waits until no other read is outstanding.
