@@ -1095,8 +1095,8 @@ Each step lands alone with its tests passing and its figures measured.
 #. Circular input buffers (``wp_router_input``), only if the traversal keeps
    its margin after placement.
 
-The router of the minimum build misses by 389 ps as synthesized (``make
-synth-router_min``, 94,659 cells), on the path from the grant register to the
+The router of the minimum build misses by 389 ps as synthesized and 202 ps
+after sizing (``make synth-router_min``, 94,659 cells), on the path from the grant register to the
 credit counters, because its allocation stays in the setup cycle and keeps the
 returns from the ports in front of it.
 

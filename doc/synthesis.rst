@@ -817,8 +817,8 @@ What was not run
   and one reset synchronizer, and the wires between blocks are covered by the
   budget allowances only.
 * The minimum build, apart from its router (``make synth-router_min``: 94,659
-  cells and -389 ps as synthesized, from the grant register to the credit
-  counters).
+  cells, -389 ps as synthesized and -202 ps sized, from the grant register to
+  the credit counters).
 * Removal of the input units that face the mesh edge. One router netlist
   serves every position, so the 24 edge-facing input units of the 6x6 mesh are
   counted although their inputs are tied off.

@@ -159,7 +159,7 @@ These work and are tested in `make test`:
 | Hotspot, worst deviation from the configured share | at most 10% | 6.3% (5.7% without escalation) | no regulators | `make test` (test-top) |
 | Slow target, other tenant's worst latency beside it, stall limit 300 | at most its unloaded worst plus 4 x 300 + 256 cycles | 677 cycles (99 alone, bound 1,555) | 674 cycles (76 alone, bound 1,532) | `make test` (test-top) |
 | One VC streaming through a row of routers | 1 flit per cycle | 1.000 | 1.000 | `make test` (test-mesh) |
-| Router, ASAP7 slow corner, 2,222 ps, synthesized and sized without placement | no negative slack | -520 ps synthesized and -358 ps sized, 102,735 cells with clock-gated input buffers and link drivers | -389 ps synthesized, 94,659 cells, on the path from the grant register to the credit counters | `make synth-router`, `make size-router`, `make synth-router_min` |
+| Router, ASAP7 slow corner, 2,222 ps, synthesized and sized without placement | no negative slack | -520 ps synthesized and -358 ps sized, 102,735 cells with clock-gated input buffers and link drivers | -389 ps synthesized and -202 ps sized, 94,659 cells, on the path from the grant register to the credit counters | `make synth-router`, `make size-router`, `make synth-router_min` |
 | Four-link traversal with 348 um links, synthesized | no negative slack | +246 ps (-568 ps before the link drivers) | | `make synth-bypass` |
 | Setup path across three links, synthesized | no negative slack | -474 ps (-563 ps across four) | | `make synth-bypass` |
 | Nodes, synthesized and sized, worst path of each clock with the RAM macros | no negative slack | network clock +133 ps and tile clock +1,565 ps at compute, host and HBM nodes, +133 ps and +1,594 ps at peripheral nodes. Cells: compute and host 289,414 (387,654 before node storage moved into RAM macros), HBM 156,284 (438,207), peripheral 262,994 (359,460) | | `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph` |
