@@ -198,7 +198,7 @@ measured.
 
 Each line is a failing test, a missed target or a feature not built yet.
 
-- The router misses the 450 MHz network clock by 520 ps as synthesized and 358 ps after gate sizing without placement (`make synth-router`). This was the third attempt. Allocation now orders every pair of requests before arbitration and checks its candidates from its own flops, with every grant unchanged, which took the allocation stage from -1,578 ps (-1,033 ps sized) to -463 ps (-282 ps sized). The front condition of a candidate's effects and the stop for passing heads then cost 57 ps (76 ps sized) on the same path. The worst path runs from the grant register through the candidate check, the offered flit, both arbitration stages and the rotation keep logic. After sizing, the setup-request outputs miss by 239 ps on the path from an incoming token and the flit feedthrough by 1 ps, while the flit launch meets its budget by 1 ps (`make size-router`), and the setup path across three links misses by 474 ps as synthesized (`make synth-bypass`). The link drivers took the four-link traversal from -568 ps to +246 ps (`make synth-bypass`, unsized). The router document (Timing) lists what is left. A new pipeline that sends setup requests from flops and ranks by a registered priority per VC is planned and reviewed (router document, Pipeline for the network clock, and design review, seventh review) but not in the RTL. Each of its two RTL steps was built twice and neither is kept. The priority register missed the uniform figure and the hotspot share in both builds (best 0.341 and 29.8%), because it loses the age order at the merges of a column. Setup from flops met both in its second build (0.353 and 3.3%) but, without the priority register, lengthened the worst path to -762 ps as synthesized and -508 ps sized (router document, Pipeline for the network clock, Effects). The two directed cases of that review and the three mesh cases of its setup step run on today's router, and the Murphi bypass model checks the planned pipeline (`make model-bypass`) beside the router as built (`make model-bypass-qualify-at-setup`).
+- The router misses the 450 MHz network clock by 520 ps as synthesized and 358 ps after gate sizing without placement (`make synth-router`), and the router of the minimum build by 389 ps and 202 ps (`make synth-router_min`). This was the third attempt. Allocation now orders every pair of requests before arbitration and checks its candidates from its own flops, with every grant unchanged, which took the allocation stage from -1,578 ps (-1,033 ps sized) to -463 ps (-282 ps sized). The front condition of a candidate's effects and the stop for passing heads then cost 57 ps (76 ps sized) on the same path. The worst path runs from the grant register through the candidate check, the offered flit, both arbitration stages and the rotation keep logic. After sizing, the setup-request outputs miss by 239 ps on the path from an incoming token and the flit feedthrough by 1 ps, while the flit launch meets its budget by 1 ps (`make size-router`), and the setup path across three links misses by 474 ps as synthesized (`make synth-bypass`). The link drivers took the four-link traversal from -568 ps to +246 ps (`make synth-bypass`, unsized). The router document (Timing) lists what is left. A new pipeline that sends setup requests from flops and ranks by a registered priority per VC is planned and reviewed (router document, Pipeline for the network clock, and design review, seventh review) but not in the RTL. Each of its two RTL steps was built twice and neither is kept. The priority register missed the uniform figure and the hotspot share in both builds (best 0.341 and 29.8%), because it loses the age order at the merges of a column. Setup from flops met both in its second build (0.353 and 3.3%) but, without the priority register, lengthened the worst path to -762 ps as synthesized and -508 ps sized (router document, Pipeline for the network clock, Effects). The two directed cases of that review and the three mesh cases of its setup step run on today's router, and the Murphi bypass model checks the planned pipeline (`make model-bypass`) beside the router as built (`make model-bypass-qualify-at-setup`).
 - Uniform random saturation meets its target with little margin, at 0.355 flits per node per cycle for seed 1 (`make test`, test-top). It was 0.347 before node storage moved into RAM wrappers, which changed the timing of both interfaces. The router did not change, and how the interface timing raised the figure has not been analysed. The breakdown that `figure_uniform` prints places the remaining losses in the routers: node injection waits for a router credit in 37% of node cycles, while an interface holds back ejection in 0.4%. The east and west links carry 0.37 to 0.39 flits per cycle against 0.42 on north and south, and in 3 to 4% of their setup cycles they stay idle while an eligible flit for them waits at an input without a candidate (no candidate at all 1.7%, bulk flits kept out by a latency hint 0.8%, a candidate without credit or token 0.8%, a candidate behind an unqualified one 0.4%). Offering nothing behind a candidate without its resource gave 0.345 in a scratch build.
 - The router is 102,735 cells against an estimate of about 60,000, 2,088 of them link buffers (`make synth-router`). Clock-gating every input buffer entry in synthesis took it from 153,532. Most of the rest is the read multiplexers of the input units and the arbiters.
 - Of the `make pnr` blocks `router_credit`, `node_inject` and `tgt_wgen` meet timing after layout, `node_inject` at +76.1 ps and `tgt_wgen` at +7.7 ps WC setup with the unit port budgets that `make pnr-budgets` measures on the node netlists (`make pnr-node_inject`, `make pnr-tgt_wgen`), and `make gate` passes on the credit unit. `tgt_issue` still misses setup by 32.7 ps at the WC corner (`make pnr-tgt_issue`, -276.5 ps with half the cycle on each side of a unit port) on a 65 ps path from `cmd_req` to `ans_info`, because the input and output buffers of the layout add 49 ps that the node netlist does not have and the budgets give a port no fixed allowance for them (synthesis document, Budgets of the unit ports). `ini_rd_chunk` stood at -183 ps on `req_ready` after global route with the measured budgets and the 20 ps hold margin, and its detailed route was stopped by the kernel for memory, so neither its setup nor its hold fix has a final figure. `tgt_wr_table` misses setup by 19.5 ps at the WC corner (`make pnr-tgt_wr_table`, -600.4 ps with half-cycle budgets) on a flop that drives an output port directly, with every net routed and no DRC violation. `router_credit` was laid out with the half-cycle budgets, and the router units cannot meet their measured budgets while the router misses timing as synthesized. `tgt_rdata` was stopped for memory in detailed route, `rob_ram` has not finished a layout, `tgt_inject` failed pin placement and now starts at a lower utilization (not run), and the other blocks have not been laid out, so the mesh has no layout figures and no tile-clock check after layout has been run. Block timing of `make synth` is taken on synthesized netlists, sized without placement.
