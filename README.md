@@ -165,7 +165,7 @@ These work and are tested in `make test`:
 | Nodes, synthesized and sized, worst path of each clock with the RAM macros | no negative slack | network clock +133 ps and tile clock +1,565 ps at compute, host and HBM nodes, +133 ps and +1,594 ps at peripheral nodes. Cells: compute and host 289,414 (387,654 before node storage moved into RAM macros), HBM 156,284 (438,207), peripheral 262,994 (359,460) | | `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph` |
 | Whole 6x6 mesh, sum of the blocks | | 13,070,194 cells (17.8 million before node storage moved into RAM macros) | | `make synth-router`, `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph`, `make synth-regs` |
 | RTL line and branch coverage of every test of both builds, 6x6 cases included, with the exclusions of `cov/exclusions.tsv` | 90% | 99.6% lines (94.8% without exclusions), 99.6% branch arms (95.0% without), 38 of 38 cover points | | `make coverage` |
-| Per-landing `.ci/run` on 8 cores, clean clone | about 30 minutes | 26 minutes (1,540 s), 257 passed, 0 failed, on the tree before the link drivers and the new mesh cases; not rerun on 8 cores since | | `.ci/run` |
+| Per-landing `.ci/run` on 8 cores, clean clone | about 30 minutes | 40 minutes (2,410 s), 263 passed, 0 failed, every step passing, on commit 8b0088f, while two of the eight cores ran a two-core CI run and two more a layout; 26 minutes (1,540 s) on an idle machine for an earlier tree | | `.ci/run` |
 | Per-landing `.ci/run` on 2 cores | under 90 minutes | missed: 90 minutes (5,396 s) to the end of `make test` on commit 2b29546, with 261 passed and 2 failed (`top_target_stall_no_fence` past its 900 s limit in both builds), so coverage and `formal-ci-proofs` did not run after it (below) | | `.ci/run` under `taskset -c 4,5` |
 
 The CI time on 2 cores was measured with `.ci/run` on a clean clone of commit
