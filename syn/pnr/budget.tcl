@@ -217,17 +217,23 @@ proc bit_ranges {ports} {
 proc write_fragments {} {
   global network_period budget_grid block_instances
 
-  # Find the worst slack of each netlist
-  set worst_slack [dict create]
+  # Read the rows of every netlist
+  set rows {}
   foreach path $::env(BUDGET_TABLES) {
     set input [open $path r]
     while {[gets $input line] >= 0} {
-      lassign $line block port direction arrival slack design
-      if {![dict exists $worst_slack $design] || $slack < [dict get $worst_slack $design]} {
-        dict set worst_slack $design $slack
-      }
+      lappend rows $line
     }
     close $input
+  }
+
+  # Find the worst slack of each netlist
+  set worst_slack [dict create]
+  foreach line $rows {
+    lassign $line block port direction arrival slack design
+    if {![dict exists $worst_slack $design] || $slack < [dict get $worst_slack $design]} {
+      dict set worst_slack $design $slack
+    }
   }
   dict for {design slack} $worst_slack {
     puts [format "budget: %s worst slack through a unit port %.1f ps, factor %.3f" $design \
@@ -238,27 +244,23 @@ proc write_fragments {} {
   set budgets [dict create]
   set sources [dict create]
   set feedthroughs [dict create]
-  foreach path $::env(BUDGET_TABLES) {
-    set input [open $path r]
-    while {[gets $input line] >= 0} {
-      lassign $line block port direction arrival slack design driver feedthrough
-      set budget [expr {min(max($arrival, 0.0) * [scale_factor [dict get $worst_slack $design]], \
-        $network_period)}]
-      set key [list $block $direction $port]
-      if {![dict exists $budgets $key]} {
+  foreach line $rows {
+    lassign $line block port direction arrival slack design driver feedthrough
+    set budget [expr {min(max($arrival, 0.0) * [scale_factor [dict get $worst_slack $design]], \
+      $network_period)}]
+    set key [list $block $direction $port]
+    if {![dict exists $budgets $key]} {
+      dict set budgets $key [list $budget $arrival $slack]
+    } else {
+      lassign [dict get $budgets $key] old_budget
+      if {($direction eq "input") == ($budget > $old_budget)} {
         dict set budgets $key [list $budget $arrival $slack]
-      } else {
-        lassign [dict get $budgets $key] old_budget
-        if {($direction eq "input") == ($budget > $old_budget)} {
-          dict set budgets $key [list $budget $arrival $slack]
-        }
       }
-      if {$feedthrough} {
-        dict set feedthroughs $block $port 1
-      }
-      dict set sources $block $design 1
     }
-    close $input
+    if {$feedthrough} {
+      dict set feedthroughs $block $port 1
+    }
+    dict set sources $block $design 1
   }
 
   # Round input and output delays up to the grid, and group ports of equal delay
@@ -289,22 +291,18 @@ proc write_fragments {} {
     # Count the ports whose merged delay leaves a unit less than its delay in some netlist
     set short 0
     set shortest 0.0
-    foreach path $::env(BUDGET_TABLES) {
-      set input [open $path r]
-      while {[gets $input line] >= 0} {
-        lassign $line row_block port direction arrival slack
-        if {$row_block ne $block} {
-          continue
-        }
-        lassign [dict get $budgets [list $block $direction $port]] budget
-        set margin [expr {$direction eq "input" ? $arrival + $slack - $budget : \
-          $budget - $arrival}]
-        if {$margin < 0} {
-          incr short
-          set shortest [expr {min($shortest, $margin)}]
-        }
+    foreach line $rows {
+      lassign $line row_block port direction arrival slack
+      if {$row_block ne $block} {
+        continue
       }
-      close $input
+      lassign [dict get $budgets [list $block $direction $port]] budget
+      set margin [expr {$direction eq "input" ? $arrival + $slack - $budget : \
+        $budget - $arrival}]
+      if {$margin < 0} {
+        incr short
+        set shortest [expr {min($shortest, $margin)}]
+      }
     }
 
     set path [file join $::env(BUDGET_DIR) $block.sdc]
