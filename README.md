@@ -26,17 +26,16 @@ block holds the firewall, the per-node settings, error logs and counters.
  APB4 ------------------------------> wp_regs (firewall, tenants, logs, counters)
 ```
 
-## Release
+## Status
 
-This is release 1.0. Every feature listed below is in the RTL and tested at
-the top level, and no known issue is a data corruption, a hang or a missing
-feature. The release misses some of its targets, each listed under known
-issues with its best figure: the 450 MHz network clock of the router (-358 ps
-after gate sizing without placement), the setup paths across three and four
-links, the layout timing of most `make pnr` blocks, the per-landing CI time on
-two cores, and the proofs of the head-of-line bound at hop limit 3 and of the
-claim limit to their depth. `make pnr` lays the 3x3 mesh out unit by unit,
-with the slot unit of the reorder buffer at 48 of its 64 slots.
+This tree is not a release. Every feature listed below is in the RTL and
+tested at the top level, and no known issue is a data corruption, a hang or a
+missing feature, but two release conditions do not hold. The router misses
+the 450 MHz network clock as synthesized (`make synth-router`), and most
+blocks of `make pnr` have not passed layout. Both, and every other missed
+target, are listed under known issues with their best figures. `make pnr`
+lays the 3x3 mesh out unit by unit, with the slot unit of the reorder buffer
+at 48 of its 64 slots.
 
 ## Usage
 
