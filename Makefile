@@ -56,6 +56,9 @@ VERILATOR_TB_FLAGS := --assert --timing -Wno-fatal -Wno-lint -Wno-style \
 SEED_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 SIM_ARGS = $(SEED_ARGS) $(COV_SIM_ARG)
 
+# Wall-clock limit of one unit or mesh case, with room for a loaded two-core machine
+CASE_TIMEOUT ?= 900
+
 TEST_TARGETS :=
 BUILD_INDEPENDENT_TARGETS :=
 
@@ -151,15 +154,20 @@ test-start:
 # beside them keeps its core and finishes inside its wall-clock limit.
 HEAVY_THREADS := $(if $(filter 1 2 3,$(JOBS)),2,$(if $(filter 4 5,$(JOBS)),$(JOBS),4))
 
+# Record the user and system time of every run with its status, when GNU time is installed
+CPU_TIME := $(wildcard /usr/bin/time)
+
 $(TEST_RUNS): run.%: | test-start
 	@set -- $(subst ., ,$*); \
 	threads=$(if $(filter $(TEST_HEAVY:%=run.%.%),$@),$(HEAVY_THREADS),2); \
 	echo "=== $$1 ($$2 build) started"; \
 	start=$$(date +%s); \
-	nice -n 10 $(MAKE) --no-print-directory $$1 BUILD=$$2 SEED=$(SEED) JOBS=$$threads \
+	$(if $(CPU_TIME),$(CPU_TIME) -f '%U %S' -o $(TEST_LOGS)/$*.log.cpu) \
+	  nice -n 10 $(MAKE) --no-print-directory $$1 BUILD=$$2 SEED=$(SEED) JOBS=$$threads \
 	  >$(TEST_LOGS)/$*.log 2>&1; \
 	echo $$? >$(TEST_LOGS)/$*.log.status; \
-	echo "=== $$1 ($$2 build) finished after $$(( $$(date +%s) - start )) s"
+	cpu=$$(awk 'END { printf ", %.0f s of processor time", $$1 + $$2 }' $(TEST_LOGS)/$*.log.cpu 2>/dev/null); \
+	echo "=== $$1 ($$2 build) finished after $$(( $$(date +%s) - start )) s$$cpu"
 
 $(LAST_RUNS): | $(LIGHT_RUNS)
 

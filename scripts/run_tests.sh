@@ -9,6 +9,7 @@ failed=0
 known=0
 failures=()
 figures=()
+cpu_total=0
 
 is_known() {
   grep -v '^#' "$known_file" | cut -d' ' -f1 | grep -qxF "$1"
@@ -19,7 +20,15 @@ for run in "$@"; do
   target=${run%.*}
   build=${run##*.}
   log=$logs/$run.log
-  echo "=== $target ($build build)"
+
+  # Add the processor time of the run, written beside its log by GNU time
+  cpu=$(awk 'END { if (NF == 2) printf "%.0f", $1 + $2 }' "$log.cpu" 2>/dev/null)
+  if [ -n "$cpu" ]; then
+    echo "=== $target ($build build), $cpu s of processor time"
+    cpu_total=$((cpu_total + cpu))
+  else
+    echo "=== $target ($build build)"
+  fi
 
   # Count a run whose status was never written (a full disk, a killed job) as a failure
   status=$(cat "$log.status" 2>/dev/null)
@@ -67,6 +76,7 @@ if [ "${OBJCACHE:-}" = ccache ]; then
   ccache --print-stats | awk '/^(direct|preprocessed)_cache_hit\t/ { hit += $2 } /^cache_miss\t/ { miss = $2 }
     END { printf "Compiler cache: %d of %d compiles reused\n", hit, hit + miss }'
 fi
+[ "$cpu_total" -eq 0 ] || echo "Processor time of the test runs: $cpu_total s"
 echo "Known failures (listed in $known_file): $known"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
