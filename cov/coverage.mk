@@ -5,8 +5,9 @@
 # the instrumentation out of a quick local run.
 COVERAGE ?= 1
 COV_DATA := $(CURDIR)/build/cov/data
+COV_FLAGS := --coverage-line --coverage-user
 ifeq ($(COVERAGE),1)
-  VERILATOR_TB_FLAGS += --coverage-line --coverage-user
+  VERILATOR_TB_FLAGS += $(COV_FLAGS)
   COV_SIM_ARG = +verilator+coverage+file+$$(mktemp -u -p $(COV_DATA))
   COV_POINTS := cov/wp_cover_points.sv
   COV_POINTS_NI_INIT := cov/wp_cover_ni_init.sv
@@ -19,3 +20,10 @@ endif
 .PHONY: coverage
 coverage: test
 	@scripts/coverage.sh
+
+# Leave the 6x6 harness and mesh builds uninstrumented, because instrumenting them costs more
+# build and run time than any other part of the tests. The other runs must still hit every
+# cover point and keep lines and branches above the goal. COV_6X6=1 instruments them again.
+COV_6X6 ?= 0
+cov_off_6x6 = $(if $(filter 1,$(COV_6X6)),$(1),$(filter-out $(COV_FLAGS) $(COV_DUMP_SV) $(COV_DUMP_CPP) \
+  $(abspath $(COV_DUMP_CPP)) $(COV_POINTS_NI_INIT) $(COV_POINTS),$(1)))

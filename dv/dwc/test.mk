@@ -16,7 +16,7 @@ test-dwc:
 	  -o tb_dwc $(DWC_SRCS) >$(DWC_DIR)/build.log 2>&1 || \
 	  { tail -n 30 $(DWC_DIR)/build.log; echo "FAIL dwc_build"; exit 1; }
 	@echo "dwc: running random bursts at seed $(SEED)"
-	@timeout 300 $(DWC_DIR)/tb_dwc $(SIM_ARGS) >$(DWC_DIR)/run.log 2>&1; \
+	@timeout $(CASE_TIMEOUT) $(DWC_DIR)/tb_dwc $(SIM_ARGS) >$(DWC_DIR)/run.log 2>&1; \
 	code=$$?; \
 	grep -E '^(tb_dwc|ERROR|%Error|%Warning)' $(DWC_DIR)/run.log | head -n 40; \
 	status=0; \

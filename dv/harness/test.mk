@@ -27,10 +27,16 @@ endif
 
 # Wall-clock limit of one case. target_stall_no_fence needs about 540 s of processor time,
 # and beside the 6x6 cases on two cores it ran past 900 s in both builds.
-HARNESS_TIMEOUT ?= 1800
+HARNESS_TIMEOUT ?= 3600
 
-# Mesh sizes to build and run (HARNESS_SIZES=2x2 leaves out the 6x6 build and its cases)
-HARNESS_SIZES ?= 2x2 6x6
+# Mesh sizes to build and run (HARNESS_SIZES=2x2 leaves out the 6x6 build and its cases). The
+# figure targets apply to the default build, so the minimum build runs its 6x6 cases only
+# through make test-top-6x6-min.
+ifeq ($(BUILD),min)
+  HARNESS_SIZES ?= 2x2
+else
+  HARNESS_SIZES ?= 2x2 6x6
+endif
 ifneq ($(filter-out 2x2 6x6,$(HARNESS_SIZES)),)
   $(error HARNESS_SIZES takes 2x2 and 6x6, not $(filter-out 2x2 6x6,$(HARNESS_SIZES)))
 endif
@@ -41,27 +47,32 @@ HARNESS_RUN_2X2 := $(if $(filter 2x2,$(HARNESS_SIZES)),$(HARNESS_CASES_2X2))
 HARNESS_RUN_6X6 := $(if $(filter 6x6,$(HARNESS_SIZES)),$(HARNESS_CASES_6X6))
 
 TEST_TARGETS += test-top
-.PHONY: test-top harness FORCE_HARNESS
+.PHONY: test-top test-top-6x6-min harness FORCE_HARNESS
 
-# Verilate one mesh size, then compile it: $(1) folder, $(2) MESH_X, $(3) MESH_Y. The compile
-# runs after Verilator has exited, because Verilator would hold its 2 to 3 GB of the 6x6 model
-# through the whole compile.
+# Verilate one mesh size, then compile it: $(1) folder, $(2) MESH_X, $(3) MESH_Y, $(4) Verilator
+# options and sources. The compile runs after Verilator has exited, because Verilator would hold
+# its 2 to 3 GB of the 6x6 model through the whole compile.
 define harness_rule
 $(BUILD_DIR)/harness/$(1)/wp_harness: FORCE_HARNESS
 	@mkdir -p $(BUILD_DIR)/harness/$(1)
 	@echo "harness: building the $(1) mesh ($(BUILD) build)"
-	$(VERILATOR) $(VERILATOR_TB_FLAGS) $(HARNESS_VFLAGS) --cc --exe --top-module wp_noc \
-	  $(HARNESS_VLT) -f $(RTL_F) $(HARNESS_SVA) -GMESH_X=$(2) -GMESH_Y=$(3) $(addprefix -G,$(TOP_PARAMS)) \
+	$(VERILATOR) $(4) $(HARNESS_VFLAGS) --cc --exe --top-module wp_noc \
+	  -GMESH_X=$(2) -GMESH_Y=$(3) $(addprefix -G,$(TOP_PARAMS)) \
 	  -CFLAGS -DWP_MESH_X=$(2) -CFLAGS -DWP_MESH_Y=$(3) $(HARNESS_DEFINES) \
 	  -CFLAGS -I$(CURDIR)/dv/harness --Mdir $(BUILD_DIR)/harness/$(1) -o wp_harness \
-	  $(abspath $(HARNESS_SRCS)) > $(BUILD_DIR)/harness/$(1)/build.log 2>&1 \
+	  > $(BUILD_DIR)/harness/$(1)/build.log 2>&1 \
 	  || { tail -n 30 $(BUILD_DIR)/harness/$(1)/build.log; exit 1; }
 	@echo "harness: compiling the $(1) mesh ($(BUILD) build)"
 	$(MAKE) --no-print-directory -C $(BUILD_DIR)/harness/$(1) -f Vwp_noc.mk -j$(JOBS) $(HARNESS_MAKE_OPT) \
 	  >> $(BUILD_DIR)/harness/$(1)/build.log 2>&1 || { tail -n 30 $(BUILD_DIR)/harness/$(1)/build.log; exit 1; }
 endef
-$(eval $(call harness_rule,2x2,2,2))
-$(eval $(call harness_rule,6x6,6,6))
+HARNESS_INPUTS := $(VERILATOR_TB_FLAGS) $(HARNESS_VLT) -f $(RTL_F) $(HARNESS_SVA) $(abspath $(HARNESS_SRCS))
+$(eval $(call harness_rule,2x2,2,2,$(HARNESS_INPUTS)))
+$(eval $(call harness_rule,6x6,6,6,$(call cov_off_6x6,$(HARNESS_INPUTS))))
+
+# The 6x6 cases of the minimum build
+test-top-6x6-min:
+	@$(MAKE) --no-print-directory test-top BUILD=min HARNESS_SIZES=6x6
 
 # The binary the README runs is the default 6x6 build
 harness:

@@ -4,8 +4,9 @@ set -u
 
 build_dir=$1
 jobs=$2
-sim_args=$3
-shift 3
+limit=$3
+sim_args=$4
+shift 4
 
 # Start every case given as variant:case:label, at most jobs at a time
 running=0
@@ -24,7 +25,7 @@ for spec in "$@"; do
 
   # Flush every line, so a case stopped by the time-out still leaves its log
   # shellcheck disable=SC2086
-  (timeout 300 stdbuf -oL "$binary" +case="$name" $sim_args "${coverage[@]}" >"$log" 2>&1; echo $? >"$log.status") &
+  (timeout "$limit" stdbuf -oL "$binary" +case="$name" $sim_args "${coverage[@]}" >"$log" 2>&1; echo $? >"$log.status") &
   running=$((running + 1))
   if [ "$running" -ge "$jobs" ]; then
     wait -n

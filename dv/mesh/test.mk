@@ -11,6 +11,7 @@ MESH_SOURCES := rtl/wp_pkg.sv rtl/common/wp_fifo.sv rtl/common/wp_rr_arbiter.sv 
   -f rtl/router/router.f $(wildcard dv/sva/wp_router_checker.sv dv/sva/wp_router_bind.sv) \
   dv/mesh/tb_mesh.sv $(COV_POINTS)
 MESH_RUN_JOBS := 2
+MESH_TIMEOUT ?= $(CASE_TIMEOUT)
 
 # Mesh variants: parameters, a suffix for the case names and the cases run on each. The bypass
 # cases need a hop limit above one, so the minimum build runs only the traffic cases and the class
@@ -60,9 +61,10 @@ test-mesh:
 	@mkdir -p $(addprefix $(MESH_BUILD)/,$(MESH_VARIANTS))
 	@$(foreach variant,$(MESH_VARIANTS), \
 	  echo "test-mesh: building $(variant) ($(BUILD) build)"; \
-	  $(VERILATOR) $(VERILATOR_TB_FLAGS) $(MESH_VFLAGS) --binary --Mdir $(MESH_BUILD)/$(variant) \
-	    -o tb_mesh --top-module tb_mesh $(MESH_PARAMS_$(variant)) $(MESH_SOURCES) \
+	  $(VERILATOR) $(if $(filter mesh6x6,$(variant)),$(call cov_off_6x6,$(VERILATOR_TB_FLAGS) $(MESH_SOURCES)), \
+	    $(VERILATOR_TB_FLAGS) $(MESH_SOURCES)) $(MESH_VFLAGS) --binary --Mdir $(MESH_BUILD)/$(variant) \
+	    -o tb_mesh --top-module tb_mesh $(MESH_PARAMS_$(variant)) \
 	    >$(MESH_BUILD)/$(variant)/build.log 2>&1 \
 	    || { rm -f $(MESH_BUILD)/$(variant)/tb_mesh; tail -n 20 $(MESH_BUILD)/$(variant)/build.log; \
 	         echo "test-mesh: $(variant) did not build"; };)
-	@dv/mesh/run_cases.sh $(MESH_BUILD) $(MESH_RUN_JOBS) "$(SEED_ARGS)" $(MESH_SPECS)
+	@dv/mesh/run_cases.sh $(MESH_BUILD) $(MESH_RUN_JOBS) $(MESH_TIMEOUT) "$(SEED_ARGS)" $(MESH_SPECS)

@@ -22,7 +22,7 @@ test-ni_init:
 	@status=0; \
 	for name in $(NI_INIT_CASES); do \
 	  echo "ni_init: running $$name"; \
-	  timeout 300 $(NI_INIT_DIR)/tb_ni_init +case=$$name $(SIM_ARGS) \
+	  timeout $(CASE_TIMEOUT) $(NI_INIT_DIR)/tb_ni_init +case=$$name $(SIM_ARGS) \
 	    >$(NI_INIT_DIR)/$$name.log 2>&1; \
 	  code=$$?; \
 	  grep -E '^(ERROR|FIGURE|%Error|%Warning)' $(NI_INIT_DIR)/$$name.log | head -n 20; \

@@ -22,7 +22,7 @@ test-ni_targ:
 	@status=0; \
 	for name in $(NI_TARG_CASES); do \
 	  echo "ni_targ: running $$name"; \
-	  timeout 300 $(NI_TARG_DIR)/tb_ni_targ +case=$$name $(SIM_ARGS) \
+	  timeout $(CASE_TIMEOUT) $(NI_TARG_DIR)/tb_ni_targ +case=$$name $(SIM_ARGS) \
 	    >$(NI_TARG_DIR)/$$name.log 2>&1; \
 	  code=$$?; \
 	  grep -E '^(ERROR|FIGURE|%Error|%Warning)' $(NI_TARG_DIR)/$$name.log | head -n 20; \

@@ -19,7 +19,7 @@ test-qos:
 	@status=0; \
 	for name in $(QOS_CASES); do \
 	  echo "qos: running $$name"; \
-	  timeout 300 $(QOS_DIR)/tb_qos_reg +case=$$name $(SIM_ARGS) +verilator+error+limit+1000 \
+	  timeout $(CASE_TIMEOUT) $(QOS_DIR)/tb_qos_reg +case=$$name $(SIM_ARGS) +verilator+error+limit+1000 \
 	    >$(QOS_DIR)/$$name.log 2>&1; \
 	  code=$$?; \
 	  grep -E '^(ERROR|FIGURE)|%Error|%Warning' $(QOS_DIR)/$$name.log | head -n 20; \

@@ -23,7 +23,7 @@ test-ram:
 	    tail -n 30 $(RAM_DIR)/$$model-build.log; echo "FAIL ram_$$model"; status=1; continue; \
 	  fi; \
 	  echo "ram: running the $$model testbench"; \
-	  timeout 300 $(RAM_DIR)/$$model/tb_ram $(SIM_ARGS) >$(RAM_DIR)/$$model.log 2>&1; \
+	  timeout $(CASE_TIMEOUT) $(RAM_DIR)/$$model/tb_ram $(SIM_ARGS) >$(RAM_DIR)/$$model.log 2>&1; \
 	  code=$$?; \
 	  grep -E '^(ram:|ERROR|%Error|%Warning)' $(RAM_DIR)/$$model.log | head -n 20; \
 	  if [ $$code -eq 0 ] && grep -qx "PASS ram" $(RAM_DIR)/$$model.log; then \

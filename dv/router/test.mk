@@ -22,7 +22,7 @@ test-router:
 	@failed=0; \
 	for name in $(ROUTER_CASES); do \
 	  echo "test-router: running $$name"; \
-	  timeout 300 $(ROUTER_BUILD)/tb_router +case=$$name $(SIM_ARGS) >$(ROUTER_BUILD)/$$name.log 2>&1; \
+	  timeout $(CASE_TIMEOUT) $(ROUTER_BUILD)/tb_router +case=$$name $(SIM_ARGS) >$(ROUTER_BUILD)/$$name.log 2>&1; \
 	  status=$$?; \
 	  grep -vE '^(PASS|FAIL) ' $(ROUTER_BUILD)/$$name.log | grep -v '^- ' | tail -n 40; \
 	  if [ $$status -eq 0 ] && grep -qx "PASS $$name" $(ROUTER_BUILD)/$$name.log; then \
