@@ -105,27 +105,6 @@ draw() {
   echo "mutants: ${#rows[@]} rows written to $table"
 }
 
-# Find a row's line: the recorded number, or the one line elsewhere in the file with the same text
-locate() {
-  local file=$1 line=$2 old=$3
-  if [ "$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')" = "$old" ]; then
-    echo "$line"
-    return
-  fi
-  OLD="$old" awk '{ text = $0; sub(/^[[:space:]]+/, "", text); if (text == ENVIRON["OLD"]) print FNR }' "$file" |
-    awk -v want="$line" '{ d = $1 - want; if (d < 0) d = -d; if (best == "" || d < best) { best = d; pick = $1 } }
-      END { if (pick != "") print pick }'
-}
-
-# Stop a process and everything it started
-stop_tree() {
-  local child
-  for child in $(pgrep -P "$1"); do
-    stop_tree "$child"
-  done
-  kill "$1" 2>/dev/null
-}
-
 # Apply one row to a copy of the repository and run its test, then print its verdict
 run_row() {
   local row=$1 kind unit location test old new
@@ -136,33 +115,36 @@ run_row() {
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r Makefile rtl dv scripts lint cov "$copy"/
-  local found
-  found=$(locate "$copy/$file" "$line" "$old")
-  if [ -z "$found" ]; then
+
+  # Let patch find the line, at its recorded number or the nearest line with the same text. The
+  # blank in front of both texts lets -l match them at any indent.
+  local applied
+  if ! applied=$(printf -- '--- %s\n+++ %s\n@@ -%s,1 +%s,1 @@\n- %s\n+ %s\n' "$file" "$file" "$line" "$line" "$old" "$new" |
+    patch -d "$copy" -p0 -N -l -F0 -r - --no-backup-if-mismatch 2>&1); then
     echo "mutant $row: line gone from $file (row to be removed)"
     echo "NOTBUILT mutant_$row"
     return
   fi
-  [ "$found" = "$line" ] || echo "mutant $row: line moved to $file:$found"
-  local indent
-  indent=$(sed -n "${found}p" "$copy/$file" | sed 's/[^[:space:]].*//')
-  NEW="$indent$new" LINE="$found" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW}\n" }' "$copy/$file"
-  echo "mutant $row: $unit $file:$found, running $test"
+  local found
+  found=$(sed -n 's/.*succeeded at \([0-9]*\).*/\1/p' <<<"$applied")
+  [ -z "$found" ] || echo "mutant $row: line moved to $file:$found"
+  echo "mutant $row: $unit $file:${found:-$line}, running $test"
 
   # Put the row's own make arguments last, so its BUILD overrides the default. An equivalence
   # row compares the copy against this repository, which MUTANT_GOLD names.
   local test_args
   read -r -a test_args <<<"$test"
   : >"$copy/run.log"
-  timeout "${MUTANT_TIMEOUT:-900}" make -C "$copy" --no-print-directory BUILD=default SEED=1 \
+  timeout "${MUTANT_TIMEOUT:-1800}" make -C "$copy" --no-print-directory BUILD=default SEED=1 \
     JOBS="${MUTANT_BUILD_JOBS:-1}" MUTANT_GOLD="$PWD" "${test_args[@]}" >"$copy/run.log" 2>&1 &
   local pid=$!
 
-  # Stop the test at its first failure, since one failing case decides the row
+  # Stop the test at its first failure, since one failing case decides the row. The signal
+  # goes to timeout, which passes it to its whole process group.
   while kill -0 "$pid" 2>/dev/null; do
     if grep -qE '^FAIL |Assertion failed|Verilog \$stop' "$copy/run.log"; then
       echo "first failure seen" >>"$copy/run.log"
-      stop_tree "$pid"
+      kill "$pid"
       break
     fi
     sleep 2
