@@ -33,6 +33,12 @@ ifeq ($(filter-out all lint test elab coverage formal-ci,$(PER_LANDING_GOALS)),)
   endif
 endif
 
+# Run the jobs that hold the whole 6x6 model in memory (Verilator lint, the Yosys read, the Verilator runs
+# and the harness compile of the 6x6 mesh) one at a time across all make jobs. Each takes 2 to
+# 4 GB, and side by side they overran 8 GB on four cores.
+MEMORY_LOCK := $(shell command -v flock >/dev/null && echo flock $(CURDIR)/build/memory.lock)
+$(shell mkdir -p build)
+
 ifeq ($(BUILD),min)
   TOP_PARAMS := HOP_LIMIT=1 HAS_REGULATORS=0 HAS_CDC=0
 else
@@ -92,7 +98,7 @@ lint-build-%:
 .PHONY: lint-one
 lint-one:
 	@echo "lint: verilator -Wall ($(BUILD) build)"
-	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(RTL_F) --top-module wp_noc \
+	$(MEMORY_LOCK) $(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(RTL_F) --top-module wp_noc \
 	  $(addprefix -G,$(TOP_PARAMS))
 	@echo "lint: slang ($(BUILD) build)"
 	$(SLANG) --quiet -f $(RTL_F) --top wp_noc $(addprefix -G ,$(TOP_PARAMS))
@@ -114,7 +120,7 @@ elab-check-%:
 elab-read-one:
 	@mkdir -p $(BUILD_DIR)
 	@echo "elab: yosys reads the 6x6 design ($(BUILD) build)"
-	$(YOSYS) -q -l $(BUILD_DIR)/elab-read.log -c scripts/elab.tcl -- $(RTL_F) read "$(TOP_PARAMS)"
+	$(MEMORY_LOCK) $(YOSYS) -q -l $(BUILD_DIR)/elab-read.log -c scripts/elab.tcl -- $(RTL_F) read "$(TOP_PARAMS)"
 	@echo "elab: 6x6 design read ($(BUILD) build)"
 
 elab-check-one:
