@@ -33,10 +33,12 @@ ifeq ($(filter-out all lint test elab coverage formal-ci,$(PER_LANDING_GOALS)),)
   endif
 endif
 
-# Run the jobs that hold the whole 6x6 model in memory (Verilator lint, the Yosys read, the Verilator runs
-# and the harness compile of the 6x6 mesh) one at a time across all make jobs. Each takes 2 to
-# 4 GB, and side by side they overran 8 GB on four cores.
+# Run the jobs that hold the whole 6x6 model in memory (Verilator lint and the Yosys read at
+# about 4 GB each, the Verilator runs and the harness compile of the 6x6 mesh) one at a time,
+# and never beside the 2x2 harness and mesh builds, which take the lock shared. Side by side
+# they overran 8 GB on four cores.
 MEMORY_LOCK := $(shell command -v flock >/dev/null && echo flock $(CURDIR)/build/memory.lock)
+MEMORY_SHARE := $(if $(MEMORY_LOCK),$(MEMORY_LOCK:flock%=flock -s%))
 $(shell mkdir -p build)
 
 ifeq ($(BUILD),min)

@@ -67,7 +67,7 @@ $(BUILD_DIR)/harness/$(1)/wp_harness: FORCE_HARNESS
 	  >> $(BUILD_DIR)/harness/$(1)/build.log 2>&1 || { tail -n 30 $(BUILD_DIR)/harness/$(1)/build.log; exit 1; }
 endef
 HARNESS_INPUTS := $(VERILATOR_TB_FLAGS) $(HARNESS_VLT) -f $(RTL_F) $(HARNESS_SVA) $(abspath $(HARNESS_SRCS))
-$(eval $(call harness_rule,2x2,2,2,$(HARNESS_INPUTS)))
+$(eval $(call harness_rule,2x2,2,2,$(HARNESS_INPUTS),$(MEMORY_SHARE)))
 $(eval $(call harness_rule,6x6,6,6,$(call cov_off_6x6,$(HARNESS_INPUTS)),$(MEMORY_LOCK)))
 
 # The 6x6 cases of the minimum build
