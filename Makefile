@@ -33,6 +33,14 @@ ifeq ($(filter-out all lint test elab coverage formal-ci,$(PER_LANDING_GOALS)),)
   endif
 endif
 
+# Run the jobs that hold the whole 6x6 model in memory (Verilator lint and the Yosys read at
+# about 4 GB each, the Verilator runs and the harness compile of the 6x6 mesh) one at a time,
+# and never beside the 2x2 harness and mesh builds, which take the lock shared. Side by side
+# they overran 8 GB on four cores.
+MEMORY_LOCK := $(shell command -v flock >/dev/null && echo flock $(CURDIR)/build/memory.lock)
+MEMORY_SHARE := $(if $(MEMORY_LOCK),$(MEMORY_LOCK:flock%=flock -s%))
+$(shell mkdir -p build)
+
 ifeq ($(BUILD),min)
   TOP_PARAMS := HOP_LIMIT=1 HAS_REGULATORS=0 HAS_CDC=0
 else
@@ -55,6 +63,9 @@ VERILATOR_TB_FLAGS := --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   -MAKEFLAGS OPT_FAST=$(TB_OPT) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=$(TB_OPT)
 SEED_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 SIM_ARGS = $(SEED_ARGS) $(COV_SIM_ARG)
+
+# Wall-clock limit of one unit or mesh case, with room for a loaded two-core machine
+CASE_TIMEOUT ?= 900
 
 TEST_TARGETS :=
 BUILD_INDEPENDENT_TARGETS :=
@@ -89,7 +100,7 @@ lint-build-%:
 .PHONY: lint-one
 lint-one:
 	@echo "lint: verilator -Wall ($(BUILD) build)"
-	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(RTL_F) --top-module wp_noc \
+	$(MEMORY_LOCK) $(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(RTL_F) --top-module wp_noc \
 	  $(addprefix -G,$(TOP_PARAMS))
 	@echo "lint: slang ($(BUILD) build)"
 	$(SLANG) --quiet -f $(RTL_F) --top wp_noc $(addprefix -G ,$(TOP_PARAMS))
@@ -111,7 +122,7 @@ elab-check-%:
 elab-read-one:
 	@mkdir -p $(BUILD_DIR)
 	@echo "elab: yosys reads the 6x6 design ($(BUILD) build)"
-	$(YOSYS) -q -l $(BUILD_DIR)/elab-read.log -c scripts/elab.tcl -- $(RTL_F) read "$(TOP_PARAMS)"
+	$(MEMORY_LOCK) $(YOSYS) -q -l $(BUILD_DIR)/elab-read.log -c scripts/elab.tcl -- $(RTL_F) read "$(TOP_PARAMS)"
 	@echo "elab: 6x6 design read ($(BUILD) build)"
 
 elab-check-one:
@@ -151,15 +162,20 @@ test-start:
 # beside them keeps its core and finishes inside its wall-clock limit.
 HEAVY_THREADS := $(if $(filter 1 2 3,$(JOBS)),2,$(if $(filter 4 5,$(JOBS)),$(JOBS),4))
 
+# Record the user and system time of every run with its status, when GNU time is installed
+CPU_TIME := $(wildcard /usr/bin/time)
+
 $(TEST_RUNS): run.%: | test-start
 	@set -- $(subst ., ,$*); \
 	threads=$(if $(filter $(TEST_HEAVY:%=run.%.%),$@),$(HEAVY_THREADS),2); \
 	echo "=== $$1 ($$2 build) started"; \
 	start=$$(date +%s); \
-	nice -n 10 $(MAKE) --no-print-directory $$1 BUILD=$$2 SEED=$(SEED) JOBS=$$threads \
+	$(if $(CPU_TIME),$(CPU_TIME) -f '%U %S' -o $(TEST_LOGS)/$*.log.cpu) \
+	  nice -n 10 $(MAKE) --no-print-directory $$1 BUILD=$$2 SEED=$(SEED) JOBS=$$threads \
 	  >$(TEST_LOGS)/$*.log 2>&1; \
 	echo $$? >$(TEST_LOGS)/$*.log.status; \
-	echo "=== $$1 ($$2 build) finished after $$(( $$(date +%s) - start )) s"
+	cpu=$$(awk 'END { printf ", %.0f s of processor time", $$1 + $$2 }' $(TEST_LOGS)/$*.log.cpu 2>/dev/null); \
+	echo "=== $$1 ($$2 build) finished after $$(( $$(date +%s) - start )) s$$cpu"
 
 $(LAST_RUNS): | $(LIGHT_RUNS)
 
