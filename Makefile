@@ -33,14 +33,6 @@ ifeq ($(filter-out all lint test elab coverage formal-ci,$(PER_LANDING_GOALS)),)
   endif
 endif
 
-# Run the jobs that hold the whole 6x6 model in memory (Verilator lint and the Yosys read at
-# about 4 GB each, the Verilator runs and the harness compile of the 6x6 mesh) one at a time,
-# and never beside the 2x2 harness and mesh builds, which take the lock shared. Side by side
-# they overran 8 GB on four cores.
-MEMORY_LOCK := $(shell command -v flock >/dev/null && echo flock $(CURDIR)/build/memory.lock)
-MEMORY_SHARE := $(if $(MEMORY_LOCK),$(MEMORY_LOCK:flock%=flock -s%))
-$(shell mkdir -p build)
-
 ifeq ($(BUILD),min)
   TOP_PARAMS := HOP_LIMIT=1 HAS_REGULATORS=0 HAS_CDC=0
 else
@@ -100,7 +92,7 @@ lint-build-%:
 .PHONY: lint-one
 lint-one:
 	@echo "lint: verilator -Wall ($(BUILD) build)"
-	$(MEMORY_LOCK) $(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(RTL_F) --top-module wp_noc \
+	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(RTL_F) --top-module wp_noc \
 	  $(addprefix -G,$(TOP_PARAMS))
 	@echo "lint: slang ($(BUILD) build)"
 	$(SLANG) --quiet -f $(RTL_F) --top wp_noc $(addprefix -G ,$(TOP_PARAMS))
@@ -122,7 +114,7 @@ elab-check-%:
 elab-read-one:
 	@mkdir -p $(BUILD_DIR)
 	@echo "elab: yosys reads the 6x6 design ($(BUILD) build)"
-	$(MEMORY_LOCK) $(YOSYS) -q -l $(BUILD_DIR)/elab-read.log -c scripts/elab.tcl -- $(RTL_F) read "$(TOP_PARAMS)"
+	$(YOSYS) -q -l $(BUILD_DIR)/elab-read.log -c scripts/elab.tcl -- $(RTL_F) read "$(TOP_PARAMS)"
 	@echo "elab: 6x6 design read ($(BUILD) build)"
 
 elab-check-one:

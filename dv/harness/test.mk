@@ -50,25 +50,25 @@ TEST_TARGETS += test-top
 .PHONY: test-top test-top-6x6-min harness FORCE_HARNESS
 
 # Verilate one mesh size, then compile it: $(1) folder, $(2) MESH_X, $(3) MESH_Y, $(4) Verilator
-# options and sources, $(5) memory lock. The compile runs after Verilator has exited, because
-# Verilator would hold its 2 to 3 GB of the 6x6 model through the whole compile.
+# options and sources. The compile runs after Verilator has exited, because Verilator would hold
+# its 2 to 3 GB of the 6x6 model through the whole compile.
 define harness_rule
 $(BUILD_DIR)/harness/$(1)/wp_harness: FORCE_HARNESS
 	@mkdir -p $(BUILD_DIR)/harness/$(1)
 	@echo "harness: building the $(1) mesh ($(BUILD) build)"
-	$(5) $(VERILATOR) $(4) $(HARNESS_VFLAGS) --cc --exe --top-module wp_noc \
+	$(VERILATOR) $(4) $(HARNESS_VFLAGS) --cc --exe --top-module wp_noc \
 	  -GMESH_X=$(2) -GMESH_Y=$(3) $(addprefix -G,$(TOP_PARAMS)) \
 	  -CFLAGS -DWP_MESH_X=$(2) -CFLAGS -DWP_MESH_Y=$(3) $(HARNESS_DEFINES) \
 	  -CFLAGS -I$(CURDIR)/dv/harness --Mdir $(BUILD_DIR)/harness/$(1) -o wp_harness \
 	  > $(BUILD_DIR)/harness/$(1)/build.log 2>&1 \
 	  || { tail -n 30 $(BUILD_DIR)/harness/$(1)/build.log; exit 1; }
 	@echo "harness: compiling the $(1) mesh ($(BUILD) build)"
-	$(5) $(MAKE) --no-print-directory -C $(BUILD_DIR)/harness/$(1) -f Vwp_noc.mk -j$(JOBS) $(HARNESS_MAKE_OPT) \
+	$(MAKE) --no-print-directory -C $(BUILD_DIR)/harness/$(1) -f Vwp_noc.mk -j$(JOBS) $(HARNESS_MAKE_OPT) \
 	  >> $(BUILD_DIR)/harness/$(1)/build.log 2>&1 || { tail -n 30 $(BUILD_DIR)/harness/$(1)/build.log; exit 1; }
 endef
 HARNESS_INPUTS := $(VERILATOR_TB_FLAGS) $(HARNESS_VLT) -f $(RTL_F) $(HARNESS_SVA) $(abspath $(HARNESS_SRCS))
-$(eval $(call harness_rule,2x2,2,2,$(HARNESS_INPUTS),$(MEMORY_SHARE)))
-$(eval $(call harness_rule,6x6,6,6,$(call cov_off_6x6,$(HARNESS_INPUTS)),$(MEMORY_LOCK)))
+$(eval $(call harness_rule,2x2,2,2,$(HARNESS_INPUTS)))
+$(eval $(call harness_rule,6x6,6,6,$(call cov_off_6x6,$(HARNESS_INPUTS))))
 
 # The 6x6 cases of the minimum build
 test-top-6x6-min:

@@ -61,7 +61,7 @@ test-mesh:
 	@mkdir -p $(addprefix $(MESH_BUILD)/,$(MESH_VARIANTS))
 	@$(foreach variant,$(MESH_VARIANTS), \
 	  echo "test-mesh: building $(variant) ($(BUILD) build)"; \
-	  $(if $(filter mesh6x6,$(variant)),$(MEMORY_LOCK),$(MEMORY_SHARE)) $(VERILATOR) $(if $(filter mesh6x6,$(variant)),$(call cov_off_6x6,$(VERILATOR_TB_FLAGS) $(MESH_SOURCES)), \
+	  $(VERILATOR) $(if $(filter mesh6x6,$(variant)),$(call cov_off_6x6,$(VERILATOR_TB_FLAGS) $(MESH_SOURCES)), \
 	    $(VERILATOR_TB_FLAGS) $(MESH_SOURCES)) $(MESH_VFLAGS) --binary --Mdir $(MESH_BUILD)/$(variant) \
 	    -o tb_mesh --top-module tb_mesh $(MESH_PARAMS_$(variant)) \
 	    >$(MESH_BUILD)/$(variant)/build.log 2>&1 \
