@@ -330,6 +330,22 @@ Cases
        stay low. The subordinate then resumes and every request must complete
        with OKAY and the model's data.
      - A stall limit of 0 disables the fence
+   * - ``target_stall_full_rate``
+     - 2x2
+     - The HBM memory model accepts a W beat in every port cycle, keeps four
+       reads open, answers oldest first and adds 2 to 8 port cycles of
+       latency, so every answer ends within 72 port cycles. STALL_LIMIT is set to the smallest
+       value the Stall limit values section allows for it, 384 W-beat times
+       plus 72 port cycles (684 network cycles with clock crossing, 456
+       without). Every initiator keeps 256-byte reads and 256-byte writes
+       waiting for 10,000 network cycles, then 256-byte reads and 128-beat
+       one-byte writes for 10,000 more. Every response must be OKAY with the
+       model's data, FENCED must read 0, ``irq_error`` must stay low and the
+       longest answer must stay within the bound. The case prints the peak
+       request queue and the busiest response flit rate. The subordinate then
+       stops, and ``irq_error`` must rise within the limit plus 2 cycles (plus
+       5 port cycles with clock crossing) of the last transfer at its port.
+     - A healthy target under its own load is never fenced
    * - ``same_id_reverse_hbm``
      - 6x6
      - Same-ID reads to two HBM ports, the first 300 cycles slower, so the

@@ -398,8 +398,11 @@ void Subordinate::sample() {
     entry->ax = ax;
     entry->write = false;
     entry->ready_at = now_ + latency(ax);
+    entry->taken_at = now_;
     entry->seq = ++seq_;
     reads_.push_back(entry);
+    ++requests_taken;
+    last_transfer_cycle = h_.noc_cycle;
     if (ax.lock) monitor_[ax.id] = {ax.addr, ax.beats() * ax.beat_bytes()};
   }
   if (aw_valid && aw_ready_) {
@@ -410,11 +413,14 @@ void Subordinate::sample() {
     entry->write = true;
     entry->seq = ++seq_;
     writes_.push_back(entry);
+    ++requests_taken;
+    last_transfer_cycle = h_.noc_cycle;
   }
   // W beats may lead their AW, so they queue until a write takes them
   if (w_valid && w_ready_) {
     early_w_.push_back(layout.get_w(req, base + layout.req_wd));
     if (w_interval) w_next_ = now_ + w_interval - 1;
+    last_transfer_cycle = h_.noc_cycle;
   }
   while (!early_w_.empty()) {
     ReqP target;
@@ -434,18 +440,31 @@ void Subordinate::sample() {
       target->w.resize(target->ax.beats());
       target->w_done = true;
       target->ready_at = now_ + latency(target->ax);
+      target->taken_at = now_;
       apply_write(target);
     }
   }
 
   // Responses
+  if (b_valid_ && !b_ready) {
+    ++b_current_->held;
+    ++b_held_cycles;
+  }
+  if (r_valid_ && !r_ready) {
+    ++r_current_->held;
+    ++r_held_cycles;
+  }
   if (b_valid_ && b_ready) {
+    longest_write_answer = std::max(longest_write_answer, now_ - b_current_->taken_at - b_current_->held);
+    last_transfer_cycle = h_.noc_cycle;
     writes_.erase(std::find(writes_.begin(), writes_.end(), b_current_));
     b_current_.reset();
     b_valid_ = false;
   }
   if (r_valid_ && r_ready) {
+    last_transfer_cycle = h_.noc_cycle;
     if (++r_beat_ == r_current_->ax.beats()) {
+      longest_read_answer = std::max(longest_read_answer, now_ - r_current_->taken_at - r_current_->held);
       reads_.erase(std::find(reads_.begin(), reads_.end(), r_current_));
       r_current_.reset();
       ++reads_served;
@@ -462,7 +481,7 @@ void Subordinate::drive() {
   if (h_.port_in_reset(node_)) {
     tile_reset();
   } else {
-    ar_ready_ = !stopped && rng_.chance(p_ready);
+    ar_ready_ = !stopped && rng_.chance(p_ready) && (max_reads == 0 || reads_.size() < max_reads);
     aw_ready_ = !stopped && rng_.chance(p_ready);
     w_ready_ = !stopped && rng_.chance(p_ready) && now_ >= w_next_;
 
@@ -473,7 +492,7 @@ void Subordinate::drive() {
         bool head = !blocked.count(entry->ax.id);
         blocked.insert(entry->ax.id);
         if (!head || entry->ready_at > now_) continue;
-        if (!r_current_ || entry->ax.qos > r_current_->ax.qos) r_current_ = entry;
+        if (!r_current_ || (!oldest_first && entry->ax.qos > r_current_->ax.qos)) r_current_ = entry;
       }
       r_beat_ = 0;
     }
@@ -486,7 +505,7 @@ void Subordinate::drive() {
         bool head = !blocked.count(entry->ax.id);
         blocked.insert(entry->ax.id);
         if (!head || !entry->w_done || entry->ready_at > now_) continue;
-        if (!b_current_ || entry->ax.qos > b_current_->ax.qos) b_current_ = entry;
+        if (!b_current_ || (!oldest_first && entry->ax.qos > b_current_->ax.qos)) b_current_ = entry;
       }
     }
     if (b_current_ && !b_valid_ && !stopped && rng_.chance(p_valid)) b_valid_ = true;

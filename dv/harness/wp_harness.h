@@ -380,6 +380,17 @@ class Subordinate {
   std::set<uint64_t> error_pages;
   uint64_t reads_served = 0;
   uint64_t writes_served = 0;
+  bool oldest_first = false;  // answer in arrival order instead of by AxQOS
+  uint32_t max_reads = 0;     // reads open at once, 0 for no limit
+  // Port activity
+  // An answer runs from the AR, or the last W beat, to the last R beat or the B, in port cycles.
+  // Cycles in which the interface held back a beat that was offered are not part of it.
+  uint64_t requests_taken = 0;
+  uint64_t last_transfer_cycle = 0;
+  uint64_t longest_read_answer = 0;
+  uint64_t longest_write_answer = 0;
+  uint64_t r_held_cycles = 0;
+  uint64_t b_held_cycles = 0;
   std::function<uint32_t(const Ax&)> latency_of;  // overrides the random latency
   std::string status() const;
 
@@ -388,6 +399,8 @@ class Subordinate {
     Ax ax;
     bool write;
     uint64_t ready_at = kNever;
+    uint64_t taken_at = 0;
+    uint64_t held = 0;
     uint64_t seq;
     std::vector<WBeat> w;
     bool w_done = false;

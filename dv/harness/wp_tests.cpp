@@ -1695,6 +1695,193 @@ void test_target_stall_no_fence(Harness& h) {
               held.size());
 }
 
+// A healthy HBM target under its own full-rate load, with the stall limit at the smallest value
+// the specification allows for the memory model, must never be fenced. Stopping the subordinate
+// afterwards must fence it within the limit.
+void test_target_stall_full_rate(Harness& h) {
+  constexpr uint64_t kLoadCycles = 20000;
+  constexpr uint64_t kSampleEvery = 8;
+  constexpr uint64_t kReportEvery = 4000;
+  constexpr uint64_t kWidePhaseCycles = 10000;
+  constexpr uint64_t kRateWindow = 500;
+  constexpr size_t kReadsWaiting = 6;
+  constexpr size_t kWritesWaiting = 2;
+  constexpr uint64_t kWriteHeadBeats = 384;
+  constexpr uint32_t kLatencyMax = 8;
+  constexpr uint32_t kOpenReads = 4;
+  constexpr uint64_t kLongestChunkBeats = 16;
+  bring_up(h);
+  int hbm = h.topo.kind_node(kHbm, 0);
+  uint64_t base = h.topo.target_base(hbm);
+  Subordinate& sub = *h.subordinates[hbm];
+
+  // Set the memory model inside the rule and the limit at its minimum
+  // The model takes one W beat in every port cycle (1.5 network cycles with clock crossing) and
+  // holds back no beat. It keeps four reads open and serves them oldest first, at most 8 port
+  // cycles after their turn, and a chunk is at most 16 beats (128 bytes from the 64-bit
+  // initiator). Every answer therefore ends within 8 + 4 * 16 = 72 port cycles, and the minimum
+  // is 384 W-beat times plus that. The longest answer is measured and checked below.
+  const double port_cycle = h.topo.has_cdc ? 1.5 : 1.0;
+  const uint64_t answer_bound = static_cast<uint64_t>(std::ceil((kLatencyMax + kOpenReads * kLongestChunkBeats) * port_cycle));
+  const uint64_t limit = static_cast<uint64_t>(std::ceil(kWriteHeadBeats * port_cycle)) + answer_bound;
+  sub.lat_min = 2;
+  sub.lat_max = kLatencyMax;
+  sub.max_reads = kOpenReads;
+  sub.oldest_first = true;
+  sub.p_ready = 1.0;
+  sub.p_valid = 1.0;
+  sub.w_interval = 0;
+  for (auto& manager : h.managers) {
+    if (!manager) continue;
+    manager->p_valid = 1.0;
+    manager->p_r_ready = 1.0;
+    manager->p_b_ready = 1.0;
+  }
+  h.reg_write(kRegStallLimit, static_cast<uint32_t>(limit));
+  h.reg_write(kRegIrqEnable, 0x3);
+  std::printf("target_stall_full_rate: stall limit %llu network cycles at HBM node %d\n",
+              static_cast<unsigned long long>(limit), hbm);
+
+  // Keep 256-byte reads and writes waiting at every initiator port
+  // The 64-bit initiator's reads arrive as 16-beat chunks, which hold the R channel four times as
+  // long for the same data, so it keeps only one read waiting.
+  // The writes are full ones first, so that the responses are the bottleneck, and then 128-beat
+  // narrow ones, which make the W beats the bottleneck.
+  std::vector<TxnP> sent;
+  uint64_t issued_chunks = 0;
+  bool narrow_phase = false;
+  for (int node = 0; node < h.topo.nodes(); ++node) {
+    if (!h.managers[node]) continue;
+    auto count = std::make_shared<uint32_t>(0);
+    auto waiting = std::make_shared<std::vector<TxnP>>();
+    h.managers[node]->generator = [&h, &sent, &issued_chunks, &narrow_phase, base, count, waiting](Manager& m) {
+      bool narrow = h.topo.is_narrow(m.node());
+      size_t reads = 0;
+      size_t writes = 0;
+      for (auto it = waiting->begin(); it != waiting->end();) {
+        if ((*it)->t_issue != kNever) {
+          issued_chunks += split_chunks((*it)->ax, narrow ? 8 : 32).size();
+          it = waiting->erase(it);
+          continue;
+        }
+        ((*it)->write ? writes : reads) += 1;
+        ++it;
+      }
+      size_t reads_wanted = narrow ? 1 : kReadsWaiting;
+      while (reads < reads_wanted || writes < kWritesWaiting) {
+        bool write = reads >= reads_wanted;
+        uint32_t index = (*count)++;
+        uint64_t addr = base + 0x40000 + static_cast<uint64_t>(m.node()) * 0x10000 + (index % 256) * 0x100;
+        uint32_t qos = static_cast<uint32_t>(m.rng().range(0, 15));
+        TxnP txn;
+        if (write && narrow_phase) {
+          txn = h.make(m.node(), true, addr, 127, 0, kIncr, index % 4, qos, m.rng());
+        } else {
+          txn = h.make(m.node(), write, addr, narrow ? 31 : 7, narrow ? 3 : 5, kIncr, index % 4, qos, m.rng());
+        }
+        m.push(txn);
+        sent.push_back(txn);
+        waiting->push_back(txn);
+        ++(write ? writes : reads);
+      }
+    };
+  }
+
+  // Load the target, tracking requests between the initiator ports and the subordinate
+  uint64_t peak_queue = 0;
+  size_t peak_outstanding = 0;
+  auto sample_queue = [&] {
+    uint64_t queue = issued_chunks > sub.requests_taken ? issued_chunks - sub.requests_taken : 0;
+    peak_queue = std::max(peak_queue, queue);
+    size_t outstanding = 0;
+    for (auto& manager : h.managers) outstanding += manager ? manager->outstanding() : 0;
+    peak_outstanding = std::max(peak_outstanding, outstanding);
+  };
+  size_t log_start = h.done_log.size();
+  uint64_t load_start = h.noc_cycle;
+  uint64_t next_report = load_start + kReportEvery;
+  bool irq_seen = false;
+  while (h.noc_cycle < load_start + kLoadCycles) {
+    narrow_phase = h.noc_cycle - load_start >= kWidePhaseCycles;
+    h.run(kSampleEvery);
+    sample_queue();
+    irq_seen |= h.irq();
+    if (h.noc_cycle >= next_report) {
+      next_report += kReportEvery;
+      uint32_t fenced = h.reg_read(kRegFencedLo);
+      std::printf("target_stall_full_rate: loaded for %llu cycles, %llu reads and %llu writes served, "
+                  "FENCED 0x%x\n",
+                  static_cast<unsigned long long>(h.noc_cycle - load_start),
+                  static_cast<unsigned long long>(sub.reads_served),
+                  static_cast<unsigned long long>(sub.writes_served), fenced);
+      h.check(((fenced >> hbm) & 1) == 0, "healthy target fenced under its own load at the minimum stall limit");
+    }
+  }
+  h.check(!irq_seen, "irq_error high under healthy load");
+
+  // Report the load and check that it stayed inside the rule
+  uint64_t load_end = h.noc_cycle;
+  std::vector<uint64_t> window_flits((load_end - load_start) / kRateWindow + 1, 0);
+  for (const TxnP& txn : sent) {
+    if (!txn->done) continue;
+    for (const Chunk& chunk : split_chunks(txn->ax, h.topo.is_narrow(txn->node) ? 8 : 32)) {
+      window_flits[(txn->noc_done - load_start) / kRateWindow] += txn->write ? 1 : 1 + chunk.data_flits;
+    }
+  }
+  uint64_t response_flits = std::accumulate(window_flits.begin(), window_flits.end(), uint64_t{0});
+  uint64_t peak_window = *std::max_element(window_flits.begin(), window_flits.end());
+  uint64_t longest_read = static_cast<uint64_t>(std::ceil(sub.longest_read_answer * port_cycle));
+  uint64_t longest_write = static_cast<uint64_t>(std::ceil(sub.longest_write_answer * port_cycle));
+  uint64_t longest = std::max(longest_read, longest_write);
+  std::printf("target_stall_full_rate: peak queue %llu requests between the initiator ports and the "
+              "subordinate, peak %zu outstanding at the initiator ports\n",
+              static_cast<unsigned long long>(peak_queue), peak_outstanding);
+  std::printf("target_stall_full_rate: the interface held back offered R beats for %llu and B for %llu "
+              "port cycles\n",
+              static_cast<unsigned long long>(sub.r_held_cycles), static_cast<unsigned long long>(sub.b_held_cycles));
+  std::printf("target_stall_full_rate: %zu transactions done, response flits from the HBM node %.3f per "
+              "cycle, %.3f in the busiest %llu cycles\n",
+              h.done_log.size() - log_start, static_cast<double>(response_flits) / (load_end - load_start),
+              static_cast<double>(peak_window) / kRateWindow, static_cast<unsigned long long>(kRateWindow));
+  std::printf("target_stall_full_rate: longest answer %llu network cycles to a read and %llu to a write\n",
+              static_cast<unsigned long long>(longest_read), static_cast<unsigned long long>(longest_write));
+  h.check(longest <= answer_bound, "subordinate answered in " + std::to_string(longest) +
+                                       " network cycles, beyond the " + std::to_string(answer_bound) +
+                                       " that set the limit");
+  size_t okay_checked = 0;
+  for (const TxnP& txn : sent) {
+    if (!txn->done) continue;
+    check_resp(h, txn, kOkay, "transaction to the healthy target");
+    ++okay_checked;
+  }
+  std::printf("target_stall_full_rate: %zu responses checked OKAY\n", okay_checked);
+
+  // Stop the subordinate under load and wait for the fence
+  sub.stopped = true;
+  h.model->disrupt_begin(hbm, h.tick);
+  uint64_t stop_cycle = h.noc_cycle;
+  uint64_t allowance = static_cast<uint64_t>(std::ceil((h.topo.has_cdc ? 5 : 0) * port_cycle)) + 2;
+  bool fenced = h.run_until([&] { return h.irq(); }, limit + 2000, "fence of the stopped target");
+  uint64_t fence_cycle = h.noc_cycle;
+  uint64_t since_transfer = fence_cycle - sub.last_transfer_cycle;
+  std::printf("target_stall_full_rate: fenced %llu cycles after the stop, %llu after the last transfer "
+              "at the port (limit %llu, allowance %llu)\n",
+              static_cast<unsigned long long>(fence_cycle - stop_cycle),
+              static_cast<unsigned long long>(since_transfer), static_cast<unsigned long long>(limit),
+              static_cast<unsigned long long>(allowance));
+  if (fenced) {
+    h.check(since_transfer <= limit + allowance,
+            "stopped target fenced " + std::to_string(since_transfer) + " cycles after its last transfer, limit " +
+                std::to_string(limit) + " plus " + std::to_string(allowance));
+    h.check(((h.reg_read(kRegFencedLo) >> hbm) & 1) != 0, "FENCED bit of the stopped target clear");
+  }
+
+  // Drain: the fenced target answers what is left
+  stop_traffic(h);
+  h.wait_idle(20000);
+  std::printf("target_stall_full_rate: %zu transactions done in all\n", h.done_log.size() - log_start);
+}
+
 struct Case {
   const char* name;
   void (*run)(Harness&);
@@ -1726,6 +1913,7 @@ const Case kCases[] = {
     {"slow_target", test_slow_target},
     {"drain_status", test_drain_status},
     {"target_stall_no_fence", test_target_stall_no_fence},
+    {"target_stall_full_rate", test_target_stall_full_rate},
 };
 
 }  // namespace
