@@ -673,322 +673,663 @@ Pipeline for the network clock
 ------------------------------
 
 This section is the planned pipeline for 2,222 ps at the ASAP7 slow corner.
-Only its link drivers and the router constraints (step 2 of RTL changes) are
-built, and the rest of the RTL still works as the sections above describe.
-The plan keeps two cycles per stop and every rule of allocation, bypass,
-credits, landing slots and aging that verification checks now. What changes is
-the register that each decision leaves from. Setup requests leave from a
-register loaded at the end of allocation, the injection-time tier gives way to
-a priority register per VC, and the link drivers are sized for the wire.
+Only its link drivers and the router constraints are built (step 2 of RTL
+changes), and the RTL still works as the sections above describe. The plan
+keeps two cycles per stop, the tiers of local allocation, the one static
+distance order of the bypass, landing slots and every rule of credits and
+aging. It changes where each decision is formed. Allocation reads only
+registers and compares no injection times, because the order of every pair of
+offered flits is registered one cycle before. The dynamic tiers enter the
+arbiters as request masks. Setup requests leave from the candidate register
+and are qualified in the setup cycle from registers and the returns of that
+cycle.
 
 Stages
 ~~~~~~
 
-In every cycle ``t`` a router allocates and qualifies the candidates of
-``t + 1`` (A), sends, ranks and grants the setup requests of the candidates of
-``t`` (S), and moves the flits granted in ``t - 1`` (T). A landing flit is
-allocated in its traversal cycle, as now.
+In every cycle ``t`` a router allocates the candidates of ``t + 1`` (A), sends,
+ranks and grants the setup requests of the candidates of ``t`` (S), and moves
+the flits granted in ``t - 1`` (T). A landing flit is allocated in its
+traversal cycle, as now.
 
-===== ============================================= ===============================================
-Stage Work                                          Registered at the end of the cycle
-===== ============================================= ===============================================
-A     Offer one flit per input VC, rank by the      ``cand_q``, ``ssr_q``, front bits of each
-      priority registers, pick one VC per input and candidate, rotation pick, arbiter pointers
-      one input per output, qualify the winner
-S     Drive ``rtr_link_ssr`` and ``rtr_link_hint``  Grant register and its copies, selects, bypass
-      from flops, rank by distance, run the grant   decisions, credit and token state, output VC
-      check, grant                                  owners, ``front_q``, ``next_q``, ``prio_q``,
-                                                    wait counters, returns
-T     Read the head register, cross the crossbar    Buffer entries, held plans, fill of every VC
-      and up to ``HOP_LIMIT`` links, write the flit
-      where it stops
-===== ============================================= ===============================================
+.. list-table::
+   :header-rows: 1
 
-============================================ =================================================
-Signal                                       Driven by
-============================================ =================================================
-``rtr_link_ssr``                             ``ssr_q``, ``valid`` gated by the front condition
-``rtr_link_hint``                            ``cand_q``
-VC read, crossbar and bypass selects         ``alloc_input_grant_q``, ``alloc_xbar_select_q``,
-                                             ``expect_pass_q``, one copy per 64-bit slice
-``rtr_link_credit``, ``rtr_link_token``      ``credit_return_q``, ``token_return_q``
-============================================ =================================================
+   * - Stage
+     - Work
+     - Registered at the end of the cycle
+   * - A
+     - Select each VC's offer from ``front_q``, ``next_q`` or the landing
+       flit, form the view, mask the tiers, pick one VC per input and one
+       input per output, order the offered flits for the next cycle
+     - ``cand_q`` with its request fields, ``order_q``, arbiter and rotation
+       pointers, picks
+   * - S
+     - Qualify ``cand_q`` from registers and returns, drive ``rtr_link_ssr``
+       and ``rtr_link_hint``, rank by distance, grant
+     - Grant register and its select copies, ``won_q``, bypass decisions,
+       credit, token and output VC state, spend history, ``front_q``,
+       ``next_q``, wait counters, returns
+   * - T
+     - Read the granted VC, cross the crossbar and up to ``HOP_LIMIT`` links,
+       write the flit where it stops
+     - Buffer entries, held plans, ``landed_q``
 
-The bypass multiplexer is placed at the link driver and drives only the link
-buffer of ``wp_link_buf`` (one ``BUFx12f_ASAP7_75t_R`` per bit in ASAP7). The
-write fan-out of an input link gets its own buffer.
+Offers and the view
+~~~~~~~~~~~~~~~~~~~
 
-Allocation
-~~~~~~~~~~
+Each input VC registers at the end of every cycle its front flit (``front_q``)
+and the flit behind it (``next_q``) as allocation will see them in the next
+cycle. The setup grant of the VC selects between the copy formed for a grant
+and the copy formed without one, so the grant only drives a 2:1 multiplexer at
+the register. Both registers hold ``rtr_offer_t``: valid, head and tail bits,
+position, route, ``hops``, urgency and the destination column and row. A
+local flit written at the end of a cycle is in ``front_q`` at the start of the
+next. The flit that the registered bypass decision writes at the end of the
+current cycle (the landing flit) is described by that decision, as now, and a
+registered hint still keeps non-aged bulk flits out (Latency hints).
 
-Allocation keeps its tiers (resources held or due, rotation pick, aged bit,
-traffic class, urgency, round robin), with a wait class in place of the
-injection time.
+Two bits of the current candidate of each output arrive a few gates into the
+cycle, and allocation forms its results for both of their values and selects:
 
-At the end of every cycle each input VC registers its front flit for the next
-cycle (``front_q``) and the flit behind it (``next_q``), loaded from the head
-register, the slots and the registered bypass decision. The setup grant
-selects the copy shifted by one flit, which adds one multiplexer to the setup
-path and none to allocation. Beside them each VC keeps ``prio_q``:
+* ``own``: the VC's front flit is its own candidate. It is the front
+  condition below, formed from bits registered with the candidate's pick and
+  from ``won_q``, so it needs no position compare.
+* ``applies``: the candidate is its VC's front flit (``own``), finds its
+  output VC as qualification needs it (free for a head, held by its own input
+  for a body) and holds its credit or token in the registered counters, or a
+  return is due in the current cycle.
 
-=========== ==== ===============================================================
-Field       Bits Value
-=========== ==== ===============================================================
-``aged``    1    set after ``T(c) + 1`` lost eligible cycles, cleared by the grant
-``urgency`` 2    from the plan of the front flit (a body flit has its packet's)
-``wait``    3    bit length of the wait counter, capped at 7
-=========== ==== ===============================================================
+A VC offers ``next_q`` when its own candidate applies, otherwise ``front_q``,
+and the landing flit when the register it would offer is empty. A flit offered
+from ``next_q`` starts without the aged bit. The view counts the spend, claim
+and release of every candidate that applies, and of no other. Allocation reads
+the registered counters, tokens, owners, spend history and hints, never a
+return or flit of its own cycle.
 
-The wait class is 0 with no loss, 1 after one, 2 after two or three and so on,
-up to 7 after 64 or more, and is 0 for a new front flit. The key of an offered
-flit is ``{aged, latency class, urgency, wait}``, 7 bits. An aged flit has the
-key ``{1, 0, 0, 0}``, and a flit offered from ``next_q`` or a landing flit
-starts with a wait class of 0. Equal keys go to the arbiter pointers.
+A flit holds its resource in the view when the registered count less the
+candidate's spend is at least one, or the token is registered and not taken by
+the candidate. A return is due in ``t + 1``, the setup cycle of the flit, when
+the output VC spent a credit or token at the end of ``t - 2`` and that grant
+was not handed back, or when the candidate takes the token in the view with a
+stop beyond the next router, whose straight-back return comes in ``t + 1``.
+For ``applies`` the same rule is taken one cycle earlier: a return is due in
+``t`` after a spend at the end of ``t - 3``, or after a token taken with such
+a stop at the end of ``t - 1``. The spend history is therefore three stages
+deep and marks the token spends.
 
-A VC offers ``front_q`` or ``next_q`` depending on whether its front flit is
-this cycle's candidate (``own``), and the candidate's effects apply to the
-view only where it is the front flit of its VC, passes its output VC check
-and was sent with a valid ``ssr_q`` (``applies``, Murphi models document,
-Bypass rules, rule 5). Both bits come late, so the requests, ranks, keys and
-views are formed for both values and the bits only select. The rotation keep
-is decided at the start of the next cycle from the registered picks.
+Tiers, masks and order bits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-**Qualification.** The winner of each output is qualified in the same cycle
-and ``ssr_q`` is loaded with its request. A winner qualifies when its output
-VC suits it in the view (free for a head, held by its input for a body flit)
-and it has one of these resources:
+Both arbitration stages use the order of the router as built: resource held
+or due above pending, then the rotation pick, then aged, then the latency
+class, then urgency, then earlier injection, then round robin. Between aged
+flits only the round robin decides. The first four tiers are bits of each
+request and give it one of seven tier codes:
 
-======== ====================================== ===========================================
-Resource Held                                   Due
-======== ====================================== ===========================================
-Credit   registered count less the view's       the output VC spent a credit at the end of
-         spend, plus a pulse arriving in ``t``, ``t - 2`` and that grant was not handed back
-         is at least one
-Token    registered or arriving in ``t``, and   taken in the view by the candidate of ``t``
-         not taken in the view                  with a stop beyond the next router, so its
-                                                straight-back return is due in ``t + 1``
-======== ====================================== ===========================================
+.. list-table::
+   :header-rows: 1
 
-The request is sent with these ``hops``:
+   * - Code
+     - Request
+   * - 6
+     - rotation pick that holds or is due
+   * - 5
+     - aged, holds or due
+   * - 4
+     - latency class, not aged, holds or due
+   * - 3
+     - bulk class, not aged, holds or due
+   * - 2
+     - aged, pending
+   * - 1
+     - latency class, not aged, pending
+   * - 0
+     - bulk class, not aged, pending
 
-======== ============================================ ===================================================
-Winner   Planned ``hops``                             ``hops`` of 1
-======== ============================================ ===================================================
-Not aged token held or due                            otherwise, with a credit held or due
-Aged     token held, or token due and no credit held  credit held and token not held, or credit due only
-======== ============================================ ===================================================
+An arbiter ORs the requests of each code, keeps the requests of the highest
+code present, removes among them every request that a request of the same
+code outranks in ``order_q`` (codes 0, 1, 3 and 4), and runs its round robin
+over the survivors. Each step is an AND-OR over the requests of the stage.
 
-A winner with no resource is not sent. Returns of cycle ``t`` join after the
-picks and never reach the arbiters.
+``order_q`` holds one bit per ordered pair of the 20 input VCs: VC ``i``
+outranks VC ``j`` by higher urgency, or by equal urgency and earlier
+injection. Times compare modulo 2\ :sup:`16` as now, and equal keys set
+neither bit. Allocation in ``t`` forms the bits for its own offered flits, with
+their urgency and the injection time of their packet, and registers them for
+allocation in ``t + 1``. The 190 compares run beside the arbiters and end at
+about 940 ps.
 
-**Front condition.** Each candidate is registered with ``stored`` (the flit is
-stored or lands by the end of the cycle), ``behind`` (it stands behind the
-previous candidate of its VC) and a one-hot mask of that candidate's output.
-Setup registers which outputs granted a local flit (``won_q``). The request is
-valid when ``ssr_q.valid`` and ``stored`` are set and ``behind`` is clear or
-the masked output is in ``won_q``. A candidate that fails sends nothing.
+The bits describe the packet that each VC offered in ``t``. A VC has no order
+in ``t + 1`` when its offer in ``t`` had no time or its offer in ``t + 1``
+belongs to another packet. Its bits are masked, so it ranks after every VC of
+its code whose order is known, as the landing flit ranks after every flit with
+a time in the router as built. Two such VCs are equal and go to the round
+robin. Body flits keep their packet's order. A VC has no order in these
+cases, each for one or two allocation cycles:
 
-Setup and the grant check
-~~~~~~~~~~~~~~~~~~~~~~~~~
+* its offer in ``t`` won, was a tail, and the VC now offers the flit behind
+  it,
+* it offered the flit behind its candidate in ``t``, the candidate was a tail
+  that did not go, and the VC offers the candidate again,
+* its offer in ``t`` was a landing flit, whose time is in its payload on the
+  link, or the VC was empty in ``t``.
 
-The distance ranking and the bypass rules are unchanged, with the local
-request taken from ``ssr_q``. The local candidate is granted when it is the
-top request of its outgoing link (always on the local output) and passes the
-grant check, which is today's qualification on the registered state: the front
-condition, a credit or the token as its ``hops`` need (registered or arriving
-now), and its output VC free for a head or held by its input for a body flit.
+Two ways keep the global age order: order bits, and a coarse age that every
+router reads the same way. The plan takes the order bits. The hotspot
+share depends on the order of the heads that meet at the merges of column 0
+and column 5, where each output is limited by the credits of the HBM port and
+a head waits several cycles for its next credit. Those heads all have order
+bits when a credit comes back, so they are served in injection order, as in
+the router as built (6.3%). A coarse age of three bits separates two heads
+only when their ages differ by a factor of two. At the hotspot most heads at a
+merge have waited hundreds of cycles, so the coarse age would leave most
+decisions to the round robin, which split each output evenly and gave 29.8% in
+the second build of the priority register. Order bits for the flit behind the
+front as well would need four compares per pair, about 17,000 more cells.
 
-A sent request that fails the grant check is withheld. The router sends no
-flit, reserves nothing and gives its link to no other request, and the routers
-downstream treat it as a granted request whose flit does not come (Murphi
-models document, Bypass rules, rule 9). A withheld candidate costs its VC two
-setup cycles. Every reservation is still made at registration, so the rule
-that no flit arrives at a full buffer rests on the grant check.
+Note that the class stays a mask tier, so a latency flit never waits behind a
+bulk flit because its order is unknown. Urgency is lost for the same one or
+two cycles as the time.
 
-============= ================================================= =========================================
-Resource      Change between qualification and setup            Effect
-============= ================================================= =========================================
-Credit        pulse in ``t + 1``, hand-back at the end of ``t`` counted by the grant check or the next
-                                                                qualification
-Credit, token spend by a passing grant at the end of ``t``      the grant check withholds
-Token         straight-back or refill pulse in ``t + 1``        counted by the grant check, absorbed if
-                                                                the request was withheld
-Output VC     release by a passing tail or a hand-back          used by the next qualification
-Output VC     claim by a passing head                           the grant check withholds
-============= ================================================= =========================================
+Candidates and setup requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A withheld request can make the next router send a straight-back token that
-the sender did not lend, but never a second token. The next router lets a
-request pass only when its input VC is empty and has no write registered for
-the cycle (rule 2 of the bypass rules). If the token was taken at the end of
-``t``, the flit that took it either passed the next router, whose return
-arrives in ``t + 1``, or was cut short there, which registers a write on that
-VC and stops the withheld request. A return to a sender that holds the token
-is absorbed. The check for a registered write is necessary here and in the
-router as built, which has it. The Murphi model shows both (Murphi models
-document, planted fault B4).
+The winner of each output is registered in ``cand_q`` with its input, VC,
+position, head and tail bits, aged bit, plan, ``stored``, ``behind`` and the
+one-hot output of the candidate ahead of it in its VC. Every winner is
+registered whether or not it holds its resource, and allocation qualifies
+none.
 
-The spend history behind the due rule is two stages per output VC. A bypass
-grant that is handed back clears its history bit at the end of the traversal
-cycle. For example, R1 lets X (R0 to R2, VC 1) pass on its last credit in
-``s``, X never comes, and R1 hands the credit back at the end of ``s + 1``.
-Allocation in ``s + 2`` then counts no return due in ``s + 3``.
+In the setup cycle each candidate is qualified from flops and the returns of
+that cycle. The request of a mesh output is sent, and a local candidate is
+offered to its output, when all of these hold:
+
+* the front condition,
+* a credit of its output VC, or the landing token where its plan passes the
+  next router, in the registered counters and token or in a return that
+  arrives now,
+* its output VC is free for a head or held by its own input for a body flit,
+  in the registered owner.
+
+``hops`` is the planned stop when the token is held or arrives and the plan
+passes the next router, and 1 otherwise. Only ``valid`` and ``hops`` read the
+returns, and the other fields leave ``cand_q`` unchanged. A sent request is
+granted when it is the top request of its outgoing link, and the local output
+grants its qualified candidate. Hints leave ``cand_q`` for every
+latency-class candidate, sent or not.
+
+**Front condition.** The candidate is its VC's front flit when ``stored`` is
+set and either ``behind`` is clear or the candidate ahead of it was granted.
+That candidate's output is registered with it as a one-hot mask and checked
+against ``won_q``, the outputs that granted a local flit in the cycle before,
+so no grant select over the input VCs is needed. ``stored`` is set for a flit
+in the buffer, and for a landing flit when ``landed_q`` shows that it
+arrived. A candidate that fails sends nothing and is not granted.
+
+Everything that changes between allocation in ``t`` and setup in ``t + 1``
+is in the state that the qualification reads: returns and hand-backs of
+either cycle, spends and claims of passing grants at the end of ``t``, and
+releases. A candidate that lost its resource or its output VC in between is
+not sent, and one that gained it is. A request is therefore never withheld,
+and every reservation is still made when the grant is registered. A candidate
+that is not sent leaves its output to the passing requests, as in the router
+as built, and costs its VC two setup cycles where the flit behind it was
+offered.
 
 The credit loop stays at three cycles:
 
-===== ================================================================ ======================================================
-Cycle Router U                                                         Router D
-===== ================================================================ ======================================================
-1     S of flit 1, credit spent (two left)
-2     S of flit 2 (one left), A qualifies flit 3 on the last credit     T of flit 1, allocated as a landing flit
-3     S of flit 3 (none left), A qualifies flit 4 on the due return     S of flit 1, grant registered with its credit return
-4     the pulse arrives, the grant check of flit 4 counts it           T of flit 1, credit pulse on ``rtr_link_credit``
-===== ================================================================ ======================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Router U
+     - Router D
+   * - 1
+     - S of flit 1, credit spent (two left)
+     -
+   * - 2
+     - S of flit 2 (one left), A picks flit 3, which holds the last credit
+     - T of flit 1, allocated as a landing flit
+   * - 3
+     - S of flit 3 (none left), A picks flit 4 on the return due in 4, flit
+       3 applies
+     - S of flit 1, grant registered with its credit return
+   * - 4
+     - the pulse arrives and flit 4 is sent on it. Flit 4 applies on the
+       return due now, so A offers flit 5
+     - T of flit 1, pulse on ``rtr_link_credit``
 
 One VC therefore streams 1.000 flit per cycle on three credits, and a stream
 that passes the next router runs the same way on straight-back tokens.
 
-Both ends of a link see the same request wires, ``valid`` included, and rank
-them by the one static order. A withheld request never arrives, so it takes no
-landing slot and sets no held plan. Hints still leave ``cand_q`` whether the
-request is sent, withheld or fails the front condition. The stop for passing
-heads reads ``prio_q.aged`` and ``front_q``. The new registers and every select
-copy reset with ``rst_noc_n``, and a flit written in the first cycle after
-reset takes part in setup in the third.
+**Consensus.** Both ends of a link see the same request wires, ``valid``
+included, and rank them by the one static order, so every router reaches the
+same decision on every link, as the OpenSMART slides show (OpenSMART: An
+Opensource Single-cycle Multi-hop NoC Generator, Managing Distributed
+Arbitration). A return that lets a candidate send reaches the sender only,
+but the receivers see the resulting ``valid``. A straight-back token for a
+passing request that the sender stopped still finds the sender holding its
+token and is absorbed (Murphi models document, Bypass rules, rule 8).
+
+**Reset.** Every new register resets with ``rst_noc_n``: ``front_q``,
+``next_q``, ``cand_q``, the picks and ``landed_q`` to invalid, ``order_q`` to
+no order, ``won_q`` and the third history stage to zero. The network resets as
+a whole, so no return, request or flit of a neighbour is in flight when the
+reset ends. A flit written in the first cycle after reset takes part in setup
+in the third.
+
+**Minimum build.** With a hop limit of one, allocation stays in the setup
+cycle and uses the same registers and arbiters. It offers only flits that
+hold their credit in the registered counters, and every winner is granted. A
+credit returned in a cycle is used from the next, so the loop takes four
+cycles on four credits and one VC still streams one flit per cycle.
+
+Units and interfaces
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Registers added
+     - Logic removed
+   * - ``wp_router_input``
+     - ``front_q`` and ``next_q`` per VC (21 bits each), the packet time of
+       the front flit per VC, ``landed_q`` per mesh input
+     - injection time of every stored entry, the offer multiplexer of
+       ``input_alloc_ahead``, and with circular buffers (step 6) the head
+       register refill
+   * - ``wp_router_alloc``
+     - ``order_q`` (380 bits) with the position and tail bit of each VC's
+       offer, ``stored``, ``behind`` and the output mask in ``cand_q``, input
+       and output picks of the rotation VC
+     - injection-time compares in the allocation cycle, the pairwise tier
+       order of every pair, the fill and read position copies, the link
+       input, the time tier of every arbiter and the rotation keep logic
+       after the output pick
+   * - ``wp_router_setup``
+     - ``won_q``, four copies of the grant register and of the crossbar
+       selects
+     - qualification of the candidate from the input unit's front flit
+   * - ``wp_router_credit``
+     - third stage of the spend history
+     -
+   * - ``wp_router_bypass``
+     - none
+     - none. It ranks ``rtr_link_ssr`` as the local request, and its
+       aged-wait mark reads ``front_q``.
+
+The interfaces between the units change as follows. Signals ending in ``_q``
+leave a flop, and ``_setup`` signals are formed during the setup cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Contents
+   * - ``input_alloc_front_q``, ``input_alloc_next_q``
+     - input, alloc and setup
+     - ``rtr_offer_t`` per VC
+   * - ``input_alloc_time_ahead``
+     - input, alloc
+     - packet time of the front and the next flit per VC, read from flops
+       through the slot select
+   * - ``input_alloc_landed_q``
+     - input, alloc and setup
+     - the expected landing flit of each mesh input arrived
+   * - ``bypass_alloc_land_q``
+     - bypass, alloc and input
+     - registered decision of each mesh input (expected, passing, VC, head,
+       tail, plan), the landing flit
+   * - ``alloc_setup_cand_q``
+     - alloc, setup
+     - ``rtr_cand_t`` with ``stored``, ``behind`` and the output mask of
+       the candidate ahead
+   * - ``setup_alloc_grant_q``, ``setup_alloc_won_q``
+     - setup, alloc
+     - grant register per input VC, local grant per output
+   * - ``setup_alloc_held_q``, ``setup_alloc_owner_q``, ``setup_alloc_aged_q``
+     - setup, alloc
+     - output VC state and aged bits
+   * - ``setup_input_grant_setup``
+     - setup, input
+     - grant of the setup cycle, selects the load of ``front_q`` and
+       ``next_q``
+   * - ``credit_alloc_count_q``, ``credit_alloc_token_q``
+     - credit, alloc
+     - registered counters and tokens, without the returns of the cycle
+   * - ``credit_alloc_due_next_q``, ``credit_alloc_due_now_q``
+     - credit, alloc
+     - spends at the end of ``t - 2`` and ``t - 3`` that were not handed
+       back
+   * - ``credit_setup_avail_setup``, ``credit_setup_token_setup``
+     - credit, setup and bypass
+     - registered state or a return of this cycle
+
+``input_alloc_front_setup``, ``input_alloc_ahead``, ``alloc_input_own_setup``,
+``setup_alloc_eligible_setup``, ``setup_alloc_vc_ok`` and the flit input
+``link_alloc_flit`` of the allocator are removed. The ports of ``wp_router``
+do not change.
+
+The cell estimate starts from the units of ``make synth-router`` on the router
+as built. Logic is counted at one cell per flop and three per multiplexed bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells now
+     - Cells planned
+     - Main changes
+   * - Input units of the four mesh ports
+     - 55,070
+     - 44,800
+     - circular buffers -9,800, time out of the entries -760, offer
+       registers +320
+   * - Input unit of the local port
+     - 14,023
+     - 11,500
+     - the same
+   * - Allocator with its arbiters
+     - 19,729
+     - 17,200
+     - pairwise tiers and their selects after the input pick -7,400,
+       position copies -400, arbiters without the time tier -500, masks of
+       both stages +2,400, order selects after the input pick +1,000,
+       both-value requests and ``applies`` +1,150, order flops and urgency in
+       the compare +1,080, candidate fields +150
+   * - Setup
+     - 3,557
+     - 3,400
+     - qualification from the front flit -600, qualification from
+       registers and select copies +450
+   * - Bypass control
+     - 2,746
+     - 2,750
+     -
+   * - Credits and landing tokens
+     - 882
+     - 950
+     - third history stage
+   * - Crossbar with link buffers, write buffers
+     - 6,727
+     - 6,650
+     - buffer trees of the selects replaced by copies
+   * - Router
+     - 102,735
+     - about 87,300
+     -
+
+The estimate stays above the 60,000 cells of the architecture. The register
+arrays take about 22,000 cells, the read and write logic of the input units
+about 34,000 and the allocator 17,200. The 190 time compares, an estimated
+6,000 cells of the allocator, stay, because the order bits need them.
+
+Timing budget
+~~~~~~~~~~~~~
+
+Each stage must end by 2,000 ps, which leaves 10 percent of the cycle for
+wires inside the router until it is placed. The clocks are ideal as in
+synthesis, so clock skew comes out of the margin. The gate delays are the
+medians of every cell on the 400 worst paths of the router as built
+(``make synth-router``, slow corner, not sized). Rows marked measured are
+segments of ``make synth-router`` and ``make synth-bypass``.
+
+=============================== ========== =================================== ==========
+Gate                            Delay (ps) Gate                                Delay (ps)
+=============================== ========== =================================== ==========
+``DFFASRHQNx1`` clock to output 100        ``DFFASRHQNx1`` setup               36
+``AO21x1``                      35         ``OR2x2``                           43
+``AO22x1`` (2:1 multiplexer)    39         ``OR3x1``                           48
+``AO222x2``                     41         ``OR4x1``                           66
+``AOI21x1``                     20         ``OR5x1``                           70
+``NOR3x1``                      20         ``AND2x2``, ``AND3x1``, ``AND4x1``  40, 30, 28
+``BUFx2`` at a fanout of 10     46         ``BUFx4f``, ``BUFx12f`` link driver 38, 71
+``XNOR2x2``                     54         ``MAJx2``                           40
+=============================== ========== =================================== ==========
+
+Allocation is a flop-to-flop path. The request of each pick (AO22, OR2) and
+the highest code present at each output (OR5, OR3, AOI21) are ready beside the
+pair order of the picks, at 1,156 ps.
+
+======================================================== ================================== ========== ============
+Step                                                     Gates                              Delay (ps) Ends at (ps)
+======================================================== ================================== ========== ============
+Offer, view and front registers                          clock to output                    100        100
+``applies`` of each candidate, fanout                    AO22, OR2, AO22, OR3, AND4, BUFx2  243        343
+Request and tier code by ``applies`` and ``own``, fanout AO22, AO22, BUFx2                  124        467
+Input tiers: code present, highest code, survivors       OR4, OR3, AOI21, AO222, OR3        223        690
+Input round robin over 4 VCs, fanout                     AND2, OR4, AO21, NOR3, AO22, BUFx2 246        936
+Pair order of the picks at each output                   AO22, OR2, AO22, OR2, OR4          230        1,166
+Survivors of the highest code                            AO222, OR3                         89         1,255
+Output round robin over 5 inputs, fanout                 AND2, OR5, AO21, NOR3, AO22, BUFx2 250        1,505
+Input pointer moves when its pick won, setup             OR5, AO22, setup                   145        1,650
+======================================================== ================================== ========== ============
+
+The candidate register closes at 1,628 ps (winner select AO22 and OR3, setup)
+and the order bits at about 940 ps (16-bit compare of XNOR2, eight MAJx2, OA21
+and AO21 after the offer select). Allocation keeps 350 ps of margin.
+
+The setup request output has a budget of 556 ps. The front condition (AO21,
+AO22, OR3) ends at 222 ps, beside the output VC check.
+
+================================================ ==================== ========== ============
+Step                                             Gates                Delay (ps) Ends at (ps)
+================================================ ==================== ========== ============
+``cand_q``, ``won_q``, owners and counters       clock to output      100        100
+Output VC of the candidate's VC and input        AO22, OR2, AO22, OR3 169        269
+Flop term of each VC (front condition beside it) AND3                 30         299
+Resource registered or arriving, over the VCs    AO22, OR3            87         386
+Output driver                                    BUFx4f               38         424
+From a return at 378 ps to ``valid`` or ``hops`` AO22, OR3, BUFx4f    125        503
+================================================ ==================== ========== ============
+
+The setup path across four links runs from flop to flop through three
+routers.
+
+============================================================ ========= ========== ============
+Step                                                         Gates     Delay (ps) Ends at (ps)
+============================================================ ========= ========== ============
+Request sent on a return of the setup cycle                  as above  503        503
+Four pitches of request wire, 148 ps each (measured)                   592        1,095
+Three repeaters (estimate)                                   3 buffers 150        1,245
+Distance ranking at distance 4, decision register (measured)           655        1,900
+============================================================ ========= ========== ============
+
+Across three links the path ends at 1,763 ps (ranking 716 ps, measured), and a
+request sent from flops alone ends at 1,821 ps across four. The grant register
+input follows a request from distance 3 by 449 ps (measured), at 1,496 ps, and
+``front_q`` and ``next_q`` close 167 ps later (BUFx2, BUFx2, AO22, setup). The
+credit counters close at 1,875 ps behind a request from distance 4 (630 ps,
+measured).
+
+The router constraints keep the arrivals by distance ``d`` of the earlier
+estimate plus 50 ps: a request at ``260 + 178·d + 50·(d - 1)`` ps (488 to
+1,172 ps) and a flit at ``505 + 181·d + 120·(d - 1)`` ps (736 to 1,639 ps).
+A request sent on a return leaves later than the 260 ps assumed there, so
+``make synth-bypass`` is the check of the composed paths above.
+
+The traversal across four links ends at the capture in the fifth router.
+
+================================================ ======================== ========== ============
+Step                                             Gates                    Delay (ps) Ends at (ps)
+================================================ ======================== ========== ============
+Select copy of the grant register and its buffer clock to output, BUFx2   146        146
+Entry read of the circular buffer, VC read       AO22, AO221, OR2         130        276
+Crossbar (measured) and link driver              AO22, OR3, OA21, BUFx12f 171        447
+Four link wires, 140 ps each (measured)                                   560        1,007
+Three feedthroughs, 153 ps each (measured)       3 x (AO22, BUFx12f)      459        1,466
+Write buffer, slot write, setup (measured)                                389        1,855
+================================================ ======================== ========== ============
+
+The select copies take the launch from 568 ps to 365 ps, and the entry read of
+the circular buffer adds 82 ps. Without step 6 the traversal ends at
+1,773 ps.
+
+In the minimum build the allocation and setup cycle ends at about 1,620 ps:
+the requests from registers (AO22, OR3, AND3, BUFx2) at 263 ps, both
+arbitration stages as above at 1,301 ps, and the grant decode, its fanout and
+the credit counter update (AO22, BUFx2, OR2, OR2, OA211, XNOR2, setup).
+
+Rules for verification
+~~~~~~~~~~~~~~~~~~~~~~
+
+**Eligibility.** A flit at the front of its VC is eligible in a setup cycle
+when it holds the resource of its first hop in the registered counters and
+tokens, which hold every return up to the cycle before, and its output VC is
+free or held by its own packet. A return that arrives in the setup cycle no
+longer makes a flit eligible in that cycle. This applies to both builds and to
+the wait counters.
+
+**Head-of-line bound.** The bound stays ``N(c) = T(c) + 44`` with a hop limit
+above one and ``T(c) + 22`` in the minimum build, so a flit loses at most
+``T(c) + 43`` and ``T(c) + 21`` consecutive eligible cycles. An aged pick
+that is eligible in its setup cycle is granted there, because it qualifies on
+exactly the state that makes it eligible and an aged local request wins every
+distance ranking. The assumption of the previous plan for an aged pick sent on
+a due return is therefore dropped.
+
+The proof with a hop limit of 3 needs this ranking invariant, on explicit
+state, for every input VC ``f`` of every router. Let ``D`` be the number of
+input VCs that the rotation pointer passes before it reaches ``f`` (0 to 19),
+``L`` the lost eligible cycles of ``f`` since its last grant, and ``A`` the
+lost cycles since it became aged. While ``f`` is aged, eligible and at the
+front of its VC:
+
+#. ``L = T(c) + 1 + A``.
+#. ``A + 2 · D <= 2 · P · V`` (40) while ``f`` is not the registered rotation
+   pick, and ``A <= 2 · P · V + 2`` (42) while it is. The first form allows
+   one cycle for the pick that was registered before ``f`` aged and one for
+   an odd count.
+#. The pointer moves only toward ``f``. In every two allocation cycles that
+   ``f`` loses, ``D`` falls by at least one or ``f`` becomes the registered
+   pick.
+#. When ``f`` is the registered pick it is ``cand_q`` of its output in the
+   next cycle, with ``stored`` set and ``behind`` clear, and it is granted in
+   that setup cycle.
+#. ``cand_q``, ``front_q``, ``next_q`` and the registered decision agree: a
+   candidate with ``stored`` set and ``behind`` clear names the front flit of
+   its VC with its head and tail bits and route, and a candidate that applies
+   is one.
+
+Together these give ``L <= T(c) + 43``.
+
+**Lost claims.** The limit stays ``C = P - 1 = 4`` after aging, one to each
+other input, through allocation only, because no head passes to the output VC
+of an aged head. It is tested, not proved, at its full depth.
+
+**Front condition.** A candidate sends, spends, claims or releases only when
+``stored`` is set and ``behind`` is clear or the candidate ahead of it was
+granted in the cycle before. The view counts the effects of a candidate only
+where it applies.
+
+**Order.** ``order_q`` never sets both bits of a pair, an unknown order never
+outranks a known one within a tier code, and a latency request never loses to
+a bulk request of the same resource and aged tiers.
+
+**Reset.** No request, hint, flit, credit or token leaves in the first cycle
+after reset, and no candidate is valid before its first allocation.
+
+**Bypass model.** ``model/bypass.m`` must change as follows to follow the
+pipeline. ``make model`` must then pass, and every planted fault that the
+Murphi models document lists as caught must still fail it:
+
+* Keep the returns that arrive in the current cycle apart from the registered
+  counter and token. Allocation and ``view_applies`` read the registered
+  values only.
+* Send every candidate by the rule of the run ``bypass_qualify_at_setup``
+  (``qualify_at_setup``), which reads both. The qualification in allocation
+  (``hops_for``, the sent bit of the candidate) and the withheld branch of
+  the grant check leave this pipeline.
+* Base ``view_applies`` on the front condition, the owner and the registered
+  resource or a return due now, and add the third stage to the spend history.
+* Define an eligible front flit on the registered state in the allocation
+  check. Add cover points for a candidate sent on a return of its allocation
+  cycle and of its setup cycle and for one that applies on a return due now,
+  and an assertion that an aged candidate eligible at setup is granted.
+
+The ranking among offered flits stays free in the model, so the order bits,
+masks and round robin are checked by the router testbench and the proofs.
 
 Worked cases
 ~~~~~~~~~~~~
 
-The cases use a row R0 to R4 from west to east and a hop limit of four.
+You can run each case on a row R0 to R4 from west to east with a hop limit of
+four, and each becomes a mesh case of step 5.
 
-**Cut short onto the last landing slot.** R2's west VC 3 holds three flits and
-its landing slot is free. R1 sends B (VC 3, ``hops`` 2) on the token. R2 cannot
-let B pass, because its buffer of VC 3 is not empty, so B lands in the fourth
-slot. R1's next VC 3 flit C is sent on the straight-back return that B made
-due and is withheld, and R2 stops it too, because B's write is registered.
+.. list-table::
+   :header-rows: 1
 
-**Aged head behind a tail cut short downstream.** Head H (VC 2, to R3) waits
-at R1's local input and is aged. R1 holds three credits and the token, and
-R1's west VC 2 holds K0 and K (to R3), which stopped there earlier. K0 is
-granted in ``t - 1`` and passes R2 on the token. In ``t`` K is granted on
-K0's straight-back return, and H, offered once K releases VC 2 in the view,
-qualifies. The token is only due, and H holds a credit, so H is sent with
-``hops`` of 1. In ``t`` R2's own local flit outranks K, so K is cut short at
-R2 and no token comes back. H passes its grant check on the credit in
-``t + 1``. Sent with ``hops`` of 2 it would be withheld while eligible and
-lose its rotation turn.
+   * - Case
+     - Set-up
+     - What must hold
+   * - Consensus between neighbours
+     - R1's candidate X (VC 0, to R3) holds neither credit nor token. R2's
+       token returns to R1 in X's setup cycle, while R0 sends Y (VC 0, to R4)
+       through R1 and R2.
+     - R1 sends X with ``hops`` of 2, R1 and R2 both rank X above Y, and Y
+       is cut short at R1. With the return one cycle later, X sends nothing,
+       R1 cuts Y short for want of the token, and R2 and R3 hand back what
+       they reserved for Y when it does not come.
+   * - Flit cut short onto the last landing slot
+     - R2's west VC 3 holds three flits and its landing slot is free, so R1
+       holds the token and no credit. R1 sends B (VC 3, to R4) on the token,
+       and allocation picks C behind it on B's straight-back return.
+     - B lands in R2's fourth slot and no token comes back. C holds neither
+       credit nor token at setup and is not sent, and R2 would stop it
+       anyway because B's write is registered.
+   * - Return in the cycle a request is qualified
+     - R1's winner W (VC 1, to R2) has no credit and none due. A credit
+       returns in W's allocation cycle, and in a second run in its setup
+       cycle. In a third run W holds R1's last credit and R0's flit passes
+       R1 on it at the end of the allocation cycle.
+     - W is sent and granted in the first two runs. In the second its
+       effects are missing from the view, so its VC offers W again and that
+       candidate fails the front condition. In the third W is not sent, and
+       the flit behind it fails the front condition in the next cycle.
+   * - Aged head against passing packets
+     - H (VC 2, to R3) waits at R1's local input and is aged. R0 streams
+       two-flit packets on VC 2 to R4, each head one cycle after the previous
+       tail, and R1's VC 2 credits return one at a time.
+     - No passing head takes east VC 2 at R1 after H aged, H is sent in
+       every cycle in which it is an eligible candidate, and it loses at most ``T(c) + 43`` eligible
+       cycles, with ``c`` the bulk class.
+   * - Packet boundary inside one VC under contention
+     - R1's west VC 0 holds the tail of P1 and the head Q of P2. R1's local
+       head K (VC 0, injected before Q) also waits for east VC 0, which P1
+       holds.
+     - The tail's candidate releases east VC 0 in the view only where it
+       applies, Q is offered without order, K is picked before Q, and only
+       one head claims east VC 0.
+   * - Reset in mid-traffic
+     - ``rst_noc_n`` is asserted while R1 holds candidates with and without
+       their resources, a sent request, a flit in traversal and an expected
+       landing, and node traffic starts in the first cycle after reset.
+     - Every register of the reset rule is cleared, nothing leaves in the
+       first cycle, and the first flit written takes part in setup in the
+       third cycle.
 
-Head-of-line bound
-~~~~~~~~~~~~~~~~~~
-
-The bound stays ``N(c) = T(c) + 44`` with a hop limit above one and
-``T(c) + 22`` in the minimum build, with eligibility defined in the setup
-cycle as now. A withheld candidate costs the two cycles of one that is not
-granted.
-
-An aged pick that is eligible in its setup cycle is not withheld. It is sent
-on a credit or token it holds whenever it holds one, and no flit of another
-packet can take these between qualification and setup, because no head passes
-to its output VC while it is aged and a passing body flit moves only while its
-own packet holds that VC. The candidate of the allocation cycle is already in
-the view, and an aged local request at distance 0 wins every ranking. An aged
-pick that holds nothing is sent on a due return. If that return does not
-come, the pick is withheld and loses its rotation turn, which costs an
-eligible cycle only when a different return arrives in that setup cycle. This
-case joins the assumptions of the bound and is not proved. The wait class is
-below the tiers that the argument uses, so it leaves the bound unchanged.
-
-Timing
-~~~~~~
-
-The budgets are estimates, none from a placed netlist. Measured rows are
-segments of ``make synth-router`` and ``make synth-bypass``. New gates take
-the slow-corner Liberty delays at 30 ps slew and 2 fF (30 ps for a two-input
-gate, 50 ps for an AND-OR gate, 100 ps from clock to output), and a net across
-half the router adds 45 ps. Every stage carries 100 ps of clock uncertainty.
-
-================================================================== ===== ========== ============
-Allocation, flop to flop                                           Gates Delay (ps) Ends at (ps)
-================================================================== ===== ========== ============
-Front, priority and count registers, clock to output               1     100        100
-Views, route select, request and rank of both offers               8     350        450
-Select by ``own`` and ``applies``, upper tiers                     4     170        620
-Input arbitration, output rank, output arbitration (measured)      22    1,043      1,663
-Winner and qualification select, setup time                        2     115        1,778
-Wire, four nets across half the block                                    180        1,958
-Clock uncertainty                                                        100        2,058
-================================================================== ===== ========== ============
-
-================================================================== ===== ========== ============
-Setup, four links and the grant endpoints                          Gates Delay (ps) Ends at (ps)
-================================================================== ===== ========== ============
-``ssr_q`` clock to output, front condition, output driver          4     260        260
-Four pitches of wire (178 ps each) and three repeaters             3     862        1,122
-Distance ranking and pass checks to the local grant (measured)     13    668        1,790
-Grant decode to the advance of each VC                             2     100        1,890
-Buffering to about 44 selects                                      1     50         1,940
-Net into the input unit, ``front_q`` multiplexer, setup time       1     120        2,060
-Clock uncertainty                                                        100        2,160
-================================================================== ===== ========== ============
-
-================================================================== ===== ========== ============
-Traversal, four links                                              Gates Delay (ps) Ends at (ps)
-================================================================== ===== ========== ============
-Select copy and its buffer, VC multiplexer, crossbar               6     385        385
-Bypass multiplexer and link buffer into 74 fF                      2     120        505
-Four link wires (181 ps each) and three feedthroughs               6     1,084      1,589
-Capture and slot write (measured)                                  8     437        2,026
-Clock uncertainty                                                        100        2,126
-================================================================== ===== ========== ============
-
-The grant check is ready at about 525 ps (returns by 378 ps and three gates)
-and does not lengthen the setup path. The decision registers close at about
-1,820 ps, and hints leave ``cand_q`` at about 170 ps. A request arrives from distance ``d`` at about ``260 + 178·d + 50·(d - 1)``
-ps and a flit at about ``505 + 181·d + 120·(d - 1)`` ps. The router
-constraints take these arrivals plus 50 ps:
-
-============================== ========== ========== ========== ==========
-Input delay (ps)               Distance 1 Distance 2 Distance 3 Distance 4
-============================== ========== ========== ========== ==========
-``link_rtr_ssr``               488        716        944        1,172
-``link_rtr_flit``              736        1,037      1,338      1,639
-============================== ========== ========== ========== ==========
-
-The flit feedthrough from ``link_rtr_flit`` to ``rtr_link_flit`` gets at most
-170 ps. ``rtr_link_ssr`` leaves by 556 ps (25 percent), hints by 333 ps, and
-credits and tokens arrive by 378 ps (17 percent, up from 15). The 3x3 mesh of
-``make pnr`` has no straight path over two links, so the three- and four-link
-paths are signed off only against these constraints and the row of ``make
-synth-bypass``.
+Each budget table can be recomputed from its gate rows in the same review.
 
 Effects
 ~~~~~~~
 
 **Zero load.** A flit from (0,0) to (5,5) still stops at (4,0), (5,0), (5,4)
-and (5,5) with two cycles per stop, 8 cycles in all. The minimum build keeps
-allocation in the setup cycle and stays at 20.
+and (5,5) with two cycles per stop, 8 cycles in all, and the minimum build
+stays at 20.
 
-**Saturation.** Uniform saturation is expected to fall slightly, because a
-withheld request idles its link and those granted to it downstream, and a
-return that is not due is used a cycle later. It is 0.355 now against 0.35
-(``make test``, test-top), so it is measured with a counter of withheld
-requests at the setup step. If
-withheld requests cost too much, ``valid`` of a request sent on a due return
-can be gated by the pulse of its setup cycle, at about 190 ps more on the
-four-link setup path.
+**Saturation and isolation.** A candidate that is not sent idles its output
+as in the router as built, and a changed offer ranks without order for one or
+two cycles. The uniform figure (0.355 now against 0.35) is measured at step 5
+with a count of candidates that were not sent. The class mask keeps the
+isolation figure independent of the order bits.
 
-**Hotspot share.** The wait class counts waiting at one router only. At a
-merge where a west VC and a local VC of equal class and urgency are eligible
-in every cycle, the order alternates whatever their injection times, where the
-time tier favoured the older packet. The hotspot share is measured at the
-priority register step. If it falls, the wait tier takes a coarse age carried
-in the head flit instead, a 3-bit log2 of the cycles since injection.
-
-**Builds of steps 3 and 5.** Each step was built twice, apart from the other
-and on the router with the injection-time tier, and neither is in the RTL,
-because each misses a figure that the router as built meets. The figures are
-from the 6x6 harness at seed 1 (``make test-top HARNESS_SIZES=6x6``) and from
-``make synth-router``:
+**Earlier builds.** The two steps of the previous plan were each built twice
+on the router with the injection-time tier, and neither is in the RTL. The
+figures are from the 6x6 harness at seed 1 (``make test-top
+HARNESS_SIZES=6x6``) and from ``make synth-router``:
 
 ================================ ======= ======= ========= ===================
 Build                            Uniform Hotspot Isolation Worst path, ps
@@ -1000,105 +1341,48 @@ Setup from flops, first build    0.342   not run not run   -799, -521 sized
 Setup from flops, second build   0.353   3.3%    10 cycles -762, -508 sized
 ================================ ======= ======= ========= ===================
 
-The idle candidates that both first builds seemed to add were a misreading of
-the probe of ``figure_uniform``. The router as built also leaves its east and
-west links idle with a candidate that lacks its credit or token, in 10.8% and
-12.9% of their setup cycles. The 0.8% quoted for it was only the part in which
-an eligible flit waited at another input without a candidate.
-
-The priority register loses the age order at merges. In its first build a
-candidate without its credit made its VC offer the flit behind it, which then
-failed the front check, so at router (0,1) the east input qualified in 94 of
-its 2,761 candidate cycles against 710 of 2,495 for the north input, and the
-initiators of row 1 fell short. The second build offers the front flit again
-while the candidate lacks its resource, counting the returns of its setup
-cycle. That brought row 1 within 5.8% of its share but put the credit return
-on the allocation path (allocation -502 ps synthesized and -210 ps sized,
-against -272 ps and -76 ps in the first build). The remaining shortfall is at
-the far end of rows 4 and 5, because every router of column 0 splits its
-output evenly between its two inputs (router (0,4) served row 5 450 times and
-row 4 474 times, against configured rates of 53 and 60), where the
-injection-time tier served the older request. The 99th-percentile latency of
-the uniform case rose from 648 to 740 cycles in the latency class. In that
-build ``router_single_flit_pass`` also lost its purpose at hop limit 4, because
-the local head was granted on the first credit back and never aged. An age
-since injection in the key on top of the second build is the remedy that
-follows, and it has not been built.
-
-Setup from flops first dropped a winner that held no credit or token at
-qualification, so a return that arrived in its setup cycle went unused (0.93%
-and 1.01% of the east and west setup cycles). The second build registers every
-winner with its planned ``hops``, sends it when a return comes in its setup
-cycle and takes a token that arrives then, otherwise falling back to one hop on
-a credit. It meets the uniform, hotspot and isolation figures and passes every
-router and mesh case that was run on it, and ``mesh_pass_two_stream_starve``
-sees 24 stream passes against 40 on the router as built. Its setup-request
-output leaves at 738 ps against 556 ps (910 ps as built), but qualification in
-the allocation cycle lengthens the worst path, which runs from the candidate
-position register through both arbitration stages and qualification into the
-setup-request register. Without the priority register to shorten allocation,
-setup from flops alone makes the router slower, so it is not kept. Its timing
-was taken one RTL change before its last build, ``make synth-bypass`` was not
-run on it, and its mesh testbench accepted a withheld request wherever the
-grant check failed, a weaker check than the one of the router as built.
-
-**Cells.** The router synthesized to 100,647 cells before the link drivers
-(``make synth-router``). Logic is counted at four cells per multiplexed bit,
-the ratio of the input units, and the link buffers row is measured.
-
-=============================================================================== ======
-Change                                                                          Cells
-=============================================================================== ======
-Injection time out of the buffer entries, held registers and multiplexers       -6,600
-7-bit key order for the 16-bit time compare (190 pairs)                         -3,400
-Fill and read copies of the allocator                                           -300
-``front_q`` and ``next_q`` (19 bits each), ``prio_q`` (6 bits), 880 flops       +4,400
-``ssr_q``, front bits, ``won_q`` and select copies                              +300
-Link buffers, 261 bits per mesh output and per mesh input (measured)            +2,088
-=============================================================================== ======
-
-The router comes to about 97,150 cells. A circular input buffer read through a
-one-hot pointer would save about 10,000 more for about 60 ps on the traversal.
+The priority register ranked by the wait at one router. At router (0,4) it
+served row 5 and row 4 about equally (450 and 474 grants against configured
+rates of 53 and 60), where the injection-time tier served the older request.
+Setup from flops qualified each winner after both arbitration stages, which
+lengthened allocation. This plan keeps the global order with the order bits
+and qualifies in the setup cycle from registers, so nothing follows the
+output pick but the candidate register.
 
 RTL changes
 ~~~~~~~~~~~
 
-Each step lands alone with its tests passing and its figures measured.
+Steps 3 to 5 are built together and measured as one attempt.
 
-#. Model. The Murphi bypass model gains the candidate register, the grant
-   check, withheld requests and both rows of the ``hops`` rule, and checks
-   that a straight-back token comes only for the sender's own grant or while
-   the sender holds it. Each counterexample becomes a mesh case. Done: the
-   rules pass, and the trace of planted fault B4 is ``pipe_due_token_cut``
-   (Murphi models document).
-#. Link drivers (``wp_router_xbar``, ``wp_router``, ``wp_link_buf``) and the
-   router constraints above. ``make synth-bypass`` measures the traversal.
-#. Priority register (``wp_router_input``, ``wp_router_setup``,
-   ``wp_router_alloc``, ``wp_pkg``), also in the minimum build, whose proofs
-   are rerun. The isolation, saturation and hotspot figures and the cells are
-   measured.
-#. Side-by-side allocation (``wp_router_alloc``), compared candidate by
-   candidate with the previous RTL in lockstep. ``make synth-router``
-   measures the allocation stage.
-#. Setup from flops (``wp_router_alloc``, ``wp_router_setup``,
-   ``wp_router_credit``, ``wp_router_bypass``, checker). Qualification moves
-   into allocation, the grant check and withheld requests into setup, and the
-   due rules with the history clear into the credit unit. The checker asserts
-   that an aged candidate holding a credit or token at qualification is never
-   withheld and that no return is due for a handed-back grant. New mesh cases
-   cover a credit taken between qualification and setup, a due token whose
-   flit was cut short at the next router and a withheld head that a neighbour
-   let pass (``pipe_credit_setup``, ``pipe_due_token_cut`` and
-   ``pipe_withheld_head_pass``, which already run on the router as built),
-   and the setup figures count withheld requests. ``make
-   synth-router`` reports the grant endpoints.
-#. Circular input buffers (``wp_router_input``), only if the traversal keeps
-   its margin after placement.
+#. Model. The Murphi bypass model takes the changes above, and each new
+   counterexample becomes a mesh case.
+#. Link drivers and the router constraints. Built.
+#. Order bits and masked tiers (``wp_router_alloc``, ``wp_router_prio_arb``,
+   ``wp_router_input``, ``wp_pkg``), in both builds. The uniform, hotspot and
+   isolation figures and the cells are measured.
+#. Offer registers, ``own`` and ``applies`` (``wp_router_input``,
+   ``wp_router_alloc``, ``wp_router_credit``). The proofs of the minimum
+   build are rerun.
+#. Setup from ``cand_q`` with its qualification from registers, the front
+   condition and the select copies (``wp_router_setup``, ``wp_router_bypass``,
+   ``wp_router_credit``, checker), with the worked cases above and the hol
+   tasks at hop limit 3 with the ranking invariant. Every formal task is
+   rerun on the new router. ``make synth-router``, ``make synth-router_min``
+   and ``make synth-bypass`` measure every stage.
+#. Circular input buffers (``wp_router_input``), when the traversal keeps
+   its margin after step 5.
 
-The router of the minimum build misses by 389 ps as synthesized and 202 ps
-after sizing (``make synth-router_min``, 94,659 cells), on the path from the grant register to the
-credit counters, because its allocation stays in the setup cycle and keeps the
-returns from the ports in front of it.
+Open points
+~~~~~~~~~~~
+
+* No figure of this section comes from a build of the pipeline. Every budget
+  is a level count with measured median delays, and the synthesized netlist
+  will add buffers where a select fans out to 20 VCs or 380 order bits.
+* The four-link setup path keeps 100 ps of margin only while the returns
+  arrive by 378 ps. A later return moves it one for one.
+* Hotspot, uniform and isolation under the unknown order of a changed offer
+  are argued, not measured.
+* The cell estimate does not reach 60,000.
 
 Timing
 ------
@@ -1116,8 +1400,9 @@ which leaves by 25 percent. It then crosses up to ``HOP_LIMIT`` links of
 setup-request wire, the distance ranking of the downstream routers and their
 decision registers. The plan of a landing or passing head is computed beside
 the ranking. Hints leave the candidate register. The router constraints carry
-these budgets, with the arrivals by distance of the pipeline plan (Timing
-above), as the synthesis document (Constraints) lists them.
+these budgets, with the arrivals by distance of the pipeline plan (Pipeline
+for the network clock, Timing budget), as the synthesis document
+(Constraints) lists them.
 
 Every mesh output is driven through ``wp_link_buf``, which is a plain
 connection in simulation and one ``BUFx12f_ASAP7_75t_R`` per bit in synthesis.
