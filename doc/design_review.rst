@@ -755,3 +755,171 @@ assertions and cases hold the RTL to them.
        ``synth-node_hbm``, ``synth-node_host`` and ``synth-node_periph``.
      - not rerun. Last runs, with the RAM macros of the current RTL: 8 and
        16 macros per compute node, 4 per HBM node.
+
+Ninth review
+------------
+
+The replanned pipeline for the network clock (Router design, Pipeline for the
+network clock) was reviewed before its RTL. The review had the requirements,
+the router design, the bypass rules of the Murphi models document, the
+interface and microarchitecture specifications and the OpenSMART slides
+(Managing Distributed Arbitration), and did not read the RTL. No tool was run,
+and the Murphi bypass model was not run because it does not yet follow this
+plan. Cases were worked cycle by cycle on a row R0 to R4 at a hop limit of
+four: consensus between neighbours with a return at the sender, the last
+landing slot, returns in the cycle before, during and after qualification, an
+aged head against passing two-flit packets, a packet boundary inside one VC
+under contention, reset in mid-traffic, the merges in front of the HBM port and
+every budget table. Consensus, the last landing slot, the aged head and the
+packet boundary held as planned. The hotspot argument held as well, because the
+heads in front of the port wait about six cycles per credit (one 128-byte read
+every six network cycles at the port data rate), so they carry order bits when
+it returns. The budget rows add up as written, and the credit loop keeps one
+flit per cycle on three credits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 25 18 15
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - P1
+     - Row R0 to R3, VC 1. R1's node sends a five-flit packet to node 2
+       while node 2 stops ejecting. Its first three flits fill R2's west VC
+       1, so R1 holds no east credit of VC 1 and none is due when the fourth
+       flit W, a body flit, is picked in cycle ``t``. Ejection resumes and
+       credits reach R1 in ``t + 1`` and ``t + 2``. W is sent on the first and granted in
+       ``t + 1``. Allocation in ``t + 1`` finds W its VC's own candidate but
+       not applying, offers W again from ``front_q`` and registers it. In
+       ``t + 2`` that candidate has ``stored`` set and ``behind`` clear, so
+       it passes the front condition, qualifies on the second credit and is
+       granted. The traversal sends the tail W2, but the setup acts on W's
+       body bit, so east VC 1 is never released and every later packet on it
+       waits. The worked case of a
+       return in the setup cycle expects this candidate to fail, but no term
+       of the front condition makes it fail.
+     - high
+     - Register with every candidate the one-hot output of its VC's current
+       candidate whenever ``own`` held, with that candidate's ``applies``
+       bit. The front condition then needs that output in ``won_q`` for a
+       flit offered behind the candidate and needs it absent for the
+       candidate offered again. This is one more AND-OR term beside the front
+       condition, which ends at 222 ps against 269 ps for the output VC
+       check. The count of candidates that were not sent, used with the
+       uniform figure, includes these.
+     - ``pipe_return_setup_twice`` (test-mesh, 1x4, every VC) drives the
+       case above with the two returns 0 to 2 cycles apart and checks that
+       every flit leaves once with its own head and tail bits, that the
+       output VC is released and that a later packet from node 0 on the same
+       VC is delivered. The Qualified candidates assertion of the checker
+       also fires on the repeated candidate.
+     - plan not yet fixed; RTL not built
+   * - P2
+     - The plan puts a local flit into ``front_q`` in the cycle it is
+       written and gives no rule or budget for a flit written from a mesh
+       input. If that flit reaches ``front_q`` only from the buffer entries,
+       one cycle later, two failures follow. In the default build R0 sends
+       single-flit packets P (to node 1) and Q (to node 3) on VC 0, which
+       land on R1's empty west VC 0 at the ends of ``t`` and ``t + 1``. P is
+       offered as the landing flit in ``t`` and loses R1's local output to
+       an older flit from the east input. In ``t + 1`` ``front_q`` is still
+       empty, so the VC offers Q, which becomes the candidate of ``t + 2``
+       with ``stored`` set, passes the front condition and is granted east.
+       The traversal then sends P to R2. In the minimum build a flit written
+       at the end of ``t`` is first allocated in ``t + 2``, so the credit
+       loop takes five cycles on four credits (0.8 flit per cycle on one VC)
+       and a corner-to-corner flit takes 29 cycles against the limit of 20.
+     - high
+     - A flit written from a mesh input at the end of a cycle is loaded into
+       ``front_q``, or into ``next_q`` behind a front flit, in that cycle.
+       Its fields come from the registered decision and the held plan, and
+       its valid bit from its arrival, as for ``landed_q``. The timing budget
+       gets the row from the flit at the end of the link through the input
+       link buffer, an AND2 and the AO22 of the grant select to the register
+       setup, about 190 ps after an arrival at 1,639 ps (distance 4 in the
+       router constraints), so near 1,830 ps.
+     - ``pipe_landed_skip`` (test-mesh, 1x4) drives the default-build case
+       above and checks that P is ejected at node 1 and Q delivered to node
+       3, each once. ``zero_load_6x6`` and ``chain_stream`` at hop limit 1
+       cover the minimum build.
+     - plan not yet fixed; RTL not built
+   * - P3
+     - The seventh review gave every stage a 100 ps uncertainty row (N4).
+       The plan drops it and takes clock skew out of the 222 ps kept for
+       wires. With the row, the four-link setup path ends at 2,000 ps and
+       keeps no margin beyond the wire share, against the 100 ps that the
+       plan states. Two wide selects are also one buffer level short. The
+       input pick drives about 60 loads (five output requests, the code
+       select, 20 pair-order select inputs and about 30 candidate fields)
+       where the row has one BUFx2 at a fanout of 10, and each read pointer
+       bit of a circular buffer drives 256 AO22 inputs with no buffer row.
+       Each adds about 40 ps (BUFx4f and BUFx2 against one BUFx2), so the
+       traversal with circular buffers ends at about 1,995 ps and allocation
+       at about 1,790 ps with the uncertainty. Any return or flit later than
+       the constraints assume then fails the setup or traversal path.
+     - medium
+     - Restore the uncertainty row in every table and keep it in the router
+       constraints. Add the buffer levels of the input pick and the read
+       pointer. State that the four-link setup path has no margin left, and
+       build step 6 only if the traversal then still ends by 2,000 ps after
+       sizing.
+     - ``make synth-router``, ``make synth-router_min`` and ``make
+       synth-bypass`` after sizing, with the uncertainty in the router
+       constraints, at step 5 and again at step 6
+     - plan not yet fixed; RTL not built
+   * - P4
+     - Three bulk heads of equal urgency meet at one arbiter with injection
+       times 0, 21,846 and 43,691, which heads held for more than 43,691
+       cycles behind a slow target can carry. Modulo 2\ :sup:`16` each time is
+       earlier than the next and the last is earlier than the first, so
+       every request is outranked in ``order_q`` and none survives the order
+       step. The arbiter grants nothing. The router as built skips the time
+       tier in this case, and the plan has no such rule. The heads lose
+       every cycle until they age, up to 1,024 cycles at the largest bulk
+       threshold, and the output stays idle meanwhile.
+     - medium
+     - When no request of the highest code survives, each stage runs its
+       round robin over all requests of that code. One OR of the survivors
+       and a 2:1 select per request (OR4, AO22) add about 90 ps per stage,
+       which the allocation margin holds with P3 included.
+     - ``router_time_wrap`` (test-router) writes three bulk heads for the
+       north output with these injection times on three inputs that hold
+       credits, and checks that the north output grants one of them in every
+       setup cycle.
+     - plan not yet fixed; RTL not built
+   * - P5
+     - The reset rule lists the new registers that reset, and neither the
+       four copies of the grant register and crossbar selects nor the
+       position and tail bits registered beside ``order_q`` are in the list.
+       With ``rst_noc_n`` asserted while R1 has a flit in traversal, as in
+       the worked reset case, a copy that keeps its value drives the VC
+       multiplexer and the crossbar in the first cycle after reset. If the
+       link valid follows that copy, a flit leaves in that cycle, which the
+       reset rule forbids.
+     - low
+     - List every new register with its reset value, the grant and select
+       copies to no grant and the offer position and tail bits to invalid.
+       The packet time registers hold data only, and the list says that they
+       are not reset.
+     - ``router_reset`` and ``mesh_2x2_reset``, with reset asserted while a
+       grant is in traversal, checking that no flit, request, hint, credit
+       or token leaves in the first cycle after reset
+     - plan not yet fixed; RTL not built
+   * - P6
+     - In the third run of the worked case of a return in the cycle a
+       request is qualified, R0's flit takes R1's last credit at the end of
+       W's allocation cycle and W is not sent. Allocation in W's setup cycle
+       reads a counter of zero with no return due, so W does not apply and
+       its VC offers W again, not the flit behind it. The plan expects the
+       flit behind W to fail the front condition, so a test written to that
+       outcome fails on a router built as planned.
+     - low
+     - The expected outcome becomes that W is not sent, is offered again and
+       is sent on the next return.
+     - ``pipe_credit_setup`` (test-mesh), whose flits meet 2 cycles before to
+       2 cycles after each other, with the expected outcome corrected
+     - plan not yet fixed; RTL not built
