@@ -811,12 +811,7 @@ flit per cycle on three credits.
        condition, which ends at 222 ps against 269 ps for the output VC
        check. The count of candidates that were not sent, used with the
        uniform figure, includes these.
-     - ``pipe_return_setup_twice`` (test-mesh, 1x4, every VC) drives the
-       case above with the two returns 0 to 2 cycles apart and checks that
-       every flit leaves once with its own head and tail bits, that the
-       output VC is released and that a later packet from node 0 on the same
-       VC is delivered. The Qualified candidates assertion of the checker
-       also fires on the repeated candidate.
+     - ``pipe_return_setup_twice`` (test-mesh)
      - plan not yet fixed; RTL not built
    * - P2
      - The plan puts a local flit into ``front_q`` in the cycle it is
@@ -842,10 +837,8 @@ flit per cycle on three credits.
        link buffer, an AND2 and the AO22 of the grant select to the register
        setup, about 190 ps after an arrival at 1,639 ps (distance 4 in the
        router constraints), so near 1,830 ps.
-     - ``pipe_landed_skip`` (test-mesh, 1x4) drives the default-build case
-       above and checks that P is ejected at node 1 and Q delivered to node
-       3, each once. ``zero_load_6x6`` and ``chain_stream`` at hop limit 1
-       cover the minimum build.
+     - ``pipe_landed_skip`` (test-mesh), and ``zero_load_6x6`` and
+       ``chain_stream`` in the minimum build
      - plan not yet fixed; RTL not built
    * - P3
      - The seventh review gave every stage a 100 ps uncertainty row (N4).
@@ -886,10 +879,7 @@ flit per cycle on three credits.
        round robin over all requests of that code. One OR of the survivors
        and a 2:1 select per request (OR4, AO22) add about 90 ps per stage,
        which the allocation margin holds with P3 included.
-     - ``router_time_wrap`` (test-router) writes three bulk heads for the
-       north output with these injection times on three inputs that hold
-       credits, and checks that the north output grants one of them in every
-       setup cycle.
+     - ``router_time_wrap`` (test-router)
      - plan not yet fixed; RTL not built
    * - P5
      - The reset rule lists the new registers that reset, and neither the
@@ -905,9 +895,7 @@ flit per cycle on three credits.
        copies to no grant and the offer position and tail bits to invalid.
        The packet time registers hold data only, and the list says that they
        are not reset.
-     - ``router_reset`` and ``mesh_2x2_reset``, with reset asserted while a
-       grant is in traversal, checking that no flit, request, hint, credit
-       or token leaves in the first cycle after reset
+     - ``router_reset`` (test-router) and ``mesh_2x2_reset`` (test-mesh)
      - plan not yet fixed; RTL not built
    * - P6
      - In the third run of the worked case of a return in the cycle a
@@ -920,6 +908,5 @@ flit per cycle on three credits.
      - low
      - The expected outcome becomes that W is not sent, is offered again and
        is sent on the next return.
-     - ``pipe_credit_setup`` (test-mesh), whose flits meet 2 cycles before to
-       2 cycles after each other, with the expected outcome corrected
+     - ``pipe_credit_setup`` (test-mesh)
      - plan not yet fixed; RTL not built

@@ -702,11 +702,10 @@ checks in every cycle:
   VC is in use, because the sender then holds no token and a return would be
   a second one.
 
-With setup from flops (Router design, Pipeline for the network clock) a
-request may also be sent on a credit or token that is only due, so the request
-check above then has to accept the due returns of the qualification rules.
-The withheld-request and straight-back checks already hold for both
-pipelines, and the router as built never withholds a request.
+The pipeline for the network clock (Router design, Pipeline for the network
+clock) still qualifies a request in its setup cycle, from the registered state
+and the returns of that cycle, so these checks hold for both pipelines. The
+router as built never withholds a request.
 
 The router testbench checks the same request rules against its own model and
 sends the requests of its upstream neighbours with urgency and destination,
@@ -730,7 +729,11 @@ and random destination bits with a body flit.
        exactly one leaves, and one more after one credit returns.
    * - ``router_reset``
      - one router
-     - Reset in mid-traffic, traffic from the first cycle after it.
+     - Reset is asserted four times in mid-traffic, each time inside a cycle
+       in which a granted flit leaves the router. No flit, setup request,
+       hint, credit or token leaves during reset or in the first cycle after
+       it, and the traffic offered from that cycle on leaves once and in
+       order.
    * - ``router_urgency``
      - one router
      - A head of higher urgency beats the winner of two rounds of equal
@@ -781,12 +784,26 @@ and random destination bits with a body flit.
        than its wait counter can count. It is granted after exactly
        ``T(c) + 2`` lost cycles (``T(c) + 1`` at hop limit 1) with an aged
        request, as with a small threshold.
+   * - ``router_time_wrap``
+     - one router
+     - Three bulk heads of equal urgency wait on three inputs (south, west
+       and east, or west, east and local) for the north output with
+       injection times 0, 21,846 and 43,691, so each is earlier than the next
+       modulo 2\ :sup:`16` and the last is earlier than the first. The north
+       credits of the VC then return one per cycle. The first head leaves
+       within 6 cycles of the release and each next one within 3 cycles of
+       the one before, and none is aged (bulk threshold 40). The case runs on
+       VC 2 and VC 3 with every rotation of the times.
    * - ``row_random``, ``mesh_2x2_random``, ``mesh_6x6_random``
      - 1x4, 1x6 at hop limit 3, 2x2, 6x6
      - Random traffic with random ejection backpressure. All checks above.
    * - ``mesh_2x2_reset``
      - 2x2
-     - Reset in mid-traffic, traffic from the first cycle after it.
+     - Reset is asserted four times in mid-traffic, each time inside a cycle
+       in which a flit crosses a link. No router sends a flit, setup request,
+       hint, credit or token during reset or in the first cycle after it,
+       and the traffic offered from that cycle on is delivered once and in
+       order.
    * - ``chain_stream``
      - 1x4
      - One VC streams from node 0 to node 3 on three credits at 1.000 flit
@@ -921,10 +938,11 @@ and random destination bits with a body flit.
        so router 1's landing token stays lent. A flit from router 0 to node 2
        and one from node 1 to node 3 then meet at router 1, the second 2
        cycles before to 2 cycles after the first, 6, 10 or 14 cycles after
-       the cut. The local flit is qualified for one hop on the last credit,
-       which the passing flit takes at the end of that cycle. It must not
-       move in its setup cycle, and every flit is delivered once and in
-       order. The case runs on every VC.
+       the cut. The local flit can go only one hop, on a credit, and the
+       passing flit takes router 1's last credit at the end of the local
+       flit's allocation cycle. The local flit must send no request in its
+       setup cycle unless a credit returns in it, and every flit is
+       delivered once and in order. The case runs on every VC.
    * - ``pipe_due_token_cut``
      - 1x4, 1x6 at hop limit 3
      - A due token whose flit was cut short at the next router, the trace of
@@ -948,6 +966,36 @@ and random destination bits with a body flit.
        flit of the VC and would let the head pass. The head must not move
        while the other packet holds the VC, router 2 must hand back what it
        reserved, and every flit is delivered once and in order.
+   * - ``pipe_return_setup_twice``
+     - 1x4, 1x6 at hop limit 3
+     - Node 2 stops ejecting one VC, its ejection buffer fills, and node 1
+       sends it a five-flit packet. The first three flits fill router 2's
+       west VC, so the fourth, a body flit, waits at router 1 with no credit
+       and none due. Node 2 then ejects one flit every 1, 2 or 3 cycles, so
+       router 1's east credits return that far apart and the body flit and
+       the tail are sent on returns of their setup cycles. Every flit leaves
+       once with its own head and tail bits, and a two-flit packet from node
+       0 to node 3 on the same VC, which needs router 1's east VC released by
+       the tail, is delivered within 100 cycles. The case runs twice on every
+       VC and period.
+   * - ``pipe_landed_skip``
+     - 1x4 in both builds, 1x6 at hop limit 3
+     - Node 0 sends P to node 1 and Q to node 3 on one VC, back to back, so
+       both stop at router 1's west VC in consecutive cycles. Nodes 2 and 3
+       send urgent flits to node 1 on the same VC, so P often loses router
+       1's local output in its first allocation while Q lands behind it. P
+       leaves router 1 for node 1 before Q leaves it, and Q keeps its route
+       to node 3. The case runs on every VC, 18 pairs each.
+   * - ``pipe_aged_vs_passing_stream``
+     - 1x4, 1x6 at hop limit 3
+     - Node 0 streams two-flit packets back to back on VC 0 or VC 2 to node
+       3, which ejects one flit every 2 or 3 cycles, so router 1's east
+       credits return one at a time and the stream backs up into router 1's
+       west VC with a tail and the next head inside it. Node 1 then sends a
+       head of 1 or 2 flits to node 3 on the same VC, at 4 offsets. The head
+       loses at most ``T(c) + 43`` eligible cycles in a row and is granted
+       within 600 cycles, and every head in the row keeps the starvation
+       limits below.
 
 A directed case also fails when its scenario never occurs, and it prints how
 often it occurred. ``ce_lost_upstream``, ``pipe_credit_taken``,
@@ -957,7 +1005,13 @@ they reach their scenario fewer than 10 times in a run, and
 waits or without a tail cut short at router 2 after its head passed,
 ``pipe_handback_stream`` with fewer than 4 hand-backs, and
 ``pipe_withheld_head_pass`` without a head set up behind an outranked tail
-while router 2 was free to let it pass. The three cases of setup from flops
+while router 2 was free to let it pass. ``pipe_return_setup_twice`` fails
+unless its requests on a return of their setup cycle are at least as many as
+its trials (24) and a tail follows the body flit that way in the next cycle at
+least 8 times. ``pipe_landed_skip`` fails when P loses its first allocation
+with Q behind it fewer than 16 times, and ``pipe_aged_vs_passing_stream`` when
+its aged head meets a tail and the next head in router 1's west VC fewer than
+8 times. The three cases of setup from flops
 also print how many requests were withheld and how many of those the next
 router let pass, which are zero on the router as built.
 

@@ -92,12 +92,14 @@ module tb_mesh;
   link_t [NUM_PORTS-1:0] probe_flit[NUM_NODES];
   logic [NUM_DIRS-1:0][NUM_VCS-1:0] probe_token[NUM_NODES];
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] probe_credit[NUM_NODES];
+  hint_t [NUM_DIRS-1:0] probe_hint[NUM_NODES];
 
   for (genvar node = 0; node < NUM_NODES; node++) begin : gen_probe
     assign probe_ssr[node]   = u_mesh.gen_node[node].u_router.rtr_link_ssr;
     assign probe_flit[node]  = u_mesh.gen_node[node].u_router.rtr_link_flit;
     assign probe_token[node] = u_mesh.gen_node[node].u_router.rtr_link_token;
     assign probe_credit[node] = u_mesh.gen_node[node].u_router.rtr_link_credit;
+    assign probe_hint[node] = u_mesh.gen_node[node].u_router.rtr_link_hint;
   end
 
   // Clock
@@ -148,6 +150,7 @@ module tb_mesh;
   int unsigned write_cycle[int unsigned];
   int unsigned enter_cycle[int unsigned];
   int unsigned first_request[int unsigned];
+  int unsigned depart_cycle[int unsigned];
 
   // Sender view of every mesh output: credits lent, landings arriving now, crossings per VC
   int unsigned credit_used[NUM_NODES][NUM_DIRS][NUM_VCS];
@@ -204,6 +207,8 @@ module tb_mesh;
   int unsigned seen_due_token_cut;
   int unsigned seen_withheld_head_setup;
   int unsigned seen_withheld_head_free;
+  int unsigned seen_landed_skip;
+  bit watch_landed;
   int vc_taken_by[NUM_NODES][NUM_DIRS][NUM_VCS];
 
   feed_t feed_q[$];
@@ -398,6 +403,14 @@ module tb_mesh;
       return;
     end
     port = where_port[serial];
+
+    // Count a flit at router 1's west input that lost its first setup cycle, with the next flit
+    // of its VC written in the cycle after it
+    if (watch_landed && node == 1 && port == PORT_WEST && buffer_q[node][port][vc].size() > 1 &&
+        buffer_q[node][port][vc][0] == serial && cycle > first_setup(serial, port) + 1 &&
+        enter_cycle[buffer_q[node][port][vc][1]] == enter_cycle[serial] + 1) begin
+      seen_landed_skip++;
+    end
     if (cycle <= first_setup(serial, port)) begin
       fail($sformatf("flit %0d %s router %0d in cycle %0d, written from %s in cycle %0d", serial,
                      how, node, cycle, dir_name(port), enter_cycle[serial]));
@@ -415,6 +428,7 @@ module tb_mesh;
       void'(buffer_q[node][port][vc].pop_front());
     end
     where_node.delete(serial);
+    depart_cycle[serial * NUM_NODES + node] = cycle;
     if (port < NUM_DIRS) departed[node][port][vc] = 1'b1;
   endfunction
 
@@ -1063,9 +1077,8 @@ module tb_mesh;
     end
   endfunction
 
-  // Count the cases of setup from flops, where a candidate is qualified in its allocation cycle
-  // and checked again at setup. Each count names the setup cycle observed now, in which the
-  // request would be sent from flops, and its allocation cycle before it.
+  // Count the cases in which a credit, token or output VC changes between allocation and setup.
+  // Each count names the setup cycle observed now and its allocation cycle before it.
   function automatic void detect_setup_cases(ssr_t [NUM_DIRS-1:0] ssr[NUM_NODES]);
     int front;
     int tail_serial;
@@ -1544,6 +1557,7 @@ module tb_mesh;
     write_cycle.delete();
     enter_cycle.delete();
     first_request.delete();
+    depart_cycle.delete();
     feed_q.delete();
     overtakes.delete();
     claims.delete();
@@ -1618,8 +1632,37 @@ module tb_mesh;
     end
     rst_noc_n = 1'b1;
     running   = 1'b1;
+
+    // Check the first cycle after a reset in mid-traffic, before its closing edge
+    if (offer_first) begin
+      #1;
+      check_quiet("in the first cycle after reset");
+    end
     repeat (2) tick();
   endtask
+
+  // Nothing may leave a router: no flit, setup request, hint, credit or token
+  function automatic void check_quiet(string when);
+    for (int unsigned node = 0; node < NUM_NODES; node++) begin
+      if (rtr_node_flit[node].valid !== 1'b0 || rtr_node_credit[node] !== '0) begin
+        fail($sformatf("router %0d sends a flit or credit to its node %s", node, when));
+      end
+      for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+        if (probe_flit[node][dir].valid !== 1'b0 || probe_ssr[node][dir].valid !== 1'b0 ||
+            probe_hint[node][dir].valid !== 1'b0) begin
+          fail($sformatf("router %0d %s link drives a flit, request or hint %s", node,
+                         dir_name(dir), when));
+        end
+        if (probe_token[node][dir] !== '0 || probe_credit[node][dir] !== '0) begin
+          fail($sformatf("router %0d %s input returns a credit or token %s", node, dir_name(dir),
+                         when));
+        end
+      end
+      if (probe_credit[node][PORT_LOCAL] !== '0) begin
+        fail($sformatf("router %0d returns a credit to its node %s", node, when));
+      end
+    end
+  endfunction
 
   // Random packets between random nodes with random ejection backpressure
   task automatic random_traffic(int unsigned packet_budget, int unsigned cycle_limit);
@@ -1676,16 +1719,43 @@ module tb_mesh;
     end
   endtask
 
-  // Case: reset in mid-traffic, then traffic from the first cycle after reset
+  // Case: reset in mid-traffic while a flit crosses a link, then traffic from the first cycle
+  // after reset
   task automatic run_reset();
-    for (int unsigned round = 0; round < 3; round++) begin
+    localparam int unsigned ROUNDS = 4;
+    localparam int unsigned ATTEMPTS = 200;
+    int unsigned attempts;
+    bit moving;
+    for (int unsigned round = 0; round < ROUNDS; round++) begin
       random_traffic(packet_count + 300, 200 + $urandom_range(200, 0));
-      $display("%s: reset %0d with %0d flits in the mesh", case_name, round, outstanding.size());
-      #($urandom_range(9, 1));
+
+      // Assert reset inside a traversal cycle, before the edge that would close it
+      attempts = 0;
+      do begin
+        #($urandom_range(4, 1));
+        moving = flits_on_links() != 0;
+        if (!moving) tick();
+        attempts++;
+      end while (!moving && attempts < ATTEMPTS);
+      if (!moving) fail($sformatf("reset %0d: no flit crossed a link in %0d cycles", round, ATTEMPTS));
+      $display("%s: reset %0d with %0d flits in the mesh, %0d of them on a link", case_name, round,
+               outstanding.size(), flits_on_links());
       reset_mesh(1'b1);
     end
     run_random(packet_count + 600);
   endtask
+
+  function automatic int unsigned flits_on_links();
+    int unsigned count = 0;
+    for (int unsigned node = 0; node < NUM_NODES; node++) begin
+      count += int'(rtr_node_flit[node].valid === 1'b1);
+      for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+        count += int'(probe_flit[node][dir].valid === 1'b1);
+      end
+    end
+    return count;
+  endfunction
+
 
   // Case: one VC streams from the west end to the east end of the row
   task automatic run_chain_stream();
@@ -2607,6 +2677,13 @@ module tb_mesh;
   int unsigned handback_router;
   int unsigned handback_vc;
 
+  // Body flit sent on a credit that returns in its own setup cycle
+  int return_vc = -1;
+  int return_packet = -1;
+  bit return_sent_prev;
+  int unsigned seen_return_setup;
+  int unsigned seen_return_setup_next;
+
   // Start watching a head that is queued at a node but not yet injected
   function automatic void watch_hol(int unsigned serial, int unsigned node, int unsigned port,
                                     int unsigned dir);
@@ -2625,6 +2702,7 @@ module tb_mesh;
   function automatic void watch_review_cases();
     if (hol_serial >= 0) watch_hol_cycle();
     if (history_valid) detect_handback();
+    if (return_vc >= 0) detect_return_setup();
   endfunction
 
   function automatic void watch_hol_cycle();
@@ -2823,13 +2901,14 @@ module tb_mesh;
     probe_bypass(0, MESH_X - 1);
   endtask
 
-  // Case: a credit taken between qualification and setup. Node 2 stops ejecting and flits from
+  // Case: a credit taken between allocation and setup. Node 2 stops ejecting and flits from
   // router 0 leave router 1 one or two east credits. A flit from node 1 to node 3 is then cut
   // short at router 2 onto its landing slot, so router 1's token stays lent. A flit from router 0
   // to node 2 and one from node 1 to node 3 then meet at router 1, the second offset cycles
-  // after the first. The local flit plans to pass router 2 but holds only a credit, so it is
-  // qualified for one hop, and when the passing flit takes that credit at the end of its
-  // qualification cycle it must not move in its setup cycle.
+  // after the first. The local flit plans to pass router 2 but can go only one hop on a credit.
+  // When the passing flit takes router 1's last credit at the end of the local flit's
+  // allocation cycle and none returns in its setup cycle, the local flit must send no request
+  // then. It leaves later on a returned credit, once and in order.
   task automatic run_pipe_credit_setup();
     localparam int unsigned MINIMUM = 10;
     int unsigned seen_start;
@@ -2855,7 +2934,7 @@ module tb_mesh;
       $display("%s: vc%0d: %0d occurrences", case_name, vc, seen_credit_setup - seen_start);
     end
     $display("%s: %0d requests withheld", case_name, seen_withheld);
-    expect_count("local flit qualified for one hop on the last credit, which a passing flit took before its setup",
+    expect_count("local flit planned past router 2 without its token, whose last credit a passing flit took before its setup cycle",
                  seen_credit_setup_fallback, MINIMUM);
     probe_bypass(0, MESH_X - 1);
   endtask
@@ -2929,9 +3008,231 @@ module tb_mesh;
     probe_bypass(0, MESH_X - 1);
   endtask
 
+  // Count router 1's east requests of the watched packet that go on a return of their setup
+  // cycle, with no credit in the counter before it
+  function automatic void detect_return_setup();
+    ssr_t request = probe_ssr[1][PORT_EAST];
+    int unsigned returned = credit_returned[1][PORT_EAST][return_vc];
+    bit sent_on_return = 1'b0;
+    int front;
+    if (request.valid === 1'b1 && request.vc == return_vc && !request.head && returned != 0 &&
+        credit_used[1][PORT_EAST][return_vc] + returned >= MESH_SLOTS) begin
+      front = buffer_q[1][PORT_LOCAL][return_vc].size() != 0 ?
+          int'(buffer_q[1][PORT_LOCAL][return_vc][0]) : -1;
+      if (front >= 0 && int'(outstanding[front].packet) == return_packet) begin
+        sent_on_return = 1'b1;
+        seen_return_setup++;
+        if (return_sent_prev) seen_return_setup_next++;
+        if (trace) begin
+          $display("trace %0d: router 1 east request of flit %0d on a credit returned now", cycle,
+                   front);
+        end
+      end
+    end
+    return_sent_prev = sent_on_return;
+  endfunction
+
+  // Case: node 2 stops ejecting while node 1 sends it a five-flit packet, so the first three
+  // flits fill router 2's west VC and the fourth, a body flit, waits at router 1 with no credit
+  // and none due. Node 2 then ejects one flit every one, two or three cycles, so router 1 gets
+  // its credits back that far apart and sends the body flit and the tail on them. Each flit
+  // must leave once with its own head and tail bits, the tail must release router 1's east VC,
+  // and a packet from node 0 on the same VC must then pass router 1.
+  task automatic run_pipe_return_setup_twice();
+    localparam int unsigned LENGTH = MAX_DATA_FLITS + 1;
+    localparam int unsigned PERIODS = 3;
+    localparam int unsigned ROUNDS = 2;
+    localparam int unsigned LATER_LIMIT = 100;
+    int unsigned trials = 0;
+    int unsigned base;
+    int unsigned start;
+    int unsigned first;
+    set_thresholds(NEVER_AGED, NEVER_AGED);
+    for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+      for (int unsigned period = 1; period <= PERIODS; period++) begin
+        for (int unsigned round = 0; round < ROUNDS; round++) begin
+
+          // Fill node 2's ejection buffer, then router 2's west VC with the packet's first flits
+          hold_ejection(2, vc, DRAIN_LIMIT);
+          for (int unsigned index = 0; index < EJECT_DEPTH; index++) make_packet(1, vc, 2, 1);
+          first = serial_count;
+          make_packet(1, vc, 2, LENGTH);
+          return_vc = int'(vc);
+          return_packet = int'(packet_count);
+          repeat (40 + round) tick();
+          if (buffer_q[1][PORT_LOCAL][vc].size() == 0 ||
+              buffer_q[1][PORT_LOCAL][vc][0] != first + MESH_SLOTS) begin
+            fail($sformatf("vc%0d: the body flit %0d does not wait at the front of router 1",
+                           vc, first + MESH_SLOTS));
+          end
+
+          // Eject again, and queue a packet from node 0 through router 1 on the same VC
+          hold_ejection(2, vc, period);
+          base = tails_at[3][vc];
+          make_packet(0, vc, 3, 2);
+          start = cycle;
+          while (tails_at[3][vc] == base && cycle < start + LATER_LIMIT) tick();
+          if (tails_at[3][vc] == base) begin
+            fail($sformatf("vc%0d, returns %0d cycles apart: the packet from node 0 was not delivered %0d cycles after the tail left router 1",
+                           vc, period, LATER_LIMIT));
+          end
+          return_vc = -1;
+          drain_and_check();
+          trials++;
+        end
+      end
+      $display("%s: vc%0d: %0d requests on a return of their setup cycle so far, %0d of them right after another",
+               case_name, vc, seen_return_setup, seen_return_setup_next);
+    end
+    if (delivered_count != serial_count) begin
+      fail($sformatf("%0d flits made, %0d delivered", serial_count, delivered_count));
+    end
+    expect_count("body flit sent on a credit returned in its setup cycle", seen_return_setup,
+                 trials);
+    expect_count("the tail sent on the next return in the cycle after", seen_return_setup_next,
+                 NUM_VCS * ROUNDS);
+    probe_bypass(0, MESH_X - 1);
+  endtask
+
+  // Case: node 0 sends P to node 1 and Q to node 3 on one VC, back to back. Both stop at router
+  // 1's west VC, in consecutive cycles, while nodes 2 and 3 send urgent flits to node 1 on the
+  // same VC with two idle cycles after each, so P often loses router 1's local output in its
+  // first allocation. P must leave router 1 for node 1 before Q leaves it, and Q must leave on
+  // its own route to node 3.
+  task automatic run_pipe_landed_skip();
+    localparam int unsigned OFFSETS = 6;
+    localparam int unsigned ROUNDS = 3;
+    localparam int unsigned MINIMUM = 16;
+    int unsigned first;
+    int unsigned p_serial[$];
+    int unsigned p_key;
+    int unsigned q_key;
+    set_thresholds(NEVER_AGED, NEVER_AGED);
+    stamp_time = 1'b1;
+    watch_landed = 1'b1;
+    for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+      p_serial.delete();
+      add_feed(3, vc, 1, 1, 1, 3, 2);
+      add_feed(2, vc, 1, 1, 1, 3, 2);
+      run_feeds_keep(20);
+      for (int unsigned round = 0; round < ROUNDS; round++) begin
+        for (int unsigned offset = 0; offset < OFFSETS; offset++) begin
+          p_serial.push_back(serial_count);
+          make_packet(0, vc, 1, 1);
+          make_packet(0, vc, 3, 1);
+          run_feeds_keep(12 + offset);
+        end
+      end
+      feed_q.delete();
+      drain_and_check();
+
+      // Compare the departures from router 1 of every pair
+      foreach (p_serial[index]) begin
+        first = p_serial[index];
+        p_key = first * NUM_NODES + 1;
+        q_key = (first + 1) * NUM_NODES + 1;
+        if (!depart_cycle.exists(p_key) || !depart_cycle.exists(q_key)) begin
+          fail($sformatf("vc%0d: flit %0d or %0d never left router 1", vc, first, first + 1));
+        end else if (depart_cycle[p_key] >= depart_cycle[q_key]) begin
+          fail($sformatf("vc%0d: flit %0d for node 3 left router 1 in cycle %0d, the flit %0d ahead of it in cycle %0d",
+                         vc, first + 1, depart_cycle[q_key], first, depart_cycle[p_key]));
+        end
+      end
+      $display("%s: vc%0d: %0d pairs, %0d times the first flit lost its first allocation with the second landing behind it so far",
+               case_name, vc, p_serial.size(), seen_landed_skip);
+    end
+    watch_landed = 1'b0;
+    if (delivered_count != serial_count) begin
+      fail($sformatf("%0d flits made, %0d delivered", serial_count, delivered_count));
+    end
+    expect_count("flit that lost its first allocation at router 1 with the next flit landing behind it",
+                 seen_landed_skip, MINIMUM);
+  endtask
+
+  // Tail of one packet with the head of the next behind it in router 1's west VC, while the
+  // watched head waits aged for the same output VC
+  int unsigned seen_boundary_aged;
+  bit boundary_seen;
+
+  function automatic void detect_boundary();
+    int unsigned vc;
+    int unsigned serial;
+    if (hol_serial < 0 || boundary_seen || !outstanding.exists(hol_serial)) return;
+    vc = outstanding[hol_serial].flit.vc;
+    if (hol_lost_total <= threshold_of(vc)) return;
+    for (int unsigned position = 0; position + 1 < buffer_q[1][PORT_WEST][vc].size(); position++) begin
+      serial = buffer_q[1][PORT_WEST][vc][position];
+      if (outstanding[serial].flit.tail && !outstanding[serial].flit.head &&
+          outstanding[buffer_q[1][PORT_WEST][vc][position+1]].flit.head &&
+          xy_port(1, outstanding[serial].dst) == PORT_EAST) begin
+        boundary_seen = 1'b1;
+        seen_boundary_aged++;
+        break;
+      end
+    end
+  endfunction
+
+  // Case: node 0 streams two-flit packets on one VC to node 3 back to back, and node 3 ejects
+  // one flit every two or three cycles, so router 1's east credits come back one at a time and
+  // the stream backs up into router 1's west VC with packet boundaries inside it. Node 1 then
+  // sends head H to node 3 on the same VC. H must not lose more than T(c) + 43 eligible cycles in
+  // a row, nor its output VC to more than C other packets after it is aged.
+  task automatic run_pipe_aged_vs_passing_stream();
+    localparam int unsigned OFFSETS = 4;
+    localparam int unsigned WAIT_LIMIT = 600;
+    localparam int unsigned MINIMUM = 8;
+    vc_t stream_vcs[2] = '{VC_LAT_REQ, VC_BULK_REQ};
+    int unsigned start;
+    int unsigned heads = 0;
+    int unsigned vc;
+    set_thresholds(LATENCY_THRESHOLD, BULK_THRESHOLD);
+    start_watch(2, 2);
+    hol_lost_most = 0;
+    hol_heads = 0;
+    foreach (stream_vcs[vc_index]) begin
+      vc = stream_vcs[vc_index];
+      for (int unsigned period = 2; period <= 3; period++) begin
+        for (int unsigned length = 1; length <= 2; length++) begin
+          for (int unsigned offset = 0; offset < OFFSETS; offset++) begin
+            hold_ejection(3, vc, period);
+            add_feed(0, vc, 3, 3, 2);
+            run_feeds_keep(STREAM_WARM_UP + offset);
+            watch_hol(serial_count, 1, PORT_LOCAL, PORT_EAST);
+            boundary_seen = 1'b0;
+            make_packet(1, vc, 3, length);
+            start = cycle;
+            while (hol_serial >= 0 && cycle < start + WAIT_LIMIT) begin
+              run_feeds_keep(1);
+              detect_boundary();
+            end
+            if (hol_serial >= 0) begin
+              fail($sformatf("vc%0d, ejection every %0d cycles: head %0d not granted at router 1 within %0d cycles",
+                             vc, period, hol_serial, WAIT_LIMIT));
+              hol_serial = -1;
+            end
+            heads++;
+            feed_q.delete();
+            drain_and_check();
+          end
+        end
+      end
+      $display("%s: vc%0d: %0d heads, at most %0d eligible cycles lost in a row (bound %0d), %0d aged with a packet boundary in router 1's west VC so far",
+               case_name, vc, heads, hol_lost_most, window_bound(vc), seen_boundary_aged);
+    end
+    $display("%s: %0d heads watched at every router, at most %0d claims and %0d heads ahead of one",
+             case_name, heads_watched, most_claims, most_overtakes);
+    if (delivered_count != serial_count) begin
+      fail($sformatf("%0d flits made, %0d delivered", serial_count, delivered_count));
+    end
+    expect_count("aged head at router 1 with a tail and the next head behind it in the west VC",
+                 seen_boundary_aged, MINIMUM);
+    probe_bypass(0, MESH_X - 1);
+  endtask
+
   // Directed bypass cases run only where their routers exist
   function automatic bit needs_row(int unsigned length, int unsigned rows, int unsigned hop_limit);
-    if (!BYPASS || MESH_X < length || MESH_Y < rows || HOP_LIMIT < hop_limit) begin
+    if ((!BYPASS && hop_limit > 1) || MESH_X < length || MESH_Y < rows || HOP_LIMIT < hop_limit)
+    begin
       fail($sformatf("%s needs a row of %0d routers, %0d rows and a hop limit of %0d", case_name,
                      length, rows, hop_limit));
       return 1'b0;
@@ -2982,6 +3283,9 @@ module tb_mesh;
       "pipe_credit_setup": if (needs_row(4, 1, 3)) run_pipe_credit_setup();
       "pipe_due_token_cut": if (needs_row(4, 1, 3)) run_pipe_due_token_cut();
       "pipe_withheld_head_pass": if (needs_row(4, 1, 3)) run_pipe_withheld_head_pass();
+      "pipe_return_setup_twice": if (needs_row(4, 1, 3)) run_pipe_return_setup_twice();
+      "pipe_landed_skip": if (needs_row(4, 1, 1)) run_pipe_landed_skip();
+      "pipe_aged_vs_passing_stream": if (needs_row(4, 1, 3)) run_pipe_aged_vs_passing_stream();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
     if (error_count == 0) begin

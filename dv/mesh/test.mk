@@ -30,13 +30,14 @@ MESH_PARAMS_mesh4x2 := -GMESH_X=4 -GMESH_Y=2 -GROUTERS_ONLY=1 $(MESH_HOP_PARAMS)
 MESH_PARAMS_mesh6x6 := -GMESH_X=6 -GMESH_Y=6 $(MESH_HOP_PARAMS)
 MESH_SUFFIX_row1x6_h3 := _1x6_h3
 MESH_SUFFIX_row1x4_h1 := _1x4_h1
-MESH_SETUP_CASES := pipe_credit_setup pipe_due_token_cut pipe_withheld_head_pass
+MESH_SETUP_CASES := pipe_credit_setup pipe_due_token_cut pipe_withheld_head_pass \
+  pipe_return_setup_twice pipe_landed_skip pipe_aged_vs_passing_stream
 MESH_STARVE_CASES := mesh_pass_stream_starve mesh_pass_single_starve mesh_pass_two_stream_starve \
   mesh_stream_random_bound
 
 ifeq ($(BUILD),min)
   MESH_VARIANTS := row1x4 mesh2x2 mesh6x6
-  MESH_CASES_row1x4 := row_random chain_stream $(MESH_STARVE_CASES)
+  MESH_CASES_row1x4 := row_random chain_stream $(MESH_STARVE_CASES) pipe_landed_skip
   MESH_CASES_mesh6x6 := mesh_6x6_random zero_load_6x6
 else
   MESH_VARIANTS := row1x4 row1x6_h3 row1x4_h1 mesh2x2 mesh4x2 mesh6x6

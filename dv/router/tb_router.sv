@@ -1139,8 +1139,37 @@ module tb_router;
     end
     rst_noc_n = 1'b1;
     running   = 1'b1;
+
+    // Check the first cycle after a reset in mid-traffic, before its closing edge
+    if (offer_first) begin
+      #1;
+      check_quiet("in the first cycle after reset");
+    end
     repeat (2) tick();
   endtask
+
+  // Nothing may leave the router: no flit, setup request, hint, credit or token
+  function automatic void check_quiet(string when);
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (rtr_link_flit[port].valid !== 1'b0 || rtr_link_credit[port] !== '0) begin
+        fail($sformatf("%s port sends a flit or credit %s", port_name(port), when));
+      end
+    end
+    for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+      if (rtr_link_ssr[dir].valid !== 1'b0 || rtr_link_hint[dir].valid !== 1'b0 ||
+          rtr_link_token[dir] !== '0) begin
+        fail($sformatf("%s port sends a setup request, hint or token %s", port_name(dir), when));
+      end
+    end
+  endfunction
+
+  function automatic int unsigned flits_leaving();
+    int unsigned count = 0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      count += int'(rtr_link_flit[port].valid === 1'b1);
+    end
+    return count;
+  endfunction
 
   // Random packets on every input, with rates and credit delays changed in phases
   task automatic random_traffic(int unsigned packet_budget, int unsigned cycle_limit);
@@ -2002,15 +2031,138 @@ module tb_router;
     final_checks();
   endtask
 
-  // Case: reset in mid-traffic, then traffic from the first cycle after reset
+  // Case: reset in mid-traffic while a granted flit leaves the router, then traffic from the
+  // first cycle after reset
   task automatic run_router_reset();
-    for (int unsigned round = 0; round < 3; round++) begin
+    localparam int unsigned ROUNDS = 4;
+    localparam int unsigned ATTEMPTS = 200;
+    int unsigned attempts;
+    bit moving;
+    for (int unsigned round = 0; round < ROUNDS; round++) begin
       random_traffic(packet_count + 400, 300 + $urandom_range(200, 0));
-      $display("router_reset: reset %0d with %0d flits in the router", round, outstanding.size());
-      #($urandom_range(9, 1));
+
+      // Assert reset inside a traversal cycle, before the edge that would close it
+      attempts = 0;
+      do begin
+        #($urandom_range(4, 1));
+        moving = flits_leaving() != 0;
+        if (!moving) tick();
+        attempts++;
+      end while (!moving && attempts < ATTEMPTS);
+      if (!moving) fail($sformatf("reset %0d: no flit left the router in %0d cycles", round, ATTEMPTS));
+      $display("router_reset: reset %0d with %0d flits in the router, %0d of them leaving", round,
+               outstanding.size(), flits_leaving());
       reset_router(1'b1);
     end
     random_traffic(packet_count + 400, 2000);
+    final_checks();
+    if (delivered_count == 0) fail("no flit left the router after the last reset");
+  endtask
+
+  // Queue a single-flit packet whose head carries the given injection time
+  function automatic int unsigned timed_packet(int unsigned in_port, int unsigned vc,
+                                               int unsigned dst, int unsigned stamp);
+    flit_rec_t record;
+    head_t head;
+    int unsigned serial = serial_count;
+    make_packet(in_port, vc, dst, 1);
+    record = pending_q[in_port][vc].pop_back();
+    head = payload_to_head(record.flit.payload);
+    head.inject_time = TIME_W'(stamp);
+    record.flit.payload[HEAD_USED_W-1:0] = head;
+    pending_q[in_port][vc].push_back(record);
+    return serial;
+  endfunction
+
+  // Case: three bulk heads of equal urgency wait on three inputs for the north output, with
+  // injection times 0, 21,846 and 43,691. Compared modulo 2^16 each is earlier than the next and
+  // the last is earlier than the first. The north credits then come back one per cycle, and the
+  // output must grant one head per credit long before any of them can age.
+  task automatic run_router_time_wrap();
+    localparam int unsigned HEADS = 3;
+    localparam int unsigned BULK_THRESHOLD = 40;
+    localparam int unsigned FIRST_LIMIT = 6;
+    localparam int unsigned NEXT_LIMIT = 3;
+    int unsigned times[HEADS] = '{0, 21846, 43691};
+    int unsigned groups[2][HEADS] = '{
+        '{PORT_SOUTH, PORT_WEST, PORT_EAST},
+        '{PORT_WEST, PORT_EAST, PORT_LOCAL}
+    };
+    int unsigned bulk_vcs[2] = '{VC_BULK_REQ, VC_BULK_RSP};
+    int unsigned serials[HEADS];
+    int unsigned order[$];
+    int unsigned credits = advertised_out(PORT_NORTH);
+    int unsigned base;
+    int unsigned release_cycle;
+    int unsigned previous;
+    int unsigned in_port;
+    int unsigned vc;
+    string trial;
+    check_aged = 1'b1;
+    regs_rtr_cfg.aging_threshold[CLASS_LATENCY] = AGING_W'(4);
+    regs_rtr_cfg.aging_threshold[CLASS_BULK] = AGING_W'(BULK_THRESHOLD);
+    foreach (bulk_vcs[vc_index]) begin
+      vc = bulk_vcs[vc_index];
+      foreach (groups[group]) begin
+        for (int unsigned rotation = 0; rotation < HEADS; rotation++) begin
+          trial = $sformatf("vc%0d, inputs %s %s %s, rotation %0d", vc,
+                            port_name(groups[group][0]), port_name(groups[group][1]),
+                            port_name(groups[group][2]), rotation);
+
+          // Take every north credit of the VC and hold the returns
+          hold_credit[PORT_NORTH][vc] = 1'b1;
+          hold_allowance[PORT_NORTH][vc] = 0;
+          base = received[PORT_NORTH][vc];
+          for (int unsigned index = 0; index < credits; index++) begin
+            make_packet(PORT_LOCAL, vc, dst_next_stop(PORT_LOCAL, PORT_NORTH), 1);
+          end
+          wait_received(PORT_NORTH, vc, base + credits, 100, trial);
+
+          // Write the three heads and let them wait for a credit
+          for (int unsigned index = 0; index < HEADS; index++) begin
+            in_port = groups[group][index];
+            serials[index] = timed_packet(in_port, vc, dst_next_stop(in_port, PORT_NORTH),
+                                          times[(index + rotation) % HEADS]);
+          end
+          repeat (12) tick();
+          if (received[PORT_NORTH][vc] != base + credits) begin
+            fail($sformatf("%s: a head left with no credit", trial));
+          end
+
+          // Return the three credits, one per cycle
+          hold_allowance[PORT_NORTH][vc] = HEADS;
+          release_cycle = cycle;
+          wait_received(PORT_NORTH, vc, base + credits + HEADS, 4 * BULK_THRESHOLD, trial);
+          order.delete();
+          foreach (serials[index]) begin
+            if (leave_cycle.exists(serials[index])) order.push_back(leave_cycle[serials[index]]);
+          end
+          order.sort();
+          previous = release_cycle + FIRST_LIMIT - NEXT_LIMIT;
+          foreach (order[index]) begin
+            if (order[index] > previous + NEXT_LIMIT) begin
+              fail($sformatf("%s: head %0d of %0d left %0d cycles after the credits were released",
+                             trial, index + 1, HEADS, order[index] - release_cycle));
+            end
+            previous = order[index];
+          end
+          foreach (serials[index]) begin
+            if (aged_request.exists(serials[index]) ||
+                (wait_at_grant.exists(serials[index]) &&
+                 wait_at_grant[serials[index]] > BULK_THRESHOLD)) begin
+              fail($sformatf("%s: head %0d was granted only after aging", trial, serials[index]));
+            end
+          end
+          $display("router_time_wrap: %s: heads left %0d, %0d and %0d cycles after the release",
+                   trial, order.size() > 0 ? order[0] - release_cycle : -1,
+                   order.size() > 1 ? order[1] - release_cycle : -1,
+                   order.size() > 2 ? order[2] - release_cycle : -1);
+          hold_credit[PORT_NORTH][vc] = 1'b0;
+          drain(trial);
+          repeat (10) tick();
+        end
+      end
+    end
     final_checks();
   endtask
 
@@ -2052,6 +2204,7 @@ module tb_router;
       "router_claim_stream": run_router_claim_stream();
       "router_single_flit_pass": run_router_single_flit_pass();
       "router_aged_saturate": run_router_aged_saturate();
+      "router_time_wrap": run_router_time_wrap();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
     if (error_count == 0) begin
