@@ -20,13 +20,16 @@ HARNESS_CASES_2X2 := target_stall_no_fence target_stall_full_rate random_traffic
   drain_status
 HARNESS_CASES_6X6 := figure_hotspot figure_hotspot_no_escalation slow_target figure_uniform \
   figure_aggressor figure_aggressor_regulated same_id_reverse_hbm
-# The minimum build has no regulators, so the cases that configure them do not apply
+# The minimum build has no regulators, so the cases that configure them do not apply. The
+# stopped-target case runs 2^20 cycles on the fence counters of the target interface, which is
+# the same logic in both builds, so it runs on the default build only.
 ifeq ($(BUILD),min)
   HARNESS_CASES_6X6 := $(filter-out figure_hotspot% figure_aggressor_regulated,$(HARNESS_CASES_6X6))
+  HARNESS_CASES_2X2 := $(filter-out target_stall_no_fence,$(HARNESS_CASES_2X2))
 endif
 
 # Wall-clock limit of one case. target_stall_no_fence needs about 540 s of processor time,
-# and beside the 6x6 cases on two cores it ran past 900 s in both builds.
+# and beside the 6x6 cases on two cores it ran past 900 s.
 HARNESS_TIMEOUT ?= 3600
 
 # Mesh sizes to build and run (HARNESS_SIZES=2x2 leaves out the 6x6 build and its cases). The
