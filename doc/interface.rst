@@ -267,46 +267,85 @@ it.
 Target fence
 ~~~~~~~~~~~~
 
-A target interface is fenced when it holds up the mesh for longer than the
-stall limit register. Two conditions count:
+A target interface is fenced when its subordinate holds up the mesh for longer
+than the stall limit register. Two counts measure this, and both count network
+cycles:
 
-* No progress. The interface counts the network cycles in which it has a
-  request for its subordinate and the subordinate accepts no address or data
-  beat and returns no response. The count restarts on every such event.
-* Intake blocked. A request packet waits at the interface's intake and cannot
-  be taken, for lack of a table entry or a response buffer, for longer than the
-  stall limit, counted from the first cycle in which it waits there.
+* No progress. The count runs in every cycle in which the interface has work at
+  the subordinate (an AXI valid is high, or an accepted AR or AW still waits for
+  its last R beat or its B) and the subordinate accepts no address or data beat
+  and returns no response. It restarts on every such transfer.
+* Intake held by the subordinate. The count of a class runs in every cycle in
+  which the head flit of a request packet waits at that class's intake and the
+  interface cannot take it because of the subordinate. This is the case while
+  the request ahead of it waits for AR or AW to be accepted, for the W beats of
+  earlier writes to be accepted, or for a table entry or response buffer that
+  the subordinate has not yet answered. The count restarts with every new head.
+
+The fence is set when the no-progress count reaches the stall limit or a wait
+count exceeds it. The wait count does not run in the following cycles, so none
+of them can fence a target:
+
+* The request ahead of the head has its address channel free and waits only
+  for a table entry or response buffer of its class, while a response of its
+  class is queued to leave the interface. That response frees what it holds as
+  it leaves. The interface sends at most one response flit per cycle across
+  both classes, which is the rate at which the node injects, so a target under
+  its own full-rate traffic queues requests behind its responses. The count
+  pauses in these cycles and resumes where it stopped.
+* The time that a request spent in the mesh before it reached the intake,
+  including the time it waited behind another target's packets.
 
 A fenced target answers every outstanding and every new request with SLVERR,
 as for a tile in reset, so the mesh drains and other tenants keep their
 bandwidth. The fenced status bit is set and ``irq_error`` is raised if enabled.
-Writing 1 to the bit ends the fence. A stall limit of 0 disables both
-conditions. Responses that the subordinate returns later for transactions
-already answered are dropped, also after the fence has been cleared. A
-transaction whose last R beat or B the target interface has taken before the
-fence is set, or before its tile enters reset, completes with the
-subordinate's response. Either way every request gets exactly one response.
+Writing 1 to the bit ends the fence. A stall limit of 0 disables both counts.
+Responses that the subordinate returns later for transactions already answered
+are dropped, also after the fence has been cleared. A transaction whose last R
+beat or B the target interface has taken before the fence is set, or before its
+tile enters reset, completes with the subordinate's response. Either way every
+request gets exactly one response.
 
 The fence never abandons a transfer already started at the subordinate port.
 An AxVALID that is high stays high until its handshake, and every AW that was
 issued gets all its W beats. Beats offered after the fence carry WSTRB zero. A
 beat already presented when the fence is set keeps its strobes until it is
 accepted, as AXI requires, so that one beat can still write. The subordinate
-therefore sees complete AXI bursts before, during and after a fence. Both fence
-counters are held at zero while the target is fenced or its tile is in reset.
+therefore sees complete AXI bursts before, during and after a fence. Both counts
+are held at zero while the target is fenced or its tile is in reset.
 
-The intake condition covers a subordinate that makes some progress but too
-little. Its requests fill the target interface, queue in the mesh and hold the
-buffers of their VC on the links toward it, so requests of other tenants that
-share those links wait behind them. A target interface that cannot take a
-request within the stall limit is fenced, its queued requests are answered at
-once, and the links drain. Until then every request packet at its intake is
-taken within the stall limit, so a request that waits behind a slow target's
-packets on a shared VC advances by at least one packet per stall limit. Time
-that a request spent in the mesh before it reached the intake never counts,
-so a target is never fenced because another one was slow. A subordinate that
-you expect to hold requests for longer than the stall limit under normal load
-needs a larger limit.
+The intake count covers a subordinate that makes some progress but too little.
+Its requests fill the target interface, queue in the mesh and hold the buffers
+of their VC on the links toward it, so requests of other tenants that share
+those links wait behind them. A target interface that cannot take a request
+within the stall limit is fenced, its queued requests are answered at once, and
+the links drain. Until then every request packet at its intake is taken within
+the stall limit plus the time its class's responses take to leave, so a request
+that waits behind a slow target's packets on a shared VC advances by at least
+one packet in that time.
+
+Stall limit values
+^^^^^^^^^^^^^^^^^^
+
+The stall limit must be larger than anything a working subordinate does, or a
+healthy target can be fenced. Two figures set the minimum:
+
+* W beats. Each class has two write slots, and a slot is freed when the last W
+  beat of its write has been accepted. Because W beats follow AW order across
+  both classes, the oldest write of a class can follow the two writes of the
+  other class. With writes of 128 beats of one byte, a write head can therefore
+  wait for 384 W beats.
+* Latency. The no-progress count runs while every issued request waits for its
+  response, so the limit must exceed the longest time from an AR or AW
+  handshake to the last R beat or the B of that burst.
+
+You must program 0 or a value of at least 384 W-beat times plus the longest
+latency of the subordinate. For a subordinate that accepts one W beat per
+network cycle and answers within 128 cycles, the minimum is 512. The reset value
+of 4,096 meets it for latencies up to 3,712 cycles. A smaller non-zero value is
+accepted and acts as described above, but it can fence a subordinate that works
+normally, for example one that takes long narrow write bursts at less than one
+W beat per cycle.
 
 Regulators
 ~~~~~~~~~~
@@ -510,7 +549,10 @@ every offset and field below.
    * - ``0x0010``
      - ``STALL_LIMIT``
      - RW
-     - [19:0] LIMIT in network cycles (4096), 0 disables the fence
+     - [19:0] LIMIT in network cycles (4096), 0 disables the fence. A
+       non-zero value must be at least the minimum given under Target fence
+       (512 for a subordinate that takes one W beat per cycle and answers
+       within 128 cycles)
    * - ``0x0014``
      - ``IRQ_ENABLE``
      - RW
