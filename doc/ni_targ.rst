@@ -196,15 +196,35 @@ Two counters can set the fence, and a ``stall_limit`` of 0 turns both off:
   takes place. Any transfer clears it. The fence is set when it reaches
   ``stall_limit``.
 * A wait counter per class counts the cycles in which the head flit at the
-  request stream is valid and not taken. It restarts with every head. The
-  fence is set when a head has waited more than ``stall_limit`` cycles, which
-  catches a subordinate that makes some progress but too little. The age of a
-  packet in the mesh (``inject_time``) plays no part, so a target that takes
-  late requests at once is never fenced.
+  request stream is valid and not taken, except the cycles in which the
+  class waits only on its own response path (below). It restarts with every
+  head. The fence is set when a head has waited more than ``stall_limit``
+  counted cycles, which catches a subordinate that makes some progress but too
+  little. The age of a packet in the mesh (``inject_time``) plays no part, so a
+  target that takes late requests at once is never fenced.
+
+The stall counter never counts the response path, because an entry that has
+its response is out of its ID chain and no longer counts as outstanding. The
+wait counter needs a filter, because the resources that a head waits for are
+also held by responses queued for the sequencers, which send at most one flit
+per cycle for both classes together. A cycle is left out of the count of a
+class when the head is a read and the command queue's chosen read has a free
+AR register but no read entry or assembly buffer of its class, while a read
+response of the class is pending. For a write head, the same applies to the
+complete write slot chosen for issue, with the AW register and the W job queue
+free, no write entry of the class, and a write response of the class pending.
+A paused count resumes where it stopped. The two conditions come from wide
+reductions of the pending vectors, so they are registered, and a pause starts
+and ends one cycle after its condition. ``assert_fence_wait_paused`` of the checker checks that the count holds
+in those cycles.
+
+A write head that waits for the W beats of the writes ahead of it is waiting
+on the subordinate and is counted. The interface specification (Target fence,
+Stall limit values) gives the smallest stall limit that this allows.
 
 The wait compare is registered, so ``ni_regs_fenced`` rises two cycles after
-the first cycle past the limit. Both counters are held at zero while the
-target is fenced or its tile is in reset. ``ni_regs_fenced`` stays set until
+the first counted cycle past the limit. Both counters are held at zero while
+the target is fenced or its tile is in reset. ``ni_regs_fenced`` stays set until
 ``regs_ni_fence_clear``. While the target is fenced or ``tile_rst_sync_n`` is
 low:
 
@@ -252,12 +272,15 @@ Checkers
 R and B hold valid and payload until accepted, that no AXI valid is driven
 during a tile reset, that each burst has exactly AWLEN+1 W beats with WLAST on
 the last, that table and buffer counts stay within their sizes and the bulk
-class stays out of its reserve, that the buffer read port is granted to at most one
-requesting class, that a fetched flit always finds room in its output queue,
-that response packets never outnumber request packets, and that response flits are contiguous on the correct VC of each
-stream. It keeps its own list of the requests taken from each stream and
-checks that every issued request is on it and that none is issued ahead of an
-older one with the same AXI ID. The fence must need a non-zero stall limit,
+class stays out of its reserve, that the buffer read port is granted to at
+most one requesting class, that a fetched flit always finds room in its output
+queue, that response packets never outnumber request packets, that response
+flits are contiguous on the correct VC of each stream, and that the fence wait
+count holds while a head waits only behind the responses of its class. The
+last check reads the table and issue state of the bound instance by
+hierarchical name. The checker keeps its own list of the requests taken from
+each stream and checks that every issued request is on it and that none is
+issued ahead of an older one with the same AXI ID. The fence must need a non-zero stall limit,
 hold until cleared and drop on a clear.
 
 Unit testbench
