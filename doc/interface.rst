@@ -283,18 +283,24 @@ cycles:
   the subordinate has not yet answered. The count restarts with every new head.
 
 The fence is set when the no-progress count reaches the stall limit or a wait
-count exceeds it. The wait count does not run in the following cycles, so none
-of them can fence a target:
+count exceeds it. The wait count does not run in the following cycles, so
+neither can fence a target:
 
-* The request ahead of the head has its address channel free and waits only
-  for a table entry or response buffer of its class, while a response of its
-  class is queued to leave the interface. That response frees what it holds as
-  it leaves. The interface sends at most one response flit per cycle across
-  both classes, which is the rate at which the node injects, so a target under
-  its own full-rate traffic queues requests behind its responses. The count
-  pauses in these cycles and resumes where it stopped.
+* The request ahead of the head waits only for a table entry or response
+  buffer of its class, a response of its class is queued to leave the
+  interface, and the subordinate owes nothing (no AXI valid is high, and every
+  accepted AR and AW has had its last R beat or its B). The queued response
+  frees what it holds as it leaves. The interface sends at most one response
+  flit per cycle across both classes, which is the rate at which the node
+  injects, so a target under its own full-rate traffic queues requests behind
+  its responses. The count pauses in these cycles and resumes where it
+  stopped.
 * The time that a request spent in the mesh before it reached the intake,
   including the time it waited behind another target's packets.
+
+While the subordinate owes a response, a head that waits behind queued
+responses is counted, because the interface does not tell that wait apart from
+a wait for the subordinate. The minimum below covers it.
 
 A fenced target answers every outstanding and every new request with SLVERR,
 as for a tile in reset, so the mesh drains and other tenants keep their
@@ -338,6 +344,10 @@ healthy target can be fenced. Two figures set the minimum:
 * Latency. The no-progress count runs while every issued request waits for its
   response, so the limit must exceed the longest time from an AR or AW
   handshake to the last R beat or the B of that burst.
+* Responses. A read head can wait behind the responses of every response
+  buffer and every write entry, at most 192 flits at an HBM port. While the
+  node takes one response flit per cycle, this wait plus the latency of the
+  read ahead of it and its 128 R beats stays below the first two figures.
 
 You must program 0 or a value of at least 384 W-beat times plus the longest
 latency of the subordinate. For a subordinate that accepts one W beat per
