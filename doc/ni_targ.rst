@@ -208,12 +208,15 @@ its response is out of its ID chain and no longer counts as outstanding. The
 wait counter needs a filter, because the resources that a head waits for are
 also held by responses queued for the sequencers, which send at most one flit
 per cycle for both classes together. A cycle is left out of the count of a
-class when the head is a read and the command queue's chosen read has a free
-AR register but no read entry or assembly buffer of its class, while a read
-response of the class is pending. For a write head, the same applies to the
-complete write slot chosen for issue, with the AW register and the W job queue
-free, no write entry of the class, and a write response of the class pending.
-A paused count resumes where it stopped. The two conditions come from wide
+class only while the stall counter has nothing to wait for (no AXI valid high
+and no entry in an ID chain). Then, for a read head, the command queue's chosen
+read must lack a read entry or assembly buffer of its class while a read
+response of the class is pending. For a write head, the complete write slot
+chosen for issue must have room in the W job queue but no write entry of its
+class while a write response of the class is pending. A paused count resumes
+where it stopped. With the subordinate owing a response, such a wait is
+counted, which keeps a subordinate that stops with requests outstanding on the
+same count as before. The two conditions come from wide
 reductions of the pending vectors, so they are registered, and a pause starts
 and ends one cycle after its condition. ``assert_fence_wait_paused`` of the checker checks that the count holds
 in those cycles.

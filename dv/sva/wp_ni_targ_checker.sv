@@ -232,8 +232,7 @@ module wp_ni_targ_checker
     logic class_wr_pending;
     logic class_rd_room;
     logic class_wr_room;
-    logic ar_open;
-    logic aw_open;
+    logic subordinate_owes;
     logic read_behind_rsp;
     logic write_behind_rsp;
     logic head_read;
@@ -251,12 +250,13 @@ module wp_ni_targ_checker
         (wp_ni_targ.rd_ready_bulk && wp_ni_targ.buf_ready_bulk) :
         (wp_ni_targ.rd_ready_lat && wp_ni_targ.buf_ready_lat);
     assign class_wr_room = (tclass != 0) ? wp_ni_targ.wr_ready_bulk : wp_ni_targ.wr_ready_lat;
-    assign ar_open = !ni_tile_axi_req.ar_valid || tile_ni_axi_rsp.ar_ready;
-    assign aw_open = !ni_tile_axi_req.aw_valid || tile_ni_axi_rsp.aw_ready;
+    assign subordinate_owes = ni_tile_axi_req.ar_valid || ni_tile_axi_req.aw_valid ||
+        ni_tile_axi_req.w_valid || wp_ni_targ.rd_outstanding || wp_ni_targ.wr_outstanding;
     assign read_behind_rsp = wp_ni_targ.cmd_valid[tclass] &&
-        !wp_ni_targ.cmd_req[tclass].rsp.write && ar_open && !class_rd_room && class_rd_pending;
-    assign write_behind_rsp = wp_ni_targ.slot_valid[tclass] && aw_open &&
-        wp_ni_targ.job_ready && !class_wr_room && class_wr_pending;
+        !wp_ni_targ.cmd_req[tclass].rsp.write && !class_rd_room && class_rd_pending &&
+        !subordinate_owes;
+    assign write_behind_rsp = wp_ni_targ.slot_valid[tclass] && wp_ni_targ.job_ready &&
+        !class_wr_room && class_wr_pending && !subordinate_owes;
     assign head_read = payload_to_head(node_ni_req_flit[tclass].payload).mtype == MSG_RD_REQ;
     assign head_held = live && !ni_regs_fenced && node_ni_req_valid[tclass] &&
         node_ni_req_flit[tclass].head && !ni_node_req_ready[tclass];

@@ -467,7 +467,8 @@ module wp_ni_targ
       (tile_ni_axi_rsp.r_valid && r_ready) ||
       (tile_ni_axi_rsp.b_valid && ni_tile_axi_req.b_ready);
 
-  // Find issue blocked only by entries or buffers that wait for the response path
+  // Find issue blocked only by entries or buffers that wait for the response path, with nothing
+  // owed by the subordinate
   always_comb begin
     rd_class_pending[0] = (rd_pending & ~rd_bulk) != '0;
     rd_class_pending[1] = (rd_pending & rd_bulk) != '0;
@@ -479,10 +480,9 @@ module wp_ni_targ
     wr_room[1] = wr_ready_bulk;
     for (int unsigned tclass = 0; tclass < NUM_CLASSES; tclass++) begin
       read_held_by_rsp[tclass] = cmd_valid[tclass] && !cmd_req[tclass].rsp.write &&
-          (!ar_valid || tile_ni_axi_rsp.ar_ready) && !rd_room[tclass] && rd_class_pending[tclass];
-      write_held_by_rsp[tclass] = slot_valid[tclass] &&
-          (!aw_valid || tile_ni_axi_rsp.aw_ready) && job_ready && !wr_room[tclass] &&
-          wr_class_pending[tclass];
+          !rd_room[tclass] && rd_class_pending[tclass] && !request_waiting;
+      write_held_by_rsp[tclass] = slot_valid[tclass] && job_ready && !wr_room[tclass] &&
+          wr_class_pending[tclass] && !request_waiting;
     end
   end
 
