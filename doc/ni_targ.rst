@@ -300,7 +300,12 @@ reference written from the packet format. A request whose last R beat or B
 was taken while the target was neither fenced nor in tile reset must get the
 subordinate's response, never SLVERR. A reference of the fence counts the
 cycles each head waits at its stream and expects the fence within four
-cycles of a wait longer than the stall limit.
+cycles of a wait longer than the stall limit. The reference does not leave out
+the cycles in which the wait count pauses, so it agrees with the interface
+only in cases where no head passes the limit in such a pause. No case of the
+testbench holds the response streams with a non-zero stall limit, so the pause
+itself is checked only by ``assert_fence_wait_paused``, which the
+``isolation`` case exercises.
 
 .. list-table::
    :header-rows: 1
