@@ -116,6 +116,10 @@ module tb_ni_targ;
   bit fenced_last = 1'b0;
   bit fence_strict = 1'b0;
   int wait_count[2] = '{0, 0};
+  int reads_open = 0;
+  int writes_open = 0;
+  bit held_last = 1'b0;
+  bit moved_last = 1'b0;
   int max_wait = 0;
   bit age_trip_pending = 1'b0;
   longint age_trip_cycle = -100;
@@ -447,6 +451,8 @@ module tb_ni_targ;
   endfunction
 
   function automatic void sub_reset();
+    reads_open  = 0;
+    writes_open = 0;
     sub_rd.delete();
     sub_rd_time.delete();
     sub_aw_order.delete();
@@ -538,6 +544,12 @@ module tb_ni_targ;
         (axi_rsp.b_valid && axi_req.b_ready)) begin
       last_activity = cycle;
     end
+
+    // Track the requests the subordinate still owes a response
+    if (axi_req.ar_valid && axi_rsp.ar_ready) reads_open++;
+    if (axi_req.aw_valid && axi_rsp.aw_ready) writes_open++;
+    if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.last) reads_open--;
+    if (axi_rsp.b_valid && axi_req.b_ready) writes_open--;
     if (axi_req.w_valid && axi_rsp.w_ready) begin
       Txn t = sub_aw_order[0];
       logic [31:0] strb = t.wstrb[sub_w_beat];
@@ -758,9 +770,17 @@ module tb_ni_targ;
     else sub_drive();
   endtask
 
-  // Fence reference: a head that waits at its stream for more than the stall limit fences
+  // Fence reference: while a head waits at its stream, each cycle in which the subordinate holds
+  // back its work adds one and each other cycle with work at the subordinate takes one off. A
+  // count past the stall limit fences. A cycle counts in the cycle after it, as the interface
+  // registers it.
   function automatic void fence_model();
     int limit = int'(cfg.stall_limit);
+    bit offered = axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid;
+    bit held = (axi_req.ar_valid && !axi_rsp.ar_ready) ||
+        (axi_req.aw_valid && !axi_rsp.aw_ready) || (axi_req.w_valid && !axi_rsp.w_ready) ||
+        (!offered && (reads_open != 0 || writes_open != 0) && !axi_rsp.r_valid &&
+         !axi_rsp.b_valid);
     if (fenced && !fenced_last) begin
       fence_rises++;
       fence_rise_cycle = cycle;
@@ -785,14 +805,15 @@ module tb_ni_targ;
       if (rst_noc_n && tile_rst_sync_n && !fenced && req_valid[cls] && req_flit[cls].head &&
           !req_ready[cls]) begin
         head_t head = payload_to_head(req_flit[cls].payload);
-        wait_count[cls]++;
+        if (held_last) wait_count[cls]++;
+        else if (moved_last && wait_count[cls] > 0) wait_count[cls]--;
         if (wait_count[cls] > max_wait) max_wait = wait_count[cls];
         if (probe != null && int'(head.src) == probe.src && int'(head.tag) == probe.tag) begin
           probe_waiting = 1'b1;
           probe_wait = wait_count[cls];
           if (probe_wait > probe_max_wait) probe_max_wait = probe_wait;
         end
-        if (limit != 0 && wait_count[cls] > limit && !age_trip_pending) begin
+        if (held_last && limit != 0 && wait_count[cls] > limit && !age_trip_pending) begin
           age_trip_pending = 1'b1;
           age_trip_cycle = cycle;
           age_trips++;
@@ -801,6 +822,9 @@ module tb_ni_targ;
         wait_count[cls] = 0;
       end
     end
+    held_last  = rst_noc_n && held;
+    moved_last = rst_noc_n && !held &&
+        (offered || reads_open != 0 || writes_open != 0);
   endfunction
 
   // Take every handshake of the coming edge

@@ -225,54 +225,55 @@ module wp_ni_targ_checker
   assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
       regs_ni_fence_clear |=> !ni_regs_fenced);
 
-  // Fence wait count: a head held only behind the class's own queued responses adds nothing.
-  // The bound instance's internal state is read by name, through the module name.
+  // Fence wait count: up for a held cycle, down for any other cycle with work at the port. The
+  // bound instance's ID chains are read by name, through the module name.
+  logic subordinate_owed;
+  logic subordinate_held;
+  logic subordinate_held_q;
+  logic subordinate_moved_q;
+
+  assign subordinate_owed = ni_tile_axi_req.ar_valid || ni_tile_axi_req.aw_valid ||
+      ni_tile_axi_req.w_valid || wp_ni_targ.rd_outstanding || wp_ni_targ.wr_outstanding;
+  assign subordinate_held =
+      (ni_tile_axi_req.ar_valid && !tile_ni_axi_rsp.ar_ready) ||
+      (ni_tile_axi_req.aw_valid && !tile_ni_axi_rsp.aw_ready) ||
+      (ni_tile_axi_req.w_valid && !tile_ni_axi_rsp.w_ready) ||
+      (!ni_tile_axi_req.ar_valid && !ni_tile_axi_req.aw_valid && !ni_tile_axi_req.w_valid &&
+       (wp_ni_targ.rd_outstanding || wp_ni_targ.wr_outstanding) &&
+       !tile_ni_axi_rsp.r_valid && !tile_ni_axi_rsp.b_valid);
+
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
+      subordinate_held_q  <= 1'b0;
+      subordinate_moved_q <= 1'b0;
+    end else begin
+      subordinate_held_q  <= subordinate_held;
+      subordinate_moved_q <= subordinate_owed && !subordinate_held;
+    end
+  end
+
   for (genvar tclass = 0; tclass < NUM_CLASSES; tclass++) begin : g_fence_wait
-    logic class_rd_pending;
-    logic class_wr_pending;
-    logic class_rd_room;
-    logic class_wr_room;
-    logic subordinate_owes;
-    logic read_behind_rsp;
-    logic write_behind_rsp;
-    logic head_read;
     logic head_held;
-    logic read_behind_rsp_q;
-    logic write_behind_rsp_q;
     logic pause_expected_q;
+    logic step_expected_q;
+    logic drop_expected_q;
     logic [STALL_LIMIT_W-1:0] count_before_q;
 
-    assign class_rd_pending = ((wp_ni_targ.rd_pending &
-                                (tclass != 0 ? wp_ni_targ.rd_bulk : ~wp_ni_targ.rd_bulk)) != '0);
-    assign class_wr_pending = ((wp_ni_targ.wr_pending &
-                                (tclass != 0 ? wp_ni_targ.wr_bulk : ~wp_ni_targ.wr_bulk)) != '0);
-    assign class_rd_room = (tclass != 0) ?
-        (wp_ni_targ.rd_ready_bulk && wp_ni_targ.buf_ready_bulk) :
-        (wp_ni_targ.rd_ready_lat && wp_ni_targ.buf_ready_lat);
-    assign class_wr_room = (tclass != 0) ? wp_ni_targ.wr_ready_bulk : wp_ni_targ.wr_ready_lat;
-    assign subordinate_owes = ni_tile_axi_req.ar_valid || ni_tile_axi_req.aw_valid ||
-        ni_tile_axi_req.w_valid || wp_ni_targ.rd_outstanding || wp_ni_targ.wr_outstanding;
-    assign read_behind_rsp = wp_ni_targ.cmd_valid[tclass] &&
-        !wp_ni_targ.cmd_req[tclass].rsp.write && !class_rd_room && class_rd_pending &&
-        !subordinate_owes;
-    assign write_behind_rsp = wp_ni_targ.slot_valid[tclass] && wp_ni_targ.job_ready &&
-        !class_wr_room && class_wr_pending && !subordinate_owes;
-    assign head_read = payload_to_head(node_ni_req_flit[tclass].payload).mtype == MSG_RD_REQ;
-    assign head_held = live && !ni_regs_fenced && node_ni_req_valid[tclass] &&
+    assign head_held = live && wp_ni_targ.noc_live_q && !ni_regs_fenced && node_ni_req_valid[tclass] &&
         node_ni_req_flit[tclass].head && !ni_node_req_ready[tclass];
 
     // Keep the expectation and the count of the previous cycle in flops of the checker's own, so
-    // the assertion compares registered values of one edge only
+    // the assertions compare registered values of one edge only
     always_ff @(posedge clk_noc or negedge rst_noc_n) begin
       if (!rst_noc_n) begin
-        read_behind_rsp_q <= 1'b0;
-        write_behind_rsp_q <= 1'b0;
         pause_expected_q <= 1'b0;
+        step_expected_q <= 1'b0;
+        drop_expected_q <= 1'b0;
         count_before_q <= '0;
       end else begin
-        read_behind_rsp_q <= read_behind_rsp;
-        write_behind_rsp_q <= write_behind_rsp;
-        pause_expected_q <= head_held && (head_read ? read_behind_rsp_q : write_behind_rsp_q);
+        pause_expected_q <= head_held && !subordinate_held_q && !subordinate_moved_q;
+        step_expected_q <= head_held && subordinate_held_q;
+        drop_expected_q <= head_held && subordinate_moved_q;
         count_before_q <= wp_ni_targ.wait_count_q[tclass];
       end
     end
@@ -280,6 +281,14 @@ module wp_ni_targ_checker
     assert_fence_wait_paused :
     assert property (@(posedge clk_noc) disable iff (!live)
         pause_expected_q |-> wp_ni_targ.wait_count_q[tclass] == count_before_q);
+    assert_fence_wait_counted :
+    assert property (@(posedge clk_noc) disable iff (!live)
+        step_expected_q && count_before_q != '1 |->
+        wp_ni_targ.wait_count_q[tclass] == count_before_q + 1'b1);
+    assert_fence_wait_reduced :
+    assert property (@(posedge clk_noc) disable iff (!live)
+        drop_expected_q && count_before_q != '0 |->
+        wp_ni_targ.wait_count_q[tclass] == count_before_q - 1'b1);
   end
 
   // Requests taken from the streams and not yet issued or answered, with their arrival order.

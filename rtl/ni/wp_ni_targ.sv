@@ -58,16 +58,9 @@ module wp_ni_targ
 
   // Age condition
   logic [NUM_CLASSES-1:0] head_waiting;
-  logic [NUM_CLASSES-1:0] head_is_read;
-  logic [NUM_CLASSES-1:0] rd_class_pending;
-  logic [NUM_CLASSES-1:0] wr_class_pending;
-  logic [NUM_CLASSES-1:0] rd_room;
-  logic [NUM_CLASSES-1:0] wr_room;
-  logic [NUM_CLASSES-1:0] read_held_by_rsp;
-  logic [NUM_CLASSES-1:0] write_held_by_rsp;
-  logic [NUM_CLASSES-1:0] read_held_by_rsp_q;
-  logic [NUM_CLASSES-1:0] write_held_by_rsp_q;
-  logic [NUM_CLASSES-1:0] wait_paused;
+  logic subordinate_holds;
+  logic subordinate_holds_q;
+  logic subordinate_moves_q;
   logic [NUM_CLASSES-1:0][STALL_LIMIT_W-1:0] wait_count_q;
   logic [NUM_CLASSES-1:0] wait_exceeded;
   logic wait_over_q;
@@ -467,46 +460,30 @@ module wp_ni_targ
       (tile_ni_axi_rsp.r_valid && r_ready) ||
       (tile_ni_axi_rsp.b_valid && ni_tile_axi_req.b_ready);
 
-  // Find issue blocked only by entries or buffers that wait for the response path, with nothing
-  // owed by the subordinate
-  always_comb begin
-    rd_class_pending[0] = (rd_pending & ~rd_bulk) != '0;
-    rd_class_pending[1] = (rd_pending & rd_bulk) != '0;
-    wr_class_pending[0] = (wr_pending & ~wr_bulk) != '0;
-    wr_class_pending[1] = (wr_pending & wr_bulk) != '0;
-    rd_room[0] = rd_ready_lat && buf_ready_lat;
-    rd_room[1] = rd_ready_bulk && buf_ready_bulk;
-    wr_room[0] = wr_ready_lat;
-    wr_room[1] = wr_ready_bulk;
-    for (int unsigned tclass = 0; tclass < NUM_CLASSES; tclass++) begin
-      read_held_by_rsp[tclass] = cmd_valid[tclass] && !cmd_req[tclass].rsp.write &&
-          !rd_room[tclass] && rd_class_pending[tclass] && !request_waiting;
-      write_held_by_rsp[tclass] = slot_valid[tclass] && job_ready && !wr_room[tclass] &&
-          wr_class_pending[tclass] && !request_waiting;
-    end
-  end
+  // Find cycles in which the subordinate holds back work it has been given
+  assign subordinate_holds = (ar_valid && !tile_ni_axi_rsp.ar_ready) ||
+      (aw_valid && !tile_ni_axi_rsp.aw_ready) || (w_valid && !tile_ni_axi_rsp.w_ready) ||
+      (!ar_valid && !aw_valid && !w_valid && (rd_outstanding || wr_outstanding) &&
+       !tile_ni_axi_rsp.r_valid && !tile_ni_axi_rsp.b_valid);
 
-  // Register the flags to keep the wide pending reductions off the counter path. A pause
-  // therefore starts and ends one cycle after its condition.
+  // Register the hold to keep the ID chain reductions off the counter path. A held cycle is
+  // therefore counted one cycle later, and only if the head still waits then.
   always_ff @(posedge clk_noc or negedge rst_noc_n) begin
     if (!rst_noc_n) begin
-      read_held_by_rsp_q  <= '0;
-      write_held_by_rsp_q <= '0;
+      subordinate_holds_q <= 1'b0;
+      subordinate_moves_q <= 1'b0;
     end else begin
-      read_held_by_rsp_q  <= read_held_by_rsp;
-      write_held_by_rsp_q <= write_held_by_rsp;
+      subordinate_holds_q <= subordinate_holds;
+      subordinate_moves_q <= request_waiting && !subordinate_holds;
     end
   end
 
-  // Count the cycles each stream's head has waited on the subordinate
+  // Count held cycles up and cycles of progress down while a stream's head waits
   always_comb begin
     for (int unsigned tclass = 0; tclass < NUM_CLASSES; tclass++) begin
-      head_is_read[tclass] = payload_to_head(node_ni_req_flit[tclass].payload).mtype == MSG_RD_REQ;
       head_waiting[tclass] = node_ni_req_valid[tclass] && node_ni_req_flit[tclass].head &&
           !ni_node_req_ready[tclass] && noc_live_q && !answer_mode;
-      wait_paused[tclass] = head_is_read[tclass] ? read_held_by_rsp_q[tclass] :
-          write_held_by_rsp_q[tclass];
-      wait_exceeded[tclass] = head_waiting[tclass] && !wait_paused[tclass] &&
+      wait_exceeded[tclass] = head_waiting[tclass] && subordinate_holds_q &&
           (wait_count_q[tclass] >= regs_ni_cfg.stall_limit);
     end
   end
@@ -520,8 +497,10 @@ module wp_ni_targ
       for (int unsigned tclass = 0; tclass < NUM_CLASSES; tclass++) begin
         if (!head_waiting[tclass]) begin
           wait_count_q[tclass] <= '0;
-        end else if (!wait_paused[tclass] && wait_count_q[tclass] != '1) begin
+        end else if (subordinate_holds_q && wait_count_q[tclass] != '1) begin
           wait_count_q[tclass] <= wait_count_q[tclass] + 1'b1;
+        end else if (subordinate_moves_q && wait_count_q[tclass] != '0) begin
+          wait_count_q[tclass] <= wait_count_q[tclass] - 1'b1;
         end
       end
       wait_over_q <= (wait_exceeded != '0) && !fenced_q && !regs_ni_fence_clear;
