@@ -269,38 +269,35 @@ Target fence
 
 A target interface is fenced when its subordinate holds up the mesh for longer
 than the stall limit register. Two counts measure this, and both count network
-cycles:
+cycles. The interface has work at the subordinate in a cycle in which an AXI
+valid is high or an accepted AR or AW still waits for its last R beat or its B.
 
 * No progress. The count runs in every cycle in which the interface has work at
-  the subordinate (an AXI valid is high, or an accepted AR or AW still waits for
-  its last R beat or its B) and the subordinate accepts no address or data beat
-  and returns no response. It restarts on every such transfer.
-* Intake held by the subordinate. The count of a class runs in every cycle in
-  which the head flit of a request packet waits at that class's intake and the
-  interface cannot take it because of the subordinate. This is the case while
-  the request ahead of it waits for AR or AW to be accepted, for the W beats of
-  earlier writes to be accepted, or for a table entry or response buffer that
-  the subordinate has not yet answered. The count restarts with every new head.
+  the subordinate and the subordinate accepts no address or data beat and
+  returns no response. It restarts on every such transfer.
+* Intake held by the subordinate. The count of a class changes only while the
+  head flit of a request packet waits at that class's intake, and it restarts
+  with every new head. The subordinate holds the interface back in a cycle in
+  which it refuses an AR, AW or W beat that is offered to it, or in which
+  nothing is offered, an accepted AR or AW still waits for its response and
+  neither RVALID nor BVALID is high. The count goes up by one for every such
+  cycle and down by one, but not below zero, for every other cycle in which the
+  interface has work at the subordinate. A cycle with no work at the
+  subordinate leaves it unchanged.
 
-The fence is set when the no-progress count reaches the stall limit or a wait
-count exceeds it. The wait count does not run in the following cycles, so
-neither can fence a target:
+The fence is set when the no-progress count reaches the stall limit or an
+intake count exceeds it. The intake count therefore exceeds the limit exactly
+when, over some run of consecutive cycles of one head's wait, the held cycles
+outnumber the other cycles with work by more than the limit. A subordinate that
+takes most of what it is offered keeps the count near zero however long the
+work ahead of the head is. Two kinds of waiting never add to the count:
 
-* The request ahead of the head waits only for a table entry or response
-  buffer of its class, a response of its class is queued to leave the
-  interface, and the subordinate owes nothing (no AXI valid is high, and every
-  accepted AR and AW has had its last R beat or its B). The queued response
-  frees what it holds as it leaves. The interface sends at most one response
-  flit per cycle across both classes, which is the rate at which the node
-  injects, so a target under its own full-rate traffic queues requests behind
-  its responses. The count pauses in these cycles and resumes where it
-  stopped.
+* A wait behind the interface's own responses. Table entries and response
+  buffers are freed as the responses leave, at most one flit per cycle across
+  both classes, which is the rate at which the node injects. While only that
+  holds a head, the subordinate owes nothing and the count keeps its value.
 * The time that a request spent in the mesh before it reached the intake,
   including the time it waited behind another target's packets.
-
-While the subordinate owes a response, a head that waits behind queued
-responses is counted, because the interface does not tell that wait apart from
-a wait for the subordinate. The minimum below covers it.
 
 A fenced target answers every outstanding and every new request with SLVERR,
 as for a tile in reset, so the mesh drains and other tenants keep their
@@ -311,6 +308,31 @@ are dropped, also after the fence has been cleared. A transaction whose last R
 beat or B the target interface has taken before the fence is set, or before its
 tile enters reset, completes with the subordinate's response. Either way every
 request gets exactly one response.
+
+The fence follows the count with a fixed delay. The table gives the network
+cycle in which each signal first shows the fence, counted from the cycle that
+trips the count (the last cycle of no progress that brings the count to the
+limit, or the held cycle that takes an intake count past it). The delays are
+the same with and without clock crossing, because the counts, the register
+block and ``irq_error`` all run on the network clock. With clock crossing the
+counts see the subordinate through the crossing, so the crossing's delay is
+part of the latency described below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - No-progress count
+     - Intake count
+   * - Requests answered with SLVERR
+     - 2
+     - 3
+   * - ``FENCED`` bit reads 1
+     - 4
+     - 5
+   * - ``irq_error`` high (with ``IRQ_ENABLE`` set)
+     - 5
+     - 6
 
 The fence never abandons a transfer already started at the subordinate port.
 An AxVALID that is high stays high until its handshake, and every AW that was
@@ -323,12 +345,19 @@ are held at zero while the target is fenced or its tile is in reset.
 The intake count covers a subordinate that makes some progress but too little.
 Its requests fill the target interface, queue in the mesh and hold the buffers
 of their VC on the links toward it, so requests of other tenants that share
-those links wait behind them. A target interface that cannot take a request
-within the stall limit is fenced, its queued requests are answered at once, and
-the links drain. Until then every request packet at its intake is taken within
-the stall limit plus the time its class's responses take to leave, so a request
-that waits behind a slow target's packets on a shared VC advances by at least
-one packet in that time.
+those links wait behind them. A target interface whose intake count passes the
+stall limit is fenced, its queued requests are answered at once, and the links
+drain. Until then a request packet at the intake is taken within the stall
+limit plus twice the number of cycles of its wait in which the subordinate
+makes progress without refusing anything, plus the cycles of its wait with no
+work at the subordinate. A request that waits behind a slow target's packets on a shared VC
+advances by at least one packet in that time. For a subordinate that takes one
+W beat in 150 cycles, as in the ``slow_target`` case, a wait of 300 cycles
+contains about four such cycles (two W beats, an AW and a B), so each packet
+adds about eight cycles to the stall limit. The bound of the ``slow_target``
+figure, 4 times the stall limit plus 256 cycles, therefore no longer follows
+from this argument alone. Those 32 cycles must come out of the 256 cycles that
+the figure allows for the drain.
 
 Stall limit values
 ^^^^^^^^^^^^^^^^^^
@@ -336,26 +365,29 @@ Stall limit values
 The stall limit must be larger than anything a working subordinate does, or a
 healthy target can be fenced. Two figures set the minimum:
 
-* W beats. Each class has two write slots, and a slot is freed when the last W
-  beat of its write has been accepted. Because W beats follow AW order across
-  both classes, the oldest write of a class can follow the two writes of the
-  other class. With writes of 128 beats of one byte, a write head can therefore
-  wait for 384 W beats.
-* Latency. The no-progress count runs while every issued request waits for its
-  response, so the limit must exceed the longest time from an AR or AW
-  handshake to the last R beat or the B of that burst.
-* Responses. A read head can wait behind the responses of every response
-  buffer and every write entry, at most 192 flits at an HBM port. While the
-  node takes one response flit per cycle, this wait plus the latency of the
-  read ahead of it and its 128 R beats stays below the first two figures.
+* Latency (L). A read is held from its AR handshake to its first RVALID, and a
+  write from the handshake of its last W beat to its BVALID, whenever nothing
+  else is offered. L is the longest such time. The no-progress count also runs
+  through it, so L alone is a lower bound for both counts.
+* Excess (E). While the subordinate takes the beats of the work ahead of a
+  head, E is the largest amount by which its held cycles (refused beats and
+  gaps within R bursts) outnumber its other busy cycles over any run of cycles.
 
-You must program 0 or a value of at least 384 W-beat times plus the longest
-latency of the subordinate. For a subordinate that accepts one W beat per
-network cycle and answers within 128 cycles, the minimum is 512. The reset value
-of 4,096 meets it for latencies up to 3,712 cycles. A smaller non-zero value is
-accepted and acts as described above, but it can fence a subordinate that works
-normally, for example one that takes long narrow write bursts at less than one
-W beat per cycle.
+You must program 0 or a value of more than L + E. A subordinate that accepts
+every beat in the cycle it is offered and sends R bursts without gaps has E of
+zero. For a subordinate that refuses nothing in a fraction p above one half
+of its busy cycles, independently from cycle to cycle, E exceeds k cycles in
+a given run with a probability of about ((1 - p) / p)^k. Note that a cycle in
+which two channels are offered and either is refused is held. With p = 0.7 this is below 10^-9 for k of
+25, so a subordinate that also answers within 40 cycles needs at least 65 and
+a limit of 100 leaves it margin. A subordinate that refuses as often as it
+accepts has no such bound. A head can then wait for 384 W beats (each class has
+two write slots freed by the last W beat of their write, and W beats follow AW
+order across both classes, so the oldest write of a class can follow the two
+writes of the other, at 128 beats of one byte each), and E can approach the
+number of refused cycles among them. The reset value of 4,096 meets the minimum
+for such a subordinate with a latency of up to 3,712 cycles. A smaller non-zero
+value is accepted and acts as described above.
 
 Regulators
 ~~~~~~~~~~
@@ -560,9 +592,7 @@ every offset and field below.
      - ``STALL_LIMIT``
      - RW
      - [19:0] LIMIT in network cycles (4096), 0 disables the fence. A
-       non-zero value must be at least the minimum given under Target fence
-       (512 for a subordinate that takes one W beat per cycle and answers
-       within 128 cycles)
+       non-zero value must exceed the minimum given under Target fence
    * - ``0x0014``
      - ``IRQ_ENABLE``
      - RW

@@ -195,38 +195,31 @@ Two counters can set the fence, and a ``stall_limit`` of 0 turns both off:
   table entry waits for the subordinate, and no AR, AW, W, R or B transfer
   takes place. Any transfer clears it. The fence is set when it reaches
   ``stall_limit``.
-* A wait counter per class counts the cycles in which the head flit at the
-  request stream is valid and not taken, except the cycles in which the
-  class waits only on its own response path (below). It restarts with every
-  head. The fence is set when a head has waited more than ``stall_limit``
-  counted cycles, which catches a subordinate that makes some progress but too
-  little. The age of a packet in the mesh (``inject_time``) plays no part, so a
-  target that takes late requests at once is never fenced.
+* A wait counter per class runs while the head flit at the request stream is
+  valid and not taken, and restarts with every head. It goes up in a cycle in
+  which the subordinate holds the port back and down, to no less than zero, in
+  any other cycle with work at the port, as the interface specification
+  (Target fence) defines. The fence is set when the count of a waiting head
+  passes ``stall_limit``, which catches a subordinate that makes some progress
+  but too little. The age of a packet in the mesh (``inject_time``) plays no
+  part, so a target that takes late requests at once is never fenced.
 
-The stall counter never counts the response path, because an entry that has
-its response is out of its ID chain and no longer counts as outstanding. The
-wait counter needs a filter, because the resources that a head waits for are
-also held by responses queued for the sequencers, which send at most one flit
-per cycle for both classes together. A cycle is left out of the count of a
-class only while the stall counter has nothing to wait for (no AXI valid high
-and no entry in an ID chain). Then, for a read head, the command queue's chosen
-read must lack a read entry or assembly buffer of its class while a read
-response of the class is pending. For a write head, the complete write slot
-chosen for issue must have room in the W job queue but no write entry of its
-class while a write response of the class is pending. A paused count resumes
-where it stopped. With the subordinate owing a response, such a wait is
-counted, which keeps a subordinate that stops with requests outstanding on the
-same count as before. The two conditions come from wide
-reductions of the pending vectors, so they are registered, and a pause starts
-and ends one cycle after its condition. ``assert_fence_wait_paused`` of the checker checks that the count holds
-in those cycles.
+The port is held back when an AR, AW or W valid is high without its ready, or
+when no valid is high, an ID chain holds an entry and neither RVALID nor BVALID
+is high. Any other cycle in which the stall counter has something to wait for
+(an AXI valid high or an entry in an ID chain) counts down. A head that waits
+only for entries or buffers freed by the response sequencers therefore leaves
+the count unchanged, because the subordinate owes nothing then. No separate
+filter for the response path is needed. The hold and the work condition come
+from the ID chain reductions, so both are registered, and a cycle at the port
+changes the count one cycle later if the head still waits.
+``assert_fence_wait_paused``, ``assert_fence_wait_counted`` and
+``assert_fence_wait_reduced`` of the checker check that the count holds, rises
+and falls in those cycles.
 
-A write head that waits for the W beats of the writes ahead of it is waiting
-on the subordinate and is counted. The interface specification (Target fence,
-Stall limit values) gives the smallest stall limit that this allows.
-
-The wait compare is registered, so ``ni_regs_fenced`` rises two cycles after
-the first counted cycle past the limit. Both counters are held at zero while
+The wait compare is registered, so ``ni_regs_fenced`` rises three cycles after
+the held cycle that takes the count past the limit, and two cycles after the
+stall counter reaches it. Both counters are held at zero while
 the target is fenced or its tile is in reset. ``ni_regs_fenced`` stays set until
 ``regs_ni_fence_clear``. While the target is fenced or ``tile_rst_sync_n`` is
 low:
@@ -279,8 +272,8 @@ class stays out of its reserve, that the buffer read port is granted to at
 most one requesting class, that a fetched flit always finds room in its output
 queue, that response packets never outnumber request packets, that response
 flits are contiguous on the correct VC of each stream, and that the fence wait
-count holds while a head waits only behind the responses of its class. The
-last check reads the table and issue state of the bound instance by
+count of a waiting head rises, falls and holds as the handshakes at the port
+require. The last check reads the ID chain state of the bound instance by
 hierarchical name. The checker keeps its own list of the requests taken from
 each stream and checks that every issued request is on it and that none is
 issued ahead of an older one with the same AXI ID. The fence must need a non-zero stall limit,
@@ -298,14 +291,11 @@ strobes against the write, and every response packet, with its urgency,
 against the data and codes that the subordinate returned, merged by a
 reference written from the packet format. A request whose last R beat or B
 was taken while the target was neither fenced nor in tile reset must get the
-subordinate's response, never SLVERR. A reference of the fence counts the
-cycles each head waits at its stream and expects the fence within four
-cycles of a wait longer than the stall limit. The reference does not leave out
-the cycles in which the wait count pauses, so it agrees with the interface
-only in cases where no head passes the limit in such a pause. No case of the
-testbench holds the response streams with a non-zero stall limit, so the pause
-itself is checked only by ``assert_fence_wait_paused``, which the
-``isolation`` case exercises.
+subordinate's response, never SLVERR. A reference of the fence keeps the wait
+count of each head from the AXI handshakes at the port, with its own count of
+ARs and AWs that have not had their last R beat or their B, and expects the
+fence within four cycles of a count past the stall limit. The longest wait
+that a case prints is this count.
 
 .. list-table::
    :header-rows: 1
@@ -346,7 +336,8 @@ itself is checked only by ``assert_fence_wait_paused``, which the
      - 300 requests with ``inject_time`` up to 60,000 cycles old taken at once
        do not fence, nor does a wait of 1,500 cycles at stall limit 0 or a wait
        of 994 to 1,000 cycles at stall limit 1,000. A wait of 1,001 cycles
-       fences
+       fences. The probe's AR is refused throughout, so every cycle of its wait
+       is held
    * - ``fence_clear``
      - subordinate stopped under traffic until fenced, resumed, and the fence
        cleared while requests keep arriving: no SLVERR after the clear
