@@ -286,16 +286,16 @@ valid is high or an accepted AR or AW still waits for its last R beat or its B.
   subordinate leaves it unchanged.
 
 The fence is set when the no-progress count reaches the stall limit or an
-intake count exceeds it. The intake count therefore exceeds the limit exactly
-when, over some run of consecutive cycles of one head's wait, the held cycles
+intake count exceeds it. The intake count therefore exceeds the limit when, over some run of consecutive cycles of one head's wait, the held cycles
 outnumber the other cycles with work by more than the limit. A subordinate that
 takes most of what it is offered keeps the count near zero however long the
 work ahead of the head is. Two kinds of waiting never add to the count:
 
 * A wait behind the interface's own responses. Table entries and response
   buffers are freed as the responses leave, at most one flit per cycle across
-  both classes, which is the rate at which the node injects. While only that
-  holds a head, the subordinate owes nothing and the count keeps its value.
+  both classes, which is the rate at which the node injects. Such a wait adds
+  nothing by itself. With no work at the subordinate the count keeps its
+  value, and with work there only the subordinate's own cycles move it.
 * The time that a request spent in the mesh before it reached the intake,
   including the time it waited behind another target's packets.
 
@@ -324,7 +324,7 @@ part of the latency described below.
    * - Signal
      - No-progress count
      - Intake count
-   * - Requests answered with SLVERR
+   * - Target fenced, SLVERR answers start
      - 2
      - 3
    * - ``FENCED`` bit reads 1
