@@ -267,46 +267,127 @@ it.
 Target fence
 ~~~~~~~~~~~~
 
-A target interface is fenced when it holds up the mesh for longer than the
-stall limit register. Two conditions count:
+A target interface is fenced when its subordinate holds up the mesh for longer
+than the stall limit register. Two counts measure this, and both count network
+cycles. The interface has work at the subordinate in a cycle in which an AXI
+valid is high or an accepted AR or AW still waits for its last R beat or its B.
 
-* No progress. The interface counts the network cycles in which it has a
-  request for its subordinate and the subordinate accepts no address or data
-  beat and returns no response. The count restarts on every such event.
-* Intake blocked. A request packet waits at the interface's intake and cannot
-  be taken, for lack of a table entry or a response buffer, for longer than the
-  stall limit, counted from the first cycle in which it waits there.
+* No progress. The count runs in every cycle in which the interface has work at
+  the subordinate and the subordinate accepts no address or data beat and
+  returns no response. It restarts on every such transfer.
+* Intake held by the subordinate. The count of a class changes only while the
+  head flit of a request packet waits at that class's intake, and it restarts
+  with every new head. The subordinate holds the interface back in a cycle in
+  which it refuses an AR, AW or W beat that is offered to it, or in which
+  nothing is offered, an accepted AR or AW still waits for its response and
+  neither RVALID nor BVALID is high. The count goes up by one for every such
+  cycle and down by one, but not below zero, for every other cycle in which the
+  interface has work at the subordinate. A cycle with no work at the
+  subordinate leaves it unchanged.
+
+The fence is set when the no-progress count reaches the stall limit or an
+intake count exceeds it. The intake count therefore exceeds the limit when, over some run of consecutive cycles of one head's wait, the held cycles
+outnumber the other cycles with work by more than the limit. A subordinate that
+takes most of what it is offered keeps the count near zero however long the
+work ahead of the head is. Two kinds of waiting never add to the count:
+
+* A wait behind the interface's own responses. Table entries and response
+  buffers are freed as the responses leave, at most one flit per cycle across
+  both classes, which is the rate at which the node injects. Such a wait adds
+  nothing by itself. With no work at the subordinate the count keeps its
+  value, and with work there only the subordinate's own cycles move it.
+* The time that a request spent in the mesh before it reached the intake,
+  including the time it waited behind another target's packets.
 
 A fenced target answers every outstanding and every new request with SLVERR,
 as for a tile in reset, so the mesh drains and other tenants keep their
 bandwidth. The fenced status bit is set and ``irq_error`` is raised if enabled.
-Writing 1 to the bit ends the fence. A stall limit of 0 disables both
-conditions. Responses that the subordinate returns later for transactions
-already answered are dropped, also after the fence has been cleared. A
-transaction whose last R beat or B the target interface has taken before the
-fence is set, or before its tile enters reset, completes with the
-subordinate's response. Either way every request gets exactly one response.
+Writing 1 to the bit ends the fence. A stall limit of 0 disables both counts.
+Responses that the subordinate returns later for transactions already answered
+are dropped, also after the fence has been cleared. A transaction whose last R
+beat or B the target interface has taken before the fence is set, or before its
+tile enters reset, completes with the subordinate's response. Either way every
+request gets exactly one response.
+
+The fence follows the count with a fixed delay. The table gives the network
+cycle in which each signal first shows the fence, counted from the cycle that
+trips the count (the last cycle of no progress that brings the count to the
+limit, or the held cycle that takes an intake count past it). The delays are
+the same with and without clock crossing, because the counts, the register
+block and ``irq_error`` all run on the network clock. With clock crossing the
+counts see the subordinate through the crossing, so the crossing's delay is
+part of the latency described below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - No-progress count
+     - Intake count
+   * - Target fenced, SLVERR answers start
+     - 2
+     - 3
+   * - ``FENCED`` bit reads 1
+     - 4
+     - 5
+   * - ``irq_error`` high (with ``IRQ_ENABLE`` set)
+     - 5
+     - 6
 
 The fence never abandons a transfer already started at the subordinate port.
 An AxVALID that is high stays high until its handshake, and every AW that was
 issued gets all its W beats. Beats offered after the fence carry WSTRB zero. A
 beat already presented when the fence is set keeps its strobes until it is
 accepted, as AXI requires, so that one beat can still write. The subordinate
-therefore sees complete AXI bursts before, during and after a fence. Both fence
-counters are held at zero while the target is fenced or its tile is in reset.
+therefore sees complete AXI bursts before, during and after a fence. Both counts
+are held at zero while the target is fenced or its tile is in reset.
 
-The intake condition covers a subordinate that makes some progress but too
-little. Its requests fill the target interface, queue in the mesh and hold the
-buffers of their VC on the links toward it, so requests of other tenants that
-share those links wait behind them. A target interface that cannot take a
-request within the stall limit is fenced, its queued requests are answered at
-once, and the links drain. Until then every request packet at its intake is
-taken within the stall limit, so a request that waits behind a slow target's
-packets on a shared VC advances by at least one packet per stall limit. Time
-that a request spent in the mesh before it reached the intake never counts,
-so a target is never fenced because another one was slow. A subordinate that
-you expect to hold requests for longer than the stall limit under normal load
-needs a larger limit.
+The intake count covers a subordinate that makes some progress but too little.
+Its requests fill the target interface, queue in the mesh and hold the buffers
+of their VC on the links toward it, so requests of other tenants that share
+those links wait behind them. A target interface whose intake count passes the
+stall limit is fenced, its queued requests are answered at once, and the links
+drain. Until then a request packet at the intake is taken within the stall
+limit plus twice the number of cycles of its wait in which the subordinate
+makes progress without refusing anything, plus the cycles of its wait with no
+work at the subordinate. A request that waits behind a slow target's packets on a shared VC
+advances by at least one packet in that time. For a subordinate that takes one
+W beat in 150 cycles, as in the ``slow_target`` case, a wait of 300 cycles
+contains about four such cycles (two W beats, an AW and a B), so each packet
+adds about eight cycles to the stall limit. The bound of the ``slow_target``
+figure, 4 times the stall limit plus 256 cycles, therefore no longer follows
+from this argument alone. Those 32 cycles must come out of the 256 cycles that
+the figure allows for the drain.
+
+Stall limit values
+^^^^^^^^^^^^^^^^^^
+
+The stall limit must be larger than anything a working subordinate does, or a
+healthy target can be fenced. Two figures set the minimum:
+
+* Latency (L). A read is held from its AR handshake to its first RVALID, and a
+  write from the handshake of its last W beat to its BVALID, whenever nothing
+  else is offered. L is the longest such time. The no-progress count also runs
+  through it, so L alone is a lower bound for both counts.
+* Excess (E). While the subordinate takes the beats of the work ahead of a
+  head, E is the largest amount by which its held cycles (refused beats and
+  gaps within R bursts) outnumber its other busy cycles over any run of cycles.
+
+You must program 0 or a value of more than L + E. A subordinate that accepts
+every beat in the cycle it is offered and sends R bursts without gaps has E of
+zero. For a subordinate that refuses nothing in a fraction p above one half
+of its busy cycles, independently from cycle to cycle, E exceeds k cycles in
+a given run with a probability of about ((1 - p) / p)^k. Note that a cycle in
+which two channels are offered and either is refused is held. With p = 0.7 this is below 10^-9 for k of
+25, so a subordinate that also answers within 40 cycles needs at least 65 and
+a limit of 100 leaves it margin. A subordinate that refuses as often as it
+accepts has no such bound. A head can then wait for 384 W beats (each class has
+two write slots freed by the last W beat of their write, and W beats follow AW
+order across both classes, so the oldest write of a class can follow the two
+writes of the other, at 128 beats of one byte each), and E can approach the
+number of refused cycles among them. The reset value of 4,096 meets the minimum
+for such a subordinate with a latency of up to 3,712 cycles. A smaller non-zero
+value is accepted and acts as described above.
 
 Regulators
 ~~~~~~~~~~
@@ -510,7 +591,8 @@ every offset and field below.
    * - ``0x0010``
      - ``STALL_LIMIT``
      - RW
-     - [19:0] LIMIT in network cycles (4096), 0 disables the fence
+     - [19:0] LIMIT in network cycles (4096), 0 disables the fence. A
+       non-zero value must exceed the minimum given under Target fence
    * - ``0x0014``
      - ``IRQ_ENABLE``
      - RW

@@ -225,6 +225,72 @@ module wp_ni_targ_checker
   assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
       regs_ni_fence_clear |=> !ni_regs_fenced);
 
+  // Fence wait count: up for a held cycle, down for any other cycle with work at the port. The
+  // bound instance's ID chains are read by name, through the module name.
+  logic subordinate_owed;
+  logic subordinate_held;
+  logic subordinate_held_q;
+  logic subordinate_moved_q;
+
+  assign subordinate_owed = ni_tile_axi_req.ar_valid || ni_tile_axi_req.aw_valid ||
+      ni_tile_axi_req.w_valid || wp_ni_targ.rd_outstanding || wp_ni_targ.wr_outstanding;
+  assign subordinate_held =
+      (ni_tile_axi_req.ar_valid && !tile_ni_axi_rsp.ar_ready) ||
+      (ni_tile_axi_req.aw_valid && !tile_ni_axi_rsp.aw_ready) ||
+      (ni_tile_axi_req.w_valid && !tile_ni_axi_rsp.w_ready) ||
+      (!ni_tile_axi_req.ar_valid && !ni_tile_axi_req.aw_valid && !ni_tile_axi_req.w_valid &&
+       (wp_ni_targ.rd_outstanding || wp_ni_targ.wr_outstanding) &&
+       !tile_ni_axi_rsp.r_valid && !tile_ni_axi_rsp.b_valid);
+
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
+      subordinate_held_q  <= 1'b0;
+      subordinate_moved_q <= 1'b0;
+    end else begin
+      subordinate_held_q  <= subordinate_held;
+      subordinate_moved_q <= subordinate_owed && !subordinate_held;
+    end
+  end
+
+  for (genvar tclass = 0; tclass < NUM_CLASSES; tclass++) begin : g_fence_wait
+    logic head_held;
+    logic pause_expected_q;
+    logic step_expected_q;
+    logic drop_expected_q;
+    logic [STALL_LIMIT_W-1:0] count_before_q;
+
+    assign head_held = live && wp_ni_targ.noc_live_q && !ni_regs_fenced && node_ni_req_valid[tclass] &&
+        node_ni_req_flit[tclass].head && !ni_node_req_ready[tclass];
+
+    // Keep the expectation and the count of the previous cycle in flops of the checker's own, so
+    // the assertions compare registered values of one edge only
+    always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+      if (!rst_noc_n) begin
+        pause_expected_q <= 1'b0;
+        step_expected_q <= 1'b0;
+        drop_expected_q <= 1'b0;
+        count_before_q <= '0;
+      end else begin
+        pause_expected_q <= head_held && !subordinate_held_q && !subordinate_moved_q;
+        step_expected_q <= head_held && subordinate_held_q;
+        drop_expected_q <= head_held && subordinate_moved_q;
+        count_before_q <= wp_ni_targ.wait_count_q[tclass];
+      end
+    end
+
+    assert_fence_wait_paused :
+    assert property (@(posedge clk_noc) disable iff (!live)
+        pause_expected_q |-> wp_ni_targ.wait_count_q[tclass] == count_before_q);
+    assert_fence_wait_counted :
+    assert property (@(posedge clk_noc) disable iff (!live)
+        step_expected_q && count_before_q != '1 |->
+        wp_ni_targ.wait_count_q[tclass] == count_before_q + 1'b1);
+    assert_fence_wait_reduced :
+    assert property (@(posedge clk_noc) disable iff (!live)
+        drop_expected_q && count_before_q != '0 |->
+        wp_ni_targ.wait_count_q[tclass] == count_before_q - 1'b1);
+  end
+
   // Requests taken from the streams and not yet issued or answered, with their arrival order.
   // The chunks of one write burst share a tag, so an issue or an answer takes the oldest match.
   localparam int unsigned SHADOW = 8;

@@ -58,6 +58,9 @@ module wp_ni_targ
 
   // Age condition
   logic [NUM_CLASSES-1:0] head_waiting;
+  logic subordinate_holds;
+  logic subordinate_holds_q;
+  logic subordinate_moves_q;
   logic [NUM_CLASSES-1:0][STALL_LIMIT_W-1:0] wait_count_q;
   logic [NUM_CLASSES-1:0] wait_exceeded;
   logic wait_over_q;
@@ -457,12 +460,30 @@ module wp_ni_targ
       (tile_ni_axi_rsp.r_valid && r_ready) ||
       (tile_ni_axi_rsp.b_valid && ni_tile_axi_req.b_ready);
 
-  // Count the cycles each stream's head has waited to be taken
+  // Find cycles in which the subordinate holds back work it has been given
+  assign subordinate_holds = (ar_valid && !tile_ni_axi_rsp.ar_ready) ||
+      (aw_valid && !tile_ni_axi_rsp.aw_ready) || (w_valid && !tile_ni_axi_rsp.w_ready) ||
+      (!ar_valid && !aw_valid && !w_valid && (rd_outstanding || wr_outstanding) &&
+       !tile_ni_axi_rsp.r_valid && !tile_ni_axi_rsp.b_valid);
+
+  // Register the hold to keep the ID chain reductions off the counter path. A held cycle is
+  // therefore counted one cycle later, and only if the head still waits then.
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
+      subordinate_holds_q <= 1'b0;
+      subordinate_moves_q <= 1'b0;
+    end else begin
+      subordinate_holds_q <= subordinate_holds;
+      subordinate_moves_q <= request_waiting && !subordinate_holds;
+    end
+  end
+
+  // Count held cycles up and cycles of progress down while a stream's head waits
   always_comb begin
     for (int unsigned tclass = 0; tclass < NUM_CLASSES; tclass++) begin
       head_waiting[tclass] = node_ni_req_valid[tclass] && node_ni_req_flit[tclass].head &&
           !ni_node_req_ready[tclass] && noc_live_q && !answer_mode;
-      wait_exceeded[tclass] = head_waiting[tclass] &&
+      wait_exceeded[tclass] = head_waiting[tclass] && subordinate_holds_q &&
           (wait_count_q[tclass] >= regs_ni_cfg.stall_limit);
     end
   end
@@ -476,8 +497,10 @@ module wp_ni_targ
       for (int unsigned tclass = 0; tclass < NUM_CLASSES; tclass++) begin
         if (!head_waiting[tclass]) begin
           wait_count_q[tclass] <= '0;
-        end else if (wait_count_q[tclass] != '1) begin
+        end else if (subordinate_holds_q && wait_count_q[tclass] != '1) begin
           wait_count_q[tclass] <= wait_count_q[tclass] + 1'b1;
+        end else if (subordinate_moves_q && wait_count_q[tclass] != '0) begin
+          wait_count_q[tclass] <= wait_count_q[tclass] - 1'b1;
         end
       end
       wait_over_q <= (wait_exceeded != '0) && !fenced_q && !regs_ni_fence_clear;
