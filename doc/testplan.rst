@@ -687,8 +687,7 @@ router at (2,2) of a 6x6 mesh and plays its neighbours and its node.
 a node model to every local port and reads the link, credit, token and
 setup-request ports of every router. The router checker is bound into every
 router in both. Each case prints ``PASS`` or ``FAIL`` with its name, a
-``_1x6_h3`` suffix on the 1x6 row at hop limit 3 and a ``_1x4_h1`` suffix on
-the 1x4 row at hop limit 1 of the default build, and its log is in
+``_1x6_h3`` suffix on the 1x6 row at hop limit 3, and its log is in
 ``build/<build>/router`` or ``build/<build>/mesh/<variant>``.
 
 The mesh testbench rebuilds every input buffer, the credits and landing tokens

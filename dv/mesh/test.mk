@@ -20,17 +20,15 @@ MESH_TIMEOUT ?= $(CASE_TIMEOUT)
 # counterexample runs there too at the hop limit of the bypass model. A body flit that follows its
 # head's turn needs a router past the turn, which the 4x2 mesh is the smallest to have. The 6x6
 # mesh is built at the build's own hop limit only, because one 6x6 build takes most of the test
-# budget. The starvation cases run again on a 1x4 row at hop limit 1, where no flit passes a
-# router, to compare with the bypass rows.
+# budget. The starvation cases at hop limit 1, where no flit passes a router, run on the 1x4 row
+# of the minimum build, which is the same mesh at the same parameters.
 # The cases of setup from flops run on both bypass rows, at hop limits 4 and 3.
 MESH_PARAMS_row1x4 := -GMESH_X=4 -GMESH_Y=1 -GROUTERS_ONLY=1 $(MESH_HOP_PARAMS)
 MESH_PARAMS_row1x6_h3 := -GMESH_X=6 -GMESH_Y=1 -GROUTERS_ONLY=1 -GHOP_LIMIT=3
-MESH_PARAMS_row1x4_h1 := -GMESH_X=4 -GMESH_Y=1 -GROUTERS_ONLY=1 -GHOP_LIMIT=1
 MESH_PARAMS_mesh2x2 := -GMESH_X=2 -GMESH_Y=2 $(MESH_HOP_PARAMS)
 MESH_PARAMS_mesh4x2 := -GMESH_X=4 -GMESH_Y=2 -GROUTERS_ONLY=1 $(MESH_HOP_PARAMS)
 MESH_PARAMS_mesh6x6 := -GMESH_X=6 -GMESH_Y=6 $(MESH_HOP_PARAMS)
 MESH_SUFFIX_row1x6_h3 := _1x6_h3
-MESH_SUFFIX_row1x4_h1 := _1x4_h1
 MESH_SETUP_CASES := pipe_credit_setup pipe_due_token_cut pipe_withheld_head_pass \
   pipe_return_setup_twice pipe_landed_skip pipe_aged_vs_passing_stream
 MESH_STARVE_CASES := mesh_pass_stream_starve mesh_pass_single_starve mesh_pass_two_stream_starve \
@@ -41,12 +39,11 @@ ifeq ($(BUILD),min)
   MESH_CASES_row1x4 := row_random chain_stream $(MESH_STARVE_CASES) pipe_landed_skip
   MESH_CASES_mesh6x6 := mesh_6x6_random zero_load_6x6
 else
-  MESH_VARIANTS := row1x4 row1x6_h3 row1x4_h1 mesh2x2 mesh4x2 mesh6x6
+  MESH_VARIANTS := row1x4 row1x6_h3 mesh2x2 mesh4x2 mesh6x6
   MESH_CASES_row1x4 := row_random chain_stream corner_farther_aged corner_cut_last_slot \
     ce_naive_promotion r2_body_cut pipe_credit_taken pipe_vc_taken pipe_tail_outranked \
     pipe_landing_missing pipe_forecast_lock $(MESH_STARVE_CASES) pipe_aged_due_token \
     pipe_handback_stream $(MESH_SETUP_CASES)
-  MESH_CASES_row1x4_h1 := $(MESH_STARVE_CASES)
   MESH_CASES_mesh4x2 := pipe_body_turn corner_unused_grant_cut
   MESH_CASES_mesh6x6 := mesh_6x6_random zero_load_6x6 corner_unused_grant_turn \
     s1_top_stopped_local ce_lost_upstream ce_aged_local_stop ce_token_twice
