@@ -803,21 +803,21 @@ flit per cycle on three credits.
        return in the setup cycle expects this candidate to fail, but no term
        of the front condition makes it fail.
      - high
-     - Register with every candidate the one-hot output of its VC's current
-       candidate whenever ``own`` held, with that candidate's ``applies``
-       bit. The front condition then needs that output in ``won_q`` for a
-       flit offered behind the candidate and needs it absent for the
-       candidate offered again. This is one more AND-OR term beside the front
-       condition, which ends at 222 ps against 269 ps for the output VC
-       check. The count of candidates that were not sent, used with the
-       uniform figure, includes these.
+     - Every candidate registers the one-hot output of its VC's current
+       candidate whenever ``own`` held, with ``behind`` where that candidate
+       applied and ``again`` where it did not. The front condition needs
+       that output in ``won_q`` for ``behind`` and absent from it for
+       ``again``. The extra AO21 ends before the output VC check (Router
+       design, Pipeline for the network clock, Candidates and setup
+       requests). The count of candidates that were not sent includes
+       these.
      - ``pipe_return_setup_twice`` (test-mesh, 1x4, every VC) drives the
        case above with the two returns 0 to 2 cycles apart and checks that
        every flit leaves once with its own head and tail bits, that the
        output VC is released and that a later packet from node 0 on the same
        VC is delivered. The Qualified candidates assertion of the checker
        also fires on the repeated candidate.
-     - plan not yet fixed; RTL not built
+     - plan fixed; RTL not built
    * - P2
      - The plan puts a local flit into ``front_q`` in the cycle it is
        written and gives no rule or budget for a flit written from a mesh
@@ -841,12 +841,14 @@ flit per cycle on three credits.
        gets the row from the flit at the end of the link through the input
        link buffer, an AND2 and the AO22 of the grant select to the register
        setup, about 190 ps after an arrival at 1,639 ps (distance 4 in the
-       router constraints), so near 1,830 ps.
+       router constraints), so near 1,830 ps, and 1,929 ps with the
+       uncertainty of P3. The minimum build loads the link flit the same
+       way, which keeps its loop at four cycles.
      - ``pipe_landed_skip`` (test-mesh, 1x4) drives the default-build case
        above and checks that P is ejected at node 1 and Q delivered to node
        3, each once. ``zero_load_6x6`` and ``chain_stream`` at hop limit 1
        cover the minimum build.
-     - plan not yet fixed; RTL not built
+     - plan fixed; RTL not built
    * - P3
      - The seventh review gave every stage a 100 ps uncertainty row (N4).
        The plan drops it and takes clock skew out of the 222 ps kept for
@@ -862,15 +864,16 @@ flit per cycle on three credits.
        at about 1,790 ps with the uncertainty. Any return or flit later than
        the constraints assume then fails the setup or traversal path.
      - medium
-     - Restore the uncertainty row in every table and keep it in the router
-       constraints. Add the buffer levels of the input pick and the read
-       pointer. State that the four-link setup path has no margin left, and
-       build step 6 only if the traversal then still ends by 2,000 ps after
-       sizing.
+     - Every budget table ends with a 100 ps uncertainty row and has the
+       buffer levels of the input pick and the read pointer. The router
+       constraints keep ideal clocks so that figures compare with earlier
+       runs, and a measured path meets the plan with at least 322 ps of
+       slack. The four-link setup path has no margin left, and step 6 is
+       built only if the traversal still ends by 2,000 ps after sizing.
      - ``make synth-router``, ``make synth-router_min`` and ``make
        synth-bypass`` after sizing, with the uncertainty in the router
        constraints, at step 5 and again at step 6
-     - plan not yet fixed; RTL not built
+     - plan fixed; RTL not built
    * - P4
      - Three bulk heads of equal urgency meet at one arbiter with injection
        times 0, 21,846 and 43,691, which heads held for more than 43,691
@@ -882,15 +885,16 @@ flit per cycle on three credits.
        every cycle until they age, up to 1,024 cycles at the largest bulk
        threshold, and the output stays idle meanwhile.
      - medium
-     - When no request of the highest code survives, each stage runs its
-       round robin over all requests of that code. One OR of the survivors
-       and a 2:1 select per request (OR4, AO22) add about 90 ps per stage,
-       which the allocation margin holds with P3 included.
+     - When no request of the highest code survives, each stage grants by
+       its round robin over every request of that code. Both round robins
+       run side by side and the OR of the survivors selects their result,
+       one AO22 (39 ps) per stage. Allocation ends at 1,868 ps with P3
+       included.
      - ``router_time_wrap`` (test-router) writes three bulk heads for the
        north output with these injection times on three inputs that hold
        credits, and checks that the north output grants one of them in every
        setup cycle.
-     - plan not yet fixed; RTL not built
+     - plan fixed; RTL not built
    * - P5
      - The reset rule lists the new registers that reset, and neither the
        four copies of the grant register and crossbar selects nor the
@@ -901,14 +905,14 @@ flit per cycle on three credits.
        link valid follows that copy, a flit leaves in that cycle, which the
        reset rule forbids.
      - low
-     - List every new register with its reset value, the grant and select
-       copies to no grant and the offer position and tail bits to invalid.
-       The packet time registers hold data only, and the list says that they
-       are not reset.
+     - The reset rule is a table of every new register with its value after
+       reset, with the grant and select copies at no grant and the offer
+       position and tail bits invalid. The packet time registers hold data
+       only and are not reset.
      - ``router_reset`` and ``mesh_2x2_reset``, with reset asserted while a
        grant is in traversal, checking that no flit, request, hint, credit
        or token leaves in the first cycle after reset
-     - plan not yet fixed; RTL not built
+     - plan fixed; RTL not built
    * - P6
      - In the third run of the worked case of a return in the cycle a
        request is qualified, R0's flit takes R1's last credit at the end of
@@ -918,8 +922,8 @@ flit per cycle on three credits.
        flit behind W to fail the front condition, so a test written to that
        outcome fails on a router built as planned.
      - low
-     - The expected outcome becomes that W is not sent, is offered again and
-       is sent on the next return.
+     - The worked case now expects that W is not sent, is offered again
+       and is sent on the next return.
      - ``pipe_credit_setup`` (test-mesh), whose flits meet 2 cycles before to
        2 cycles after each other, with the expected outcome corrected
-     - plan not yet fixed; RTL not built
+     - plan fixed; RTL not built

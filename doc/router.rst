@@ -725,7 +725,15 @@ and the copy formed without one, so the grant only drives a 2:1 multiplexer at
 the register. Both registers hold ``rtr_offer_t``: valid, head and tail bits,
 position, route, ``hops``, urgency and the destination column and row. A
 local flit written at the end of a cycle is in ``front_q`` at the start of the
-next. The flit that the registered bypass decision writes at the end of the
+next.
+
+A flit written from a mesh input at the end of a cycle is loaded in the same
+cycle, into ``front_q`` when the VC has no front flit after the grant select,
+and into ``next_q`` behind a front flit with an empty ``next_q``. Its head and
+tail bits and plan come from the registered decision and the held plan, and
+its valid bit from its arrival on the link, as for ``landed_q``. The flit
+therefore takes part in allocation in the next cycle in both builds, and no
+later flit of its VC can be offered ahead of it. The flit that the registered bypass decision writes at the end of the
 current cycle (the landing flit) is described by that decision, as now, and a
 registered hint still keeps non-aged bulk flits out (Latency hints).
 
@@ -792,6 +800,13 @@ code present, removes among them every request that a request of the same
 code outranks in ``order_q`` (codes 0, 1, 3 and 4), and runs its round robin
 over the survivors. Each step is an AND-OR over the requests of the stage.
 
+When no request of the highest code survives the order step, the arbiter
+grants by its round robin over every request of that code. This happens when
+three or more injection times spread over more than half of the modulo range,
+so each is earlier than another. Both round robins run from the one pointer,
+and the OR of the survivors only selects between their results, one AO22 after
+the round robin.
+
 ``order_q`` holds one bit per ordered pair of the 20 input VCs: VC ``i``
 outranks VC ``j`` by higher urgency, or by equal urgency and earlier
 injection. Times compare modulo 2\ :sup:`16` as now, and equal keys set
@@ -836,8 +851,8 @@ Candidates and setup requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The winner of each output is registered in ``cand_q`` with its input, VC,
-position, head and tail bits, aged bit, plan, ``stored``, ``behind`` and the
-one-hot output of the candidate ahead of it in its VC. Every winner is
+position, head and tail bits, aged bit, plan, ``stored``, ``behind``,
+``again`` and the one-hot output of the candidate ahead of it in its VC. Every winner is
 registered whether or not it holds its resource, and allocation qualifies
 none.
 
@@ -860,7 +875,13 @@ grants its qualified candidate. Hints leave ``cand_q`` for every
 latency-class candidate, sent or not.
 
 **Front condition.** The candidate is its VC's front flit when ``stored`` is
-set and either ``behind`` is clear or the candidate ahead of it was granted.
+set and either ``behind`` is clear or the candidate ahead of it was granted,
+and ``again`` is clear or the candidate ahead of it was not granted. ``behind``
+is set for a flit offered from ``next_q``, because its VC's current candidate
+was its front flit (``own``) and applied. ``again`` is set for a flit offered
+from ``front_q`` while ``own`` held and the current candidate did not apply,
+which is that candidate offered once more. If that candidate is granted in its
+setup cycle, the flit offered again has already left, so it must send nothing.
 That candidate's output is registered with it as a one-hot mask and checked
 against ``won_q``, the outputs that granted a local flit in the cycle before,
 so no grant select over the input VCs is needed. ``stored`` is set for a flit
@@ -912,18 +933,59 @@ but the receivers see the resulting ``valid``. A straight-back token for a
 passing request that the sender stopped still finds the sender holding its
 token and is absorbed (Murphi models document, Bypass rules, rule 8).
 
-**Reset.** Every new register resets with ``rst_noc_n``: ``front_q``,
-``next_q``, ``cand_q``, the picks and ``landed_q`` to invalid, ``order_q`` to
-no order, ``won_q`` and the third history stage to zero. The network resets as
-a whole, so no return, request or flit of a neighbour is in flight when the
-reset ends. A flit written in the first cycle after reset takes part in setup
-in the third.
+**Reset.** Every new register resets with ``rst_noc_n``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Unit
+     - Value after reset
+   * - ``front_q``, ``next_q``
+     - input
+     - invalid
+   * - ``landed_q``
+     - input
+     - no arrival
+   * - ``cand_q`` with ``stored``, ``behind``, ``again`` and the output mask
+     - alloc
+     - invalid, every field zero
+   * - input and output picks of the rotation VC
+     - alloc
+     - no pick
+   * - ``order_q``
+     - alloc
+     - no order (every bit clear)
+   * - position, tail and order-known bits of each VC's offer beside
+       ``order_q``
+     - alloc
+     - invalid, order unknown
+   * - ``won_q``
+     - setup
+     - zero
+   * - grant register and its four select copies, crossbar selects and their
+       copies
+     - setup
+     - no grant
+   * - the three stages of the spend history
+     - credit
+     - zero
+
+The packet time registers of the front and next flit of every VC hold data
+only and are not reset, because every read of them is qualified by an offer
+that is valid and whose order is known. The network resets as a whole, so no
+return, request or flit of a neighbour is in flight when the reset ends. A
+flit written in the first cycle after reset takes part in setup in the third.
 
 **Minimum build.** With a hop limit of one, allocation stays in the setup
 cycle and uses the same registers and arbiters. It offers only flits that
 hold their credit in the registered counters, and every winner is granted. A
-credit returned in a cycle is used from the next, so the loop takes four
-cycles on four credits and one VC still streams one flit per cycle.
+flit written from the link at the end of a cycle is loaded into ``front_q`` or
+``next_q`` in that cycle, as in the default build, so it is allocated in the
+next. A credit returned in a cycle is used from the next, so the loop takes
+four cycles on four credits (grant, traversal, grant at the next router with
+its credit return, count) and one VC still streams one flit per cycle. A
+corner-to-corner flit takes two cycles per hop, 20 in all.
 
 Units and interfaces
 ~~~~~~~~~~~~~~~~~~~~
@@ -985,8 +1047,8 @@ leave a flop, and ``_setup`` signals are formed during the setup cycle.
        tail, plan), the landing flit
    * - ``alloc_setup_cand_q``
      - alloc, setup
-     - ``rtr_cand_t`` with ``stored``, ``behind`` and the output mask of
-       the candidate ahead
+     - ``rtr_cand_t`` with ``stored``, ``behind``, ``again`` and the output
+       mask of the candidate ahead
    * - ``setup_alloc_grant_q``, ``setup_alloc_won_q``
      - setup, alloc
      - grant register per input VC, local grant per output
@@ -1071,8 +1133,12 @@ Timing budget
 ~~~~~~~~~~~~~
 
 Each stage must end by 2,000 ps, which leaves 10 percent of the cycle for
-wires inside the router until it is placed. The clocks are ideal as in
-synthesis, so clock skew comes out of the margin. The gate delays are the
+wires inside the router until it is placed. Every table ends with a row of
+100 ps of clock uncertainty, which holds skew and jitter, so a stage ends by
+1,900 ps before it. The router constraints keep ideal clocks and no
+uncertainty, as in every earlier measurement, so a path of ``make
+synth-router`` or ``make synth-bypass`` meets this plan when its slack at
+2,222 ps is at least 322 ps. The gate delays are the
 medians of every cell on the 400 worst paths of the router as built
 (``make synth-router``, slow corner, not sized). Rows marked measured are
 segments of ``make synth-router`` and ``make synth-bypass``.
@@ -1092,7 +1158,11 @@ Gate                            Delay (ps) Gate                                D
 
 Allocation is a flop-to-flop path. The request of each pick (AO22, OR2) and
 the highest code present at each output (OR5, OR3, AOI21) are ready beside the
-pair order of the picks, at 1,156 ps.
+pair order of the picks. Each stage runs a second round robin over every
+request of the highest code beside the one over the survivors, and the OR of
+the survivors selects between them. The input pick drives about 60 loads
+(five output requests, the code select, 20 pair-order selects and about 30
+candidate fields), so it gets a second buffer level.
 
 ======================================================== ================================== ========== ============
 Step                                                     Gates                              Delay (ps) Ends at (ps)
@@ -1102,15 +1172,20 @@ Offer, view and front registers                          clock to output        
 Request and tier code by ``applies`` and ``own``, fanout AO22, AO22, BUFx2                  124        467
 Input tiers: code present, highest code, survivors       OR4, OR3, AOI21, AO222, OR3        223        690
 Input round robin over 4 VCs, fanout                     AND2, OR4, AO21, NOR3, AO22, BUFx2 246        936
-Pair order of the picks at each output                   AO22, OR2, AO22, OR2, OR4          230        1,166
-Survivors of the highest code                            AO222, OR3                         89         1,255
-Output round robin over 5 inputs, fanout                 AND2, OR5, AO21, NOR3, AO22, BUFx2 250        1,505
-Input pointer moves when its pick won, setup             OR5, AO22, setup                   145        1,650
+Select by any survivor at the input                      AO22                               39         975
+Second buffer level of the input pick                    BUFx4f                             40         1,015
+Pair order of the picks at each output                   AO22, OR2, AO22, OR2, OR4          230        1,245
+Survivors of the highest code                            AO222, OR3                         89         1,334
+Output round robin over 5 inputs, fanout                 AND2, OR5, AO21, NOR3, AO22, BUFx2 250        1,584
+Select by any survivor at the output                     AO22                               39         1,623
+Input pointer moves when its pick won, setup             OR5, AO22, setup                   145        1,768
+Clock uncertainty                                                                           100        1,868
 ======================================================== ================================== ========== ============
 
-The candidate register closes at 1,628 ps (winner select AO22 and OR3, setup)
-and the order bits at about 940 ps (16-bit compare of XNOR2, eight MAJx2, OA21
-and AO21 after the offer select). Allocation keeps 350 ps of margin.
+The candidate register closes at 1,846 ps with the uncertainty (winner select
+AO22 and OR3, setup) and the order bits at about 1,040 ps (16-bit compare of
+XNOR2, eight MAJx2, OA21 and AO21 after the offer select). Allocation keeps
+132 ps of margin.
 
 The setup request output has a budget of 556 ps. The front condition (AO21,
 AO22, OR3) ends at 222 ps, beside the output VC check.
@@ -1126,6 +1201,9 @@ Output driver                                    BUFx4f               38        
 From a return at 378 ps to ``valid`` or ``hops`` AO22, OR3, BUFx4f    125        503
 ================================================ ==================== ========== ============
 
+The front condition gains the term of ``again`` beside that of ``behind``
+(AO21 on ``won_q``), which still ends before the output VC check.
+
 The setup path across four links runs from flop to flop through three
 routers.
 
@@ -1136,14 +1214,23 @@ Request sent on a return of the setup cycle                  as above  503      
 Four pitches of request wire, 148 ps each (measured)                   592        1,095
 Three repeaters (estimate)                                   3 buffers 150        1,245
 Distance ranking at distance 4, decision register (measured)           655        1,900
+Clock uncertainty                                                      100        2,000
 ============================================================ ========= ========== ============
 
-Across three links the path ends at 1,763 ps (ranking 716 ps, measured), and a
-request sent from flops alone ends at 1,821 ps across four. The grant register
-input follows a request from distance 3 by 449 ps (measured), at 1,496 ps, and
-``front_q`` and ``next_q`` close 167 ps later (BUFx2, BUFx2, AO22, setup). The
-credit counters close at 1,875 ps behind a request from distance 4 (630 ps,
-measured).
+The setup path across four links therefore keeps no margin beyond the wire
+share, and a return or request later than this table fails it. Across three
+links the path ends at 1,863 ps with the uncertainty (ranking 716 ps,
+measured), and a request sent from flops alone ends at 1,921 ps across four.
+The grant register input follows a request from distance 3 by 449 ps
+(measured), at 1,596 ps with the uncertainty, and ``front_q`` and ``next_q``
+close 167 ps later (BUFx2, BUFx2, AO22, setup). The credit counters close at
+1,975 ps behind a request from distance 4 (630 ps, measured).
+
+A flit written from a mesh input reaches ``front_q`` or ``next_q`` through
+the input link buffer, an AND2 of its valid and VC, the AO22 of the grant
+select and the register setup, about 190 ps after it arrives. From the
+arrival at distance 4 that the router constraints assume (1,639 ps) it closes
+at 1,829 ps, and at 1,929 ps with the uncertainty.
 
 The router constraints keep the arrivals by distance ``d`` of the earlier
 estimate plus 50 ps: a request at ``260 + 178·d + 50·(d - 1)`` ps (488 to
@@ -1157,21 +1244,27 @@ The traversal across four links ends at the capture in the fifth router.
 Step                                             Gates                    Delay (ps) Ends at (ps)
 ================================================ ======================== ========== ============
 Select copy of the grant register and its buffer clock to output, BUFx2   146        146
-Entry read of the circular buffer, VC read       AO22, AO221, OR2         130        276
-Crossbar (measured) and link driver              AO22, OR3, OA21, BUFx12f 171        447
-Four link wires, 140 ps each (measured)                                   560        1,007
-Three feedthroughs, 153 ps each (measured)       3 x (AO22, BUFx12f)      459        1,466
-Write buffer, slot write, setup (measured)                                389        1,855
+Buffer of each read pointer bit (256 AO22 inputs) BUFx4f                   40         186
+Entry read of the circular buffer, VC read       AO22, AO221, OR2         130        316
+Crossbar (measured) and link driver              AO22, OR3, OA21, BUFx12f 171        487
+Four link wires, 140 ps each (measured)                                   560        1,047
+Three feedthroughs, 153 ps each (measured)       3 x (AO22, BUFx12f)      459        1,506
+Write buffer, slot write, setup (measured)                                389        1,895
+Clock uncertainty                                                         100        1,995
 ================================================ ======================== ========== ============
 
 The select copies take the launch from 568 ps to 365 ps, and the entry read of
-the circular buffer adds 82 ps. Without step 6 the traversal ends at
-1,773 ps.
+the circular buffer and its pointer buffer add 122 ps. Without step 6 the
+traversal ends at 1,873 ps with the uncertainty. Step 6 is built only if the
+traversal still ends by 2,000 ps after sizing at step 5.
 
-In the minimum build the allocation and setup cycle ends at about 1,620 ps:
-the requests from registers (AO22, OR3, AND3, BUFx2) at 263 ps, both
-arbitration stages as above at 1,301 ps, and the grant decode, its fanout and
-the credit counter update (AO22, BUFx2, OR2, OR2, OA211, XNOR2, setup).
+In the minimum build the allocation and setup cycle ends at about 1,838 ps
+with the uncertainty: the requests from registers (AO22, OR3, AND3, BUFx2) at
+263 ps, both arbitration stages as above with their survivor selects and the
+second buffer level of the input pick at 1,419 ps, and the grant decode, its
+fanout and the credit counter update (AO22, BUFx2, OR2, OR2, OA211, XNOR2,
+setup). A flit from the next router arrives by 686 ps and is in ``front_q``
+at about 876 ps.
 
 Rules for verification
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1221,16 +1314,20 @@ other input, through allocation only, because no head passes to the output VC
 of an aged head. It is tested, not proved, at its full depth.
 
 **Front condition.** A candidate sends, spends, claims or releases only when
-``stored`` is set and ``behind`` is clear or the candidate ahead of it was
-granted in the cycle before. The view counts the effects of a candidate only
+``stored`` is set, ``behind`` is clear or the candidate ahead of it was
+granted in the cycle before, and ``again`` is clear or that candidate was not
+granted. The view counts the effects of a candidate only
 where it applies.
 
 **Order.** ``order_q`` never sets both bits of a pair, an unknown order never
 outranks a known one within a tier code, and a latency request never loses to
-a bulk request of the same resource and aged tiers.
+a bulk request of the same resource and aged tiers. An arbiter with a request
+grants one, also when every request of the highest code is outranked in
+``order_q``.
 
 **Reset.** No request, hint, flit, credit or token leaves in the first cycle
-after reset, and no candidate is valid before its first allocation.
+after reset, no candidate is valid before its first allocation, and every
+register of the reset table holds its value after reset.
 
 **Bypass model.** ``model/bypass.m`` must change as follows to follow the
 pipeline. ``make model`` must then pass, and every planted fault that the
@@ -1287,8 +1384,9 @@ four, and each becomes a mesh case of step 5.
        R1 on it at the end of the allocation cycle.
      - W is sent and granted in the first two runs. In the second its
        effects are missing from the view, so its VC offers W again and that
-       candidate fails the front condition. In the third W is not sent, and
-       the flit behind it fails the front condition in the next cycle.
+       candidate fails the front condition. In the third W is not sent. The
+       counter reads zero with no return due in W's setup cycle, so W does
+       not apply, is offered again and is sent on the next return.
    * - Aged head against passing packets
      - H (VC 2, to R3) waits at R1's local input and is aged. R0 streams
        two-flit packets on VC 2 to R4, each head one cycle after the previous
