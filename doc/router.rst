@@ -1244,7 +1244,7 @@ The traversal across four links ends at the capture in the fifth router.
 Step                                             Gates                    Delay (ps) Ends at (ps)
 ================================================ ======================== ========== ============
 Select copy of the grant register and its buffer clock to output, BUFx2   146        146
-Buffer of each read pointer bit (256 AO22 inputs) BUFx4f                   40         186
+Buffer of each read pointer bit, 256 loads       BUFx4f                   40         186
 Entry read of the circular buffer, VC read       AO22, AO221, OR2         130        316
 Crossbar (measured) and link driver              AO22, OR3, OA21, BUFx12f 171        487
 Four link wires, 140 ps each (measured)                                   560        1,047
