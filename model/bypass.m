@@ -10,7 +10,7 @@ const
   FLITS: 4;
   MAX_LEN: 2;
   WAIT_CHOICES: 4;
-  SETUP_FROM_FLOPS: true;
+  RESETS: 0;
 
 type
   router_t: 0..ROUTERS-1;
@@ -28,14 +28,16 @@ type
   offset_t: 0..1;
   phase_t: 0..ROUTERS+1;
   wait_choice_t: 0..WAIT_CHOICES-1;
+  reset_count_t: 0..RESETS;
 
   port_t: enum { WEST, LOCAL };
+  output_t: enum { OUT_EAST, OUT_LOCAL };
   route_t: enum { ROUTE_NONE, ROUTE_EAST, ROUTE_LOCAL };
   owner_t: enum { OWNER_FREE, OWNER_WEST, OWNER_LOCAL };
   grant_kind_t: enum { GRANT_NONE, GRANT_LOCAL, GRANT_BYPASS };
   expect_kind_t: enum { EXPECT_NONE, EXPECT_WRITE, EXPECT_BYPASS };
   resource_t: enum { USE_CREDIT, USE_TOKEN };
-  rank_age_t: enum { AGE_FREE, AGE_SET, AGE_CLEAR };
+  spend_t: enum { SPEND_NONE, SPEND_CREDIT, SPEND_TOKEN };
 
   packet_info_t: record
     source: router_t;
@@ -69,21 +71,26 @@ type
     aged: boolean;
   end;
 
-  -- Registered candidate of one output with the setup request qualified for it
+  -- Registered candidate of one output. The offset and gone bits are the model's own record of
+  -- which flit the candidate names, and the router does not hold them.
   candidate_t: record
     valid: boolean;
     port: port_t;
     vc: vc_t;
     offset: offset_t;
+    gone: boolean;
+    stored: boolean;
+    behind: boolean;
+    again: boolean;
+    ahead: output_t;
     head: boolean;
     tail: boolean;
     stop: router_t;
-    sent: boolean;
-    hops_stop: router_t;
-    rank_age: rank_age_t;
+    pending: boolean;
+    aged_pick: boolean;
   end;
 
-  -- Front flit of an input VC as allocation sees it
+  -- Offer of an input VC as allocation sees it
   view_t: record
     valid: boolean;
     landing: boolean;
@@ -92,7 +99,11 @@ type
     tail: boolean;
     route: route_t;
     stop: router_t;
+    known_packet: boolean;
+    packet: packet_t;
   end;
+
+  offers_t: array [router_t] of array [port_t] of array [vc_t] of view_t;
 
   -- Registered east-link decision of one router
   grant_t: record
@@ -120,10 +131,13 @@ var
   phase: phase_t;
   next_packet: packet_count_t;
   flits_left: flit_count_t;
+  resets_left: reset_count_t;
   packets: array [packet_t] of packet_info_t;
   buffers: array [router_t] of array [port_t] of array [vc_t] of fifo_t;
   credit: array [sender_t] of array [vc_t] of credit_t;
   token: array [sender_t] of array [vc_t] of boolean;
+  credit_back: array [sender_t] of array [vc_t] of boolean;
+  token_back: array [sender_t] of array [vc_t] of boolean;
   reserve_used: array [receiver_t] of array [vc_t] of boolean;
   owner: array [sender_t] of array [vc_t] of owner_t;
   held_route: array [receiver_t] of array [vc_t] of route_t;
@@ -136,10 +150,18 @@ var
   local_candidate: array [router_t] of candidate_t;
   east_choice: array [router_t] of candidate_t;
   local_choice: array [router_t] of candidate_t;
+  won: array [router_t] of array [output_t] of boolean;
+  order_known: array [router_t] of array [port_t] of array [vc_t] of boolean;
   aged: array [router_t] of boolean;
   aged_wait: array [router_t] of array [vc_t] of boolean;
-  spent_last: array [sender_t] of array [vc_t] of boolean;
-  spent_before: array [sender_t] of array [vc_t] of boolean;
+  spent_last: array [sender_t] of array [vc_t] of spend_t;
+  spent_before: array [sender_t] of array [vc_t] of spend_t;
+  spent_third: array [sender_t] of array [vc_t] of spend_t;
+  option_east: array [port_t] of array [vc_t] of boolean;
+  option_any_east: boolean;
+  option_aged: boolean;
+  option_not_aged: boolean;
+  option_wait: array [vc_t] of boolean;
 
 -- Another packet can still be injected
 function can_inject(): boolean;
@@ -195,13 +217,13 @@ begin
   return a.source > b.source;
 end;
 
--- Credit to stop at the next router, landing token to pass it
+-- Credit to stop at the next router, landing token to pass it, counting the returns of this cycle
 function has_resource(k: sender_t; r: request_t): boolean;
 begin
   if r.stop = k + 1 then
-    return credit[k][r.vc] > 0;
+    return credit[k][r.vc] > 0 | credit_back[k][r.vc];
   end;
-  return token[k][r.vc];
+  return token[k][r.vc] | token_back[k][r.vc];
 end;
 
 -- Heads need a free output VC, body flits need their own input to hold it
@@ -213,63 +235,29 @@ begin
   return owner[k][r.vc] = owner_of(port);
 end;
 
--- Candidate of this cycle that names the flit at the front of its VC
-function names_front(c: candidate_t; port: port_t; vc: vc_t): boolean;
+-- Front condition from the registered bits: stored, and the candidate ahead granted for a flit
+-- offered behind it, or not granted for the flit offered again
+function front_condition(k: router_t; c: candidate_t): boolean;
 begin
-  return c.valid & c.port = port & c.vc = vc & c.offset = 0;
+  if !c.valid then
+    return false;
+  end;
+  if !c.stored then
+    return false;
+  end;
+  if c.behind & !won[k][c.ahead] then
+    return false;
+  end;
+  if c.again & won[k][c.ahead] then
+    return false;
+  end;
+  return true;
 end;
 
--- Front flit for the allocation of next cycle's candidate
-function front_view(k: router_t; port: port_t; vc: vc_t): view_t;
-var v: view_t;
-var position: offset_t;
-var f: flit_t;
-var e: expect_t;
+-- The candidate names the flit at the front of its VC
+function names_front(k: router_t; c: candidate_t): boolean;
 begin
-  undefine v;
-  v.valid := false;
-  if port = WEST & k = 0 then
-    return v;
-  end;
-
-  -- Skip the VC's own candidate, which is assumed granted
-  position := 0;
-  if buffers[k][port][vc].count > 0 then
-    if names_front(east_candidate[k], port, vc) | names_front(local_candidate[k], port, vc) then
-      position := 1;
-    end;
-  end;
-
-  -- Take a buffered flit, or else the flit that lands at the end of the cycle
-  if position < buffers[k][port][vc].count then
-    f := buffers[k][port][vc].slot[position];
-    v.valid := true;
-    v.landing := false;
-    v.offset := position;
-    v.head := f.index = 0;
-    v.tail := f.index = packets[f.packet].length - 1;
-    v.route := f.route;
-    v.stop := f.stop;
-  elsif port = WEST then
-    e := expect[k];
-    if e.kind = EXPECT_WRITE & e.vc = vc then
-      v.valid := true;
-      v.landing := true;
-      v.offset := position;
-      v.head := e.head;
-      v.tail := e.tail;
-      if e.head then
-        v.route := e.route;
-        v.stop := e.plan;
-      elsif held_route[k][vc] = ROUTE_NONE then
-        v.route := ROUTE_NONE;
-      else
-        v.route := held_route[k][vc];
-        v.stop := held_stop[k][vc];
-      end;
-    end;
-  end;
-  return v;
+  return c.valid & !c.gone & c.offset = 0 & buffers[k][c.port][c.vc].count > 0;
 end;
 
 -- Output VC owner that a candidate needs: free for a head, its own input for a body flit
@@ -281,42 +269,50 @@ begin
   return owner[k][c.vc] = owner_of(c.port);
 end;
 
--- Effects of this cycle's candidate on the allocation view (the front condition): it is the
--- front flit of its VC, finds the registered owner as it needs and, with setup from flops,
--- sends a request
-function view_applies(k: sender_t): boolean;
-var c: candidate_t;
+-- Return due in the current cycle: a spend three cycles before, or a token taken in the cycle before
+function due_now(k: sender_t; vc: vc_t): boolean;
 begin
-  c := east_candidate[k];
-  if !c.valid | c.offset != 0 | buffers[k][c.port][c.vc].count = 0 then
-    return false;
-  end;
-  if SETUP_FROM_FLOPS & !c.sent then
-    return false;
-  end;
-  return finds_owner(k, c);
+  return spent_third[k][vc] != SPEND_NONE | spent_last[k][vc] = SPEND_TOKEN;
 end;
 
--- Resource that the candidate takes in the view. The router as built takes the token where the
--- plan passes the next router and the token is registered, and a credit otherwise.
+-- The east candidate takes effect in the view: own, its owner as registered, and its resource
+-- registered or due now
+function applies_east(k: router_t): boolean;
+var c: candidate_t;
+begin
+  if k = ROUTERS - 1 then
+    return false;
+  end;
+  c := east_candidate[k];
+  if !front_condition(k, c) | !finds_owner(k, c) then
+    return false;
+  end;
+  if credit[k][c.vc] > 0 | (c.stop > k + 1 & token[k][c.vc]) then
+    return true;
+  end;
+  return due_now(k, c.vc);
+end;
+
+function applies_local(k: router_t): boolean;
+begin
+  return front_condition(k, local_candidate[k]);
+end;
+
+-- Token taken in the view: the plan passes the next router and the token is registered or its
+-- straight-back return is due now
 function view_takes_token(k: sender_t): boolean;
 var c: candidate_t;
 begin
   c := east_candidate[k];
-  if SETUP_FROM_FLOPS then
-    return c.hops_stop > k + 1;
-  end;
-  return c.stop > k + 1 & token[k][c.vc];
+  return c.stop > k + 1 & (token[k][c.vc] | spent_last[k][c.vc] = SPEND_TOKEN);
 end;
 
--- Output VC owner after this cycle's candidate, as if it were granted. Only a candidate that
--- takes effect in the view claims or releases, because assuming the claim or release of any
--- other candidate can hide the real owner from its body flits for good.
+-- Output VC owner after this cycle's candidate, counting only a candidate that applies
 function forecast_owner(k: sender_t; vc: vc_t): owner_t;
 var c: candidate_t;
 begin
   c := east_candidate[k];
-  if view_applies(k) & c.vc = vc then
+  if applies_east(k) & c.vc = vc then
     if c.head & !c.tail then
       return owner_of(c.port);
     end;
@@ -338,10 +334,83 @@ begin
   if !c.valid | c.head = c.tail then
     return false;
   end;
-  if c.offset = 0 & buffers[k][c.port][c.vc].count > 0 then
+  if names_front(k, c) then
     return false;
   end;
   return finds_owner(k, c);
+end;
+
+-- The VC's own candidate, which passes the front condition
+function own_east(k: router_t; port: port_t; vc: vc_t): boolean;
+var c: candidate_t;
+begin
+  c := east_candidate[k];
+  return front_condition(k, c) & c.port = port & c.vc = vc;
+end;
+
+function own_local(k: router_t; port: port_t; vc: vc_t): boolean;
+var c: candidate_t;
+begin
+  c := local_candidate[k];
+  return front_condition(k, c) & c.port = port & c.vc = vc;
+end;
+
+-- Offer of one VC: the flit behind its own candidate when that applies, else its front flit, and
+-- the flit that lands at the end of the cycle when the register it would offer is empty
+function front_view(k: router_t; port: port_t; vc: vc_t): view_t;
+var v: view_t;
+var position: offset_t;
+var f: flit_t;
+var e: expect_t;
+begin
+  undefine v;
+  v.valid := false;
+  if port = WEST & k = 0 then
+    return v;
+  end;
+
+  -- Skip the own candidate that applies
+  position := 0;
+  if (own_east(k, port, vc) & applies_east(k)) | (own_local(k, port, vc) & applies_local(k)) then
+    position := 1;
+  end;
+
+  -- Take a buffered flit, or else the landing flit
+  if position < buffers[k][port][vc].count then
+    f := buffers[k][port][vc].slot[position];
+    v.valid := true;
+    v.landing := false;
+    v.offset := position;
+    v.head := f.index = 0;
+    v.tail := f.index = packets[f.packet].length - 1;
+    v.route := f.route;
+    v.stop := f.stop;
+    v.known_packet := true;
+    v.packet := f.packet;
+  elsif port = WEST then
+    e := expect[k];
+    if e.kind = EXPECT_WRITE & e.vc = vc then
+      v.valid := true;
+      v.landing := true;
+      v.offset := buffers[k][port][vc].count;
+      v.head := e.head;
+      v.tail := e.tail;
+      if e.head then
+        v.route := e.route;
+        v.stop := e.plan;
+      elsif held_route[k][vc] = ROUTE_NONE then
+        v.route := ROUTE_NONE;
+      else
+        v.route := held_route[k][vc];
+        v.stop := held_stop[k][vc];
+      end;
+      v.known_packet := traversal_valid[e.source];
+      if v.known_packet then
+        v.packet := traversal_flit[e.source].packet;
+      end;
+    end;
+  end;
+  return v;
 end;
 
 -- Credits and tokens are not checked: a flit that lacks only those is offered
@@ -371,6 +440,68 @@ begin
   return v.valid & v.route = ROUTE_LOCAL;
 end;
 
+-- Credit held in the view: the registered count less the spend of a candidate that applies
+function credit_held(k: sender_t; vc: vc_t): boolean;
+begin
+  if applies_east(k) & east_candidate[k].vc = vc & !view_takes_token(k) then
+    return credit[k][vc] > 1;
+  end;
+  return credit[k][vc] > 0;
+end;
+
+function token_taken(k: sender_t; vc: vc_t): boolean;
+begin
+  return applies_east(k) & east_candidate[k].vc = vc & view_takes_token(k);
+end;
+
+-- Resource tier of an offer: held in the view, or a return due in its setup cycle
+function holds_or_due(k: sender_t; port: port_t; vc: vc_t): boolean;
+var v: view_t;
+begin
+  v := front_view(k, port, vc);
+  if credit_held(k, vc) | (v.stop > k + 1 & token[k][vc] & !token_taken(k, vc)) then
+    return true;
+  end;
+  return spent_before[k][vc] != SPEND_NONE | token_taken(k, vc);
+end;
+
+-- The input stage never picks a pending offer over one that holds or is due
+function east_allowed(k: router_t; port: port_t; vc: vc_t): boolean;
+begin
+  if !east_ok(k, port, vc) then
+    return false;
+  end;
+  if holds_or_due(k, port, vc) then
+    return true;
+  end;
+  for other: vc_t do
+    if other != vc & east_ok(k, port, other) then
+      if holds_or_due(k, port, other) then
+        return false;
+      end;
+    end;
+  end;
+  return true;
+end;
+
+-- An offer with no order wins over a known order of its tier only as an aged pick
+function needs_aged(k: router_t; port: port_t; vc: vc_t): boolean;
+var tier: boolean;
+begin
+  if order_known[k][port][vc] then
+    return false;
+  end;
+  tier := holds_or_due(k, port, vc);
+  for other: vc_t do
+    if other != vc & east_ok(k, port, other) & order_known[k][port][other] then
+      if holds_or_due(k, port, other) = tier then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
 function any_east(k: router_t): boolean;
 begin
   for port: port_t do
@@ -383,31 +514,34 @@ begin
   return false;
 end;
 
-function any_local(k: router_t): boolean;
-begin
-  for vc: vc_t do
-    if local_ok(k, vc) then
-      return true;
-    end;
-  end;
-  return false;
-end;
-
 function candidate_of(k: router_t; port: port_t; vc: vc_t): candidate_t;
 var v: view_t;
 var c: candidate_t;
 begin
   v := front_view(k, port, vc);
+  undefine c;
   c.valid := true;
   c.port := port;
   c.vc := vc;
   c.offset := v.offset;
+  c.gone := false;
+  c.stored := !v.landing;
   c.head := v.head;
   c.tail := v.tail;
   c.stop := v.stop;
-  c.sent := false;
-  undefine c.hops_stop;
-  c.rank_age := AGE_FREE;
+  c.behind := false;
+  c.again := false;
+
+  -- Record the own candidate ahead for the front condition
+  if own_east(k, port, vc) then
+    c.behind := applies_east(k);
+    c.again := !c.behind;
+    c.ahead := OUT_EAST;
+  elsif own_local(k, port, vc) then
+    c.behind := applies_local(k);
+    c.again := !c.behind;
+    c.ahead := OUT_LOCAL;
+  end;
   return c;
 end;
 
@@ -428,105 +562,28 @@ begin
   return has_resource(k, r) & vc_ok(k, r, WEST);
 end;
 
--- Registered candidate that was sent and stands at the front of its VC
-function sent_front(k: sender_t): boolean;
-var c: candidate_t;
-begin
-  c := east_candidate[k];
-  if !c.valid | !c.sent then
-    return false;
-  end;
-  return c.offset = 0 & buffers[k][c.port][c.vc].count != 0;
-end;
-
--- Credit held in the view: the count with this cycle's returns, less the candidate's spend
-function credit_held(k: sender_t; vc: vc_t): boolean;
-begin
-  if view_applies(k) & east_candidate[k].vc = vc & !view_takes_token(k) then
-    return credit[k][vc] > 1;
-  end;
-  return credit[k][vc] > 0;
-end;
-
--- Token taken in the view by this cycle's candidate, so its straight-back return is due
-function token_taken(k: sender_t; vc: vc_t): boolean;
-begin
-  return view_applies(k) & east_candidate[k].vc = vc & view_takes_token(k);
-end;
-
--- Qualify a winner in allocation and give the planned stop of its request, or k when it sends
--- nothing. A credit is due when the output VC spent one two cycles before and the grant was not
--- handed back.
-function hops_for(k: sender_t; vc: vc_t; plan: router_t; aged: boolean): router_t;
-var credit_now: boolean;
-var credit_any: boolean;
-var token_now: boolean;
-var token_due: boolean;
-begin
-  credit_now := credit_held(k, vc);
-  credit_any := credit_now | spent_before[k][vc];
-  if plan = k + 1 then
-    if credit_any then
-      return plan;
-    end;
-    return k;
-  end;
-  token_due := token_taken(k, vc);
-  token_now := token[k][vc] & !token_due;
-  if token_now | (token_due & (!aged | !credit_now)) then
-    return plan;
-  end;
-  if credit_any then
-    return k + 1;
-  end;
-  return k;
-end;
-
--- The aged and the not-aged row of the hops rule differ only on a due token beside a held credit
-function hops_choice(k: router_t; port: port_t; vc: vc_t): boolean;
-var v: view_t;
-begin
-  if !SETUP_FROM_FLOPS | k = ROUTERS - 1 then
-    return false;
-  end;
-  v := front_view(k, port, vc);
-  if v.stop <= k + 1 then
-    return false;
-  end;
-  return token_taken(k, vc) & credit_held(k, vc);
-end;
-
--- Qualification in the setup cycle itself, as the router runs before setup leaves from flops
-function qualify_at_setup(k: sender_t): request_t;
+-- Qualification in the setup cycle from the registered state and this cycle's returns
+function request_of(k: sender_t): request_t;
 var c: candidate_t;
 var r: request_t;
 begin
   r := no_request();
   c := east_candidate[k];
-  if !c.valid then
-    return r;
-  end;
-
-  -- Check the front of the VC
-  if c.offset != 0 | buffers[k][c.port][c.vc].count = 0 then
+  if !front_condition(k, c) then
     return r;
   end;
 
   -- Check the credit or token, and fall back to one hop on a credit
-  r.stop := c.stop;
-  if c.stop = k + 1 then
-    if credit[k][c.vc] = 0 then
-      return r;
-    end;
-  elsif !token[k][c.vc] then
-    if credit[k][c.vc] = 0 then
-      return r;
-    end;
-    r.stop := k + 1;
+  r.vc := c.vc;
+  r.stop := k + 1;
+  if c.stop > k + 1 & (token[k][c.vc] | token_back[k][c.vc]) then
+    r.stop := c.stop;
+  end;
+  if !has_resource(k, r) then
+    return no_request();
   end;
 
   -- Check the output VC
-  r.vc := c.vc;
   r.head := c.head;
   if !vc_ok(k, r, c.port) then
     return no_request();
@@ -534,38 +591,12 @@ begin
   r.valid := true;
   r.source := k;
   r.tail := c.tail;
-  r.dest := packets[buffers[k][c.port][c.vc].slot[0].packet].dest;
-  return r;
-end;
-
--- Setup request of the registered candidate, sent when it was qualified and passes the front
--- condition
-function request_of(k: sender_t): request_t;
-var c: candidate_t;
-var r: request_t;
-begin
-  if !SETUP_FROM_FLOPS then
-    return qualify_at_setup(k);
+  if names_front(k, c) then
+    r.dest := packets[buffers[k][c.port][c.vc].slot[0].packet].dest;
+  else
+    r.dest := c.stop;
   end;
-  r := no_request();
-  c := east_candidate[k];
-  if !sent_front(k) then
-    return r;
-  end;
-  r.valid := true;
-  r.source := k;
-  r.vc := c.vc;
-  r.head := c.head;
-  r.tail := c.tail;
-  r.stop := c.hops_stop;
-  r.dest := packets[buffers[k][c.port][c.vc].slot[0].packet].dest;
   return r;
-end;
-
--- Grant check on the registered state: the credit or token that its hops need, and the output VC
-function grant_check(k: sender_t; r: request_t): boolean;
-begin
-  return has_resource(k, r) & vc_ok(k, r, east_candidate[k].port);
 end;
 
 function sends(k: router_t): boolean;
@@ -628,16 +659,6 @@ begin
   return false;
 end;
 
-function wait_fits(k: router_t; choice: wait_choice_t): boolean;
-begin
-  for vc: vc_t do
-    if wait_bit(choice, vc) & !may_wait(k, vc) then
-      return false;
-    end;
-  end;
-  return true;
-end;
-
 -- The aged bit only matters when another request wants one of the same links
 function may_age(k: router_t): boolean;
 var own: request_t;
@@ -661,18 +682,14 @@ begin
   return false;
 end;
 
--- A candidate qualified on the aged row of the hops rule ranks as aged, and one qualified on the
--- not-aged row as not aged
+-- A candidate that won over a known order as an aged pick ranks as aged
 function age_fits(k: router_t; age: boolean): boolean;
 begin
   if !may_age(k) then
     return !age;
   end;
-  if east_candidate[k].rank_age = AGE_SET then
+  if east_candidate[k].aged_pick then
     return age;
-  end;
-  if east_candidate[k].rank_age = AGE_CLEAR then
-    return !age;
   end;
   return true;
 end;
@@ -697,20 +714,20 @@ begin
   undefine q.slot[q.count];
 end;
 
--- Freed slot refills the landing reserve before it returns a credit
+-- Send a freed slot back for the next cycle, refilling the landing reserve before a credit
 procedure return_slot(k: receiver_t; vc: vc_t);
 begin
   if reserve_used[k][vc] then
     reserve_used[k][vc] := false;
-    if token[k - 1][vc] then
+    if token[k - 1][vc] | token_back[k - 1][vc] then
       error "landing token returned while held";
     end;
-    token[k - 1][vc] := true;
+    token_back[k - 1][vc] := true;
   else
-    if credit[k - 1][vc] = DEPTH - 1 then
+    if credit_back[k - 1][vc] | credit[k - 1][vc] = DEPTH - 1 then
       error "credit counter overflow";
     end;
-    credit[k - 1][vc] := credit[k - 1][vc] + 1;
+    credit_back[k - 1][vc] := true;
   end;
 end;
 
@@ -827,6 +844,26 @@ begin
   end;
 end;
 
+-- Order bits describe the packet that a VC offered in the cycle before. Keep a bit only for an
+-- offer that allocation can pick for the east output, so that the bits never split states.
+procedure register_order(var before: offers_t);
+var v: view_t;
+var u: view_t;
+begin
+  for k: router_t do
+    for port: port_t do
+      for vc: vc_t do
+        v := front_view(k, port, vc);
+        u := before[k][port][vc];
+        order_known[k][port][vc] := false;
+        if east_ok(k, port, vc) & u.valid & !u.landing & v.known_packet then
+          order_known[k][port][vc] := u.packet = v.packet;
+        end;
+      end;
+    end;
+  end;
+end;
+
 -- One network cycle: setup from the registered candidates, traversal of last
 -- cycle's grants, and the candidates allocated for the next cycle
 procedure cycle();
@@ -838,6 +875,8 @@ var expect_next: array [receiver_t] of expect_t;
 var eject: array [receiver_t] of boolean;
 var eject_vc: array [receiver_t] of vc_t;
 var popped: array [router_t] of array [port_t] of array [vc_t] of boolean;
+var landed: array [router_t] of array [vc_t] of boolean;
+var offers: offers_t;
 var carry_valid: boolean;
 var carry: flit_t;
 var carry_source: router_t;
@@ -846,32 +885,62 @@ var e: expect_t;
 var c: candidate_t;
 var f: flit_t;
 var vc: vc_t;
-var token_start: array [sender_t] of array [vc_t] of boolean;
+var needed: boolean;
 begin
-  for k: sender_t do
-    for v: vc_t do
-      token_start[k][v] := token[k][v];
+  -- Keep this cycle's offers for the order bits
+  for k: router_t do
+    for port: port_t do
+      for v: vc_t do
+        offers[k][port][v] := front_view(k, port, v);
+      end;
     end;
   end;
 
   -- Send the setup requests of the registered candidates
   for k: sender_t do
     requests[k] := request_of(k);
+    c := east_candidate[k];
     if requests[k].valid then
       requests[k].aged := aged[k];
+      if !names_front(k, c) then
+        error "candidate passes the front condition but does not name the front flit of its VC";
+      end;
+    end;
+
+    -- Check that an eligible candidate at the front of its VC is sent
+    if names_front(k, c) & finds_owner(k, c) then
+      if credit[k][c.vc] > 0 | (c.stop > k + 1 & token[k][c.vc]) then
+        if !requests[k].valid then
+          error "eligible candidate at the front of its VC not sent";
+        end;
+      end;
     end;
   end;
 
   -- Coverage of qualification
   for k: sender_t do
     c := east_candidate[k];
-    if c.valid then
-      if requests[k].valid then
-        cover "hops cut to one at qualification" requests[k].stop != c.stop;
-      elsif c.offset = 0 & buffers[k][c.port][c.vc].count = 0 then
+    if requests[k].valid then
+      cover "hops cut to one at qualification" requests[k].stop != c.stop;
+      if requests[k].stop = k + 1 then
+        needed := credit[k][c.vc] = 0;
+        cover "request sent on a credit returned in its setup cycle" needed;
+      else
+        needed := !token[k][c.vc];
+        cover "request sent on a token returned in its setup cycle" needed;
+      end;
+      cover "request sent on a return of its allocation cycle" c.pending & !needed;
+    elsif c.valid then
+      if !c.stored then
         cover "landing flit missing, east candidate dropped" true;
-      elsif c.offset = 1 then
+      elsif c.behind & !won[k][c.ahead] then
         cover "candidate behind an outranked candidate dropped" grant[k].kind = GRANT_BYPASS;
+      elsif c.again & won[k][c.ahead] then
+        cover "candidate offered again after its flit left on a return" true;
+      elsif names_front(k, c) then
+        cover "candidate not sent for want of a credit" c.stop = k + 1;
+        cover "candidate not sent for want of the landing token" c.stop > k + 1 & credit[k][c.vc] = 0;
+        cover "candidate not sent, output VC taken by a passing head" c.head & owner[k][c.vc] = OWNER_WEST;
       end;
     end;
   end;
@@ -894,17 +963,10 @@ begin
     granted[k] := top[k];
     if top[k].valid then
       if top[k].source = k then
-        if grant_check(k, top[k]) then
-          decide[k] := GRANT_LOCAL;
-        else
-          -- Withhold the request: no flit, no reservation, and the link goes to no other request
-          cover "request withheld, output VC taken by a passing head" !vc_ok(k, top[k], east_candidate[k].port);
-          cover "request withheld for want of a credit" top[k].stop = k + 1 & !has_resource(k, top[k]);
-          cover "request withheld for want of the landing token" top[k].stop > k + 1 & !has_resource(k, top[k]);
-          if k < ROUTERS - 2 then
-            cover "withheld request let pass by the next router" top[k + 1].source = k;
-          end;
+        if !has_resource(k, top[k]) | !vc_ok(k, top[k], east_candidate[k].port) then
+          error "request sent without its credit, token or output VC";
         end;
+        decide[k] := GRANT_LOCAL;
       elsif can_pass(k, top[k], top[k - 1]) then
         if top[k].head & aged_wait[k][top[k].vc] then
           cover "passing head cut short by an aged head" true;
@@ -912,6 +974,9 @@ begin
           decide[k] := GRANT_BYPASS;
         end;
       end;
+    end;
+    if requests[k].valid & requests[k].aged & decide[k] != GRANT_LOCAL then
+      error "aged candidate sent at the front of its VC not granted";
     end;
   end;
 
@@ -977,17 +1042,21 @@ begin
     end;
   end;
 
-  -- Qualify the local-output candidates
+  -- Qualify the local-output candidates on the front condition
   for k: receiver_t do
     c := local_candidate[k];
     eject[k] := false;
     eject_vc[k] := 0;
-    if c.valid then
-      if c.offset = 0 & buffers[k][WEST][c.vc].count > 0 then
-        eject[k] := true;
-        eject_vc[k] := c.vc;
-      else
-        cover "landing flit missing, local candidate dropped" c.offset = 0;
+    if front_condition(k, c) then
+      if !names_front(k, c) then
+        error "candidate passes the front condition but does not name the front flit of its VC";
+      end;
+      eject[k] := true;
+      eject_vc[k] := c.vc;
+    elsif c.valid then
+      cover "landing flit missing, local candidate dropped" !c.stored;
+      if names_front(k, c) then
+        error "eligible candidate at the front of its VC not sent";
       end;
     end;
   end;
@@ -995,12 +1064,38 @@ begin
   -- Age the spend history by one cycle
   for k: sender_t do
     for v: vc_t do
+      spent_third[k][v] := spent_before[k][v];
       spent_before[k][v] := spent_last[k][v];
-      spent_last[k][v] := false;
+      spent_last[k][v] := SPEND_NONE;
+    end;
+  end;
+
+  -- Count this cycle's returns into the registered credits and tokens
+  for k: sender_t do
+    for v: vc_t do
+      if credit_back[k][v] then
+        if credit[k][v] = DEPTH - 1 then
+          error "credit counter overflow";
+        end;
+        credit[k][v] := credit[k][v] + 1;
+        credit_back[k][v] := false;
+      end;
+      if token_back[k][v] then
+        if token[k][v] then
+          error "landing token returned while held";
+        end;
+        token[k][v] := true;
+        token_back[k][v] := false;
+      end;
     end;
   end;
 
   -- Finish last cycle's traversal from the registered decisions
+  for k: router_t do
+    for v: vc_t do
+      landed[k][v] := false;
+    end;
+  end;
   carry_valid := false;
   carry_source := 0;
   undefine carry;
@@ -1026,6 +1121,7 @@ begin
         pass(k, carry, e);
       else
         land(k, carry, e);
+        landed[k][e.vc] := true;
         carry_valid := false;
       end;
     else
@@ -1034,9 +1130,7 @@ begin
         if !grant[k].returned then
           restore(k, grant[k].vc, grant[k].resource);
         end;
-        if grant[k].resource = USE_CREDIT then
-          spent_before[k][grant[k].vc] := false;
-        end;
+        spent_before[k][grant[k].vc] := SPEND_NONE;
         if grant[k].claimed then
           owner[k][grant[k].vc] := OWNER_FREE;
         end;
@@ -1081,14 +1175,22 @@ begin
       if r.stop = k + 1 then
         grant[k].resource := USE_CREDIT;
         credit[k][r.vc] := credit[k][r.vc] - 1;
-        spent_last[k][r.vc] := SETUP_FROM_FLOPS;
+        spent_last[k][r.vc] := SPEND_CREDIT;
       else
         grant[k].resource := USE_TOKEN;
-        -- The next router's bypass decision hands the landing token straight back
+        if !token[k][r.vc] then
+          error "landing token spent while not held";
+        end;
+        token[k][r.vc] := false;
+        spent_last[k][r.vc] := SPEND_TOKEN;
+
+        -- The next router's bypass decision sends the landing token straight back
         if decide[k + 1] = GRANT_BYPASS & granted[k + 1].source = r.source then
           grant[k].returned := true;
-        else
-          token[k][r.vc] := false;
+          if token_back[k][r.vc] then
+            error "landing token returned while held";
+          end;
+          token_back[k][r.vc] := true;
         end;
       end;
       if decide[k] = GRANT_LOCAL then
@@ -1116,22 +1218,33 @@ begin
     end;
   end;
 
-  -- A router that lets a request pass sends the landing token straight back. A return for a
-  -- request that the sender did not grant must find the token held, where it is absorbed.
+  -- A straight-back token for a request that the sender did not grant must find the token held,
+  -- or coincide with its refill on the one token wire, and it is absorbed
   for k: sender_t do
     if k < ROUTERS - 2 then
       if decide[k + 1] = GRANT_BYPASS then
         r := granted[k + 1];
         if decide[k] = GRANT_NONE | granted[k].source != r.source then
-          if token_start[k][r.vc] then
-            cover "straight-back token absorbed while held" r.source = k;
-          elsif !token[k][r.vc] then
+          if token[k][r.vc] then
+            cover "straight-back token absorbed while held" r.source < k;
+          elsif !token_back[k][r.vc] then
             error "straight-back token for a request the sender did not grant, while its token is lent";
           end;
-          token[k][r.vc] := true;
         end;
       end;
     end;
+  end;
+
+  -- Register the local grants for the front condition
+  for k: router_t do
+    won[k][OUT_EAST] := false;
+    won[k][OUT_LOCAL] := false;
+  end;
+  for k: sender_t do
+    won[k][OUT_EAST] := decide[k] = GRANT_LOCAL;
+  end;
+  for k: receiver_t do
+    won[k][OUT_LOCAL] := eject[k];
   end;
 
   for k: receiver_t do
@@ -1140,28 +1253,41 @@ begin
 
   -- Register the candidates allocated this cycle against the buffers they left
   for k: router_t do
-    c := east_choice[k];
-    if c.valid & popped[k][c.port][c.vc] then
-      if c.offset = 0 then
-        error "candidate names a flit that has left";
+    for output: output_t do
+      if output = OUT_EAST then
+        c := east_choice[k];
+      else
+        c := local_choice[k];
       end;
-      c.offset := 0;
-    end;
-    east_candidate[k] := c;
-    c := local_choice[k];
-    if c.valid & popped[k][WEST][c.vc] then
-      if c.offset = 0 then
-        error "candidate names a flit that has left";
+      if c.valid then
+        if popped[k][c.port][c.vc] then
+          if c.offset = 0 then
+            c.gone := true;
+          else
+            c.offset := 0;
+          end;
+        end;
+        if !c.stored then
+          c.stored := landed[k][c.vc];
+        end;
+        if !c.behind & !c.again then
+          undefine c.ahead;
+        end;
       end;
-      c.offset := 0;
+      if output = OUT_EAST then
+        east_candidate[k] := c;
+      else
+        local_candidate[k] := c;
+      end;
     end;
-    local_candidate[k] := c;
   end;
+
+  register_order(offers);
 end;
 
 -- Check that allocation offers every eligible front flit with its credit or token, unless this
--- cycle's candidate can be granted and takes them. The exception is worked out from the registered
--- state, apart from the view under check.
+-- cycle's candidate takes effect and takes them. The exception is worked out from the flit that
+-- the candidate names, apart from the front condition and the view under check.
 procedure check_view(k: router_t);
 var c: candidate_t;
 var effective: boolean;
@@ -1174,17 +1300,11 @@ begin
     return;
   end;
 
-  -- Decide whether the candidate can be granted
+  -- Decide whether the candidate takes effect
   c := east_candidate[k];
   effective := false;
-  if c.valid then
-    if c.offset = 0 & buffers[k][c.port][c.vc].count > 0 & (c.sent | !SETUP_FROM_FLOPS) then
-      if c.head then
-        effective := owner[k][c.vc] = OWNER_FREE;
-      else
-        effective := owner[k][c.vc] = owner_of(c.port);
-      end;
-    end;
+  if names_front(k, c) & finds_owner(k, c) then
+    effective := credit[k][c.vc] > 0 | (c.stop > k + 1 & token[k][c.vc]) | due_now(k, c.vc);
   end;
 
   -- Compare every other eligible front flit routed east with its view
@@ -1192,7 +1312,7 @@ begin
     for vc: vc_t do
       if (port = LOCAL | k > 0) & buffers[k][port][vc].count > 0 then
         f := buffers[k][port][vc].slot[0];
-        if f.route = ROUTE_EAST & !(c.valid & c.port = port & c.vc = vc & c.offset = 0) then
+        if f.route = ROUTE_EAST & !(names_front(k, c) & c.port = port & c.vc = vc) then
           head := f.index = 0;
           if head then
             suits := owner[k][vc] = OWNER_FREE;
@@ -1216,41 +1336,30 @@ begin
 end;
 
 -- Register router k's allocation for the next cycle
-procedure allocate(k: router_t; to_east: boolean; port: port_t; vc: vc_t; hops_aged: boolean;
-                   age: boolean; wait: wait_choice_t);
+procedure allocate(k: router_t; to_east: boolean; port: port_t; vc: vc_t; age: boolean;
+                   wait: wait_choice_t);
 var v: view_t;
 var found: boolean;
-var stop: router_t;
+var c: candidate_t;
 begin
   check_view(k);
   cover "forecast ignores a candidate behind the front of its VC" front_ignored(k);
+  if k < ROUTERS - 1 then
+    c := east_candidate[k];
+    if applies_east(k) then
+      cover "candidate applies on a return due now" credit[k][c.vc] = 0 & !(c.stop > k + 1 & token[k][c.vc]);
+    end;
+  end;
   east_choice[k] := no_candidate();
   local_choice[k] := no_candidate();
   if to_east then
     v := front_view(k, port, vc);
     cover "landing flit allocated in its traversal cycle" v.landing;
     east_choice[k] := candidate_of(k, port, vc);
-
-    -- Qualify the winner and register its request
-    if SETUP_FROM_FLOPS then
-      stop := hops_for(k, vc, v.stop, hops_aged);
-    else
-      stop := k;
-    end;
-    if stop != k then
-      east_choice[k].sent := true;
-      east_choice[k].hops_stop := stop;
-      cover "request sent on a due credit" stop = k + 1 & !credit_held(k, vc);
-      cover "request sent on a due token" stop > k + 1 & token_taken(k, vc);
-      cover "aged winner sent with one hop beside a due token" hops_aged & stop = k + 1;
-    end;
-    if hops_choice(k, port, vc) then
-      if hops_aged then
-        east_choice[k].rank_age := AGE_SET;
-      else
-        east_choice[k].rank_age := AGE_CLEAR;
-      end;
-    end;
+    east_choice[k].pending := !holds_or_due(k, port, vc);
+    east_choice[k].aged_pick := needs_aged(k, port, vc);
+    cover "offer with no order picked as aged over a known order" east_choice[k].aged_pick;
+    cover "candidate offered again while its own candidate sets up" east_choice[k].again;
   end;
 
   -- Offer the lowest VC whose front flit leaves on the local output
@@ -1272,30 +1381,62 @@ begin
   end;
 end;
 
-function any_hops_choice(k: router_t): boolean;
-begin
-  for port: port_t do
-    for vc: vc_t do
-      if east_ok(k, port, vc) & hops_choice(k, port, vc) then
-        return true;
-      end;
-    end;
-  end;
-  return false;
-end;
-
 function east_options(k: router_t): 0..VCS*2;
 var count: 0..VCS*2;
 begin
   count := 0;
   for port: port_t do
     for vc: vc_t do
-      if east_ok(k, port, vc) then
+      if east_allowed(k, port, vc) then
         count := count + 1;
       end;
     end;
   end;
   return count;
+end;
+
+-- Keep the choices of the router that allocates next, so that the rule guards read them once.
+-- They follow from the rest of the state and never split it.
+procedure keep_options(k: router_t);
+begin
+  for port: port_t do
+    for vc: vc_t do
+      option_east[port][vc] := east_allowed(k, port, vc);
+    end;
+  end;
+  option_any_east := any_east(k);
+  option_aged := age_fits(k, true);
+  option_not_aged := age_fits(k, false);
+  for vc: vc_t do
+    option_wait[vc] := may_wait(k, vc);
+  end;
+end;
+
+procedure clear_options();
+begin
+  undefine option_east;
+  undefine option_any_east;
+  undefine option_aged;
+  undefine option_not_aged;
+  undefine option_wait;
+end;
+
+function wait_allowed(choice: wait_choice_t): boolean;
+begin
+  for vc: vc_t do
+    if wait_bit(choice, vc) & !option_wait[vc] then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
+function age_allowed(age: boolean): boolean;
+begin
+  if age then
+    return option_aged;
+  end;
+  return option_not_aged;
 end;
 
 -- Take every allocation that has a single outcome in the same step, and close
@@ -1304,9 +1445,11 @@ procedure settle();
 var k: router_t;
 var done: boolean;
 var closed: boolean;
+var options: 0..VCS*2;
 begin
   done := false;
   closed := false;
+  clear_options();
   while !done do
     if phase > ROUTERS then
       cycle();
@@ -1320,25 +1463,28 @@ begin
       done := true;
 
       -- Go on into the next cycle when nothing can be injected, up to its last router
-      if !can_inject() then
+      if !can_inject() & resets_left = 0 then
         phase := 1;
         done := false;
         closed := true;
       end;
     elsif closed & phase = ROUTERS then
+      keep_options(phase - 1);
       done := true;
     else
       k := phase - 1;
-      if may_age(k) | east_options(k) > 1 | any_wait(k) | any_hops_choice(k) then
+      options := east_options(k);
+      if options > 1 | may_age(k) | any_wait(k) then
+        keep_options(k);
         done := true;
       else
-        if east_options(k) = 0 then
-          allocate(k, false, WEST, 0, false, false, 0);
+        if options = 0 then
+          allocate(k, false, WEST, 0, false, 0);
         else
           for port: port_t do
             for vc: vc_t do
-              if east_ok(k, port, vc) then
-                allocate(k, true, port, vc, false, false, 0);
+              if east_allowed(k, port, vc) then
+                allocate(k, true, port, vc, false, 0);
               end;
             end;
           end;
@@ -1349,19 +1495,15 @@ begin
   end;
 end;
 
-startstate
+-- Clear every router register to its reset value
+procedure reset_routers();
 begin
-  phase := 0;
-  next_packet := 0;
-  flits_left := FLITS;
-  for p: packet_t do
-    undefine packets[p];
-  end;
   for k: router_t do
     for port: port_t do
       for vc: vc_t do
         buffers[k][port][vc].count := 0;
         undefine buffers[k][port][vc].slot;
+        order_known[k][port][vc] := false;
       end;
     end;
     east_candidate[k] := no_candidate();
@@ -1370,14 +1512,19 @@ begin
     undefine local_choice[k];
     undefine aged[k];
     undefine aged_wait[k];
+    won[k][OUT_EAST] := false;
+    won[k][OUT_LOCAL] := false;
   end;
   for k: sender_t do
     for vc: vc_t do
       credit[k][vc] := DEPTH - 1;
       token[k][vc] := true;
+      credit_back[k][vc] := false;
+      token_back[k][vc] := false;
       owner[k][vc] := OWNER_FREE;
-      spent_last[k][vc] := false;
-      spent_before[k][vc] := false;
+      spent_last[k][vc] := SPEND_NONE;
+      spent_before[k][vc] := SPEND_NONE;
+      spent_third[k][vc] := SPEND_NONE;
     end;
     undefine grant[k];
     grant[k].kind := GRANT_NONE;
@@ -1393,6 +1540,19 @@ begin
     undefine expect[k];
     expect[k].kind := EXPECT_NONE;
   end;
+end;
+
+startstate
+begin
+  phase := 0;
+  next_packet := 0;
+  flits_left := FLITS;
+  resets_left := RESETS;
+  for p: packet_t do
+    undefine packets[p];
+  end;
+  reset_routers();
+  clear_options();
 end;
 
 -- Inject one packet at a local input
@@ -1437,16 +1597,33 @@ begin
   settle();
 end;
 
+-- Reset the whole network between two cycles. Packets in flight are lost, and a lost packet is
+-- cleared like a delivered one.
+rule "network reset"
+  phase = 0 & resets_left > 0
+==>
+begin
+  reset_routers();
+  for p: packet_t do
+    if p < next_packet then
+      packets[p].source := 0;
+      packets[p].dest := 0;
+      packets[p].vc := 0;
+      packets[p].length := 1;
+      packets[p].delivered := 1;
+    end;
+  end;
+  resets_left := resets_left - 1;
+end;
+
 -- The aged bit belongs to the candidate that sets up in this cycle. The aged-wait bits belong
 -- to the heads at the front of the local VCs in this cycle.
-ruleset port: port_t; vc: vc_t; hops_aged: boolean; age: boolean; wait: wait_choice_t do
+ruleset port: port_t; vc: vc_t; age: boolean; wait: wait_choice_t do
   rule "east candidate"
-    phase > 0 & phase <= ROUTERS & east_ok(phase - 1, port, vc)
-    & (!hops_aged | hops_choice(phase - 1, port, vc)) & age_fits(phase - 1, age)
-    & wait_fits(phase - 1, wait)
+    phase > 0 & phase <= ROUTERS & option_east[port][vc] & age_allowed(age) & wait_allowed(wait)
   ==>
   begin
-    allocate(phase - 1, true, port, vc, hops_aged, age, wait);
+    allocate(phase - 1, true, port, vc, age, wait);
     phase := phase + 1;
     settle();
   end;
@@ -1454,11 +1631,10 @@ end;
 
 ruleset age: boolean; wait: wait_choice_t do
   rule "no east candidate"
-    phase > 0 & phase <= ROUTERS & !any_east(phase - 1) & age_fits(phase - 1, age)
-    & wait_fits(phase - 1, wait)
+    phase > 0 & phase <= ROUTERS & !option_any_east & age_allowed(age) & wait_allowed(wait)
   ==>
   begin
-    allocate(phase - 1, false, WEST, 0, false, age, wait);
+    allocate(phase - 1, false, WEST, 0, age, wait);
     phase := phase + 1;
     settle();
   end;
@@ -1468,7 +1644,8 @@ end;
 invariant "credits, landing token, buffer and reservation account for every slot"
   forall k: receiver_t do
     forall vc: vc_t do
-      credit[k - 1][vc] + (token[k - 1][vc] ? 1 : 0) + buffers[k][WEST][vc].count
+      credit[k - 1][vc] + (credit_back[k - 1][vc] ? 1 : 0) + (token[k - 1][vc] ? 1 : 0)
+      + (token_back[k - 1][vc] ? 1 : 0) + buffers[k][WEST][vc].count
       + ((grant[k - 1].kind != GRANT_NONE & grant[k - 1].vc = vc & !grant[k - 1].returned) ? 1 : 0) = DEPTH
     end
   end;
@@ -1476,7 +1653,7 @@ invariant "credits, landing token, buffer and reservation account for every slot
 invariant "landing token is held, reserved or occupied exactly once"
   forall k: receiver_t do
     forall vc: vc_t do
-      (token[k - 1][vc] ? 1 : 0) + (reserve_used[k][vc] ? 1 : 0)
+      (token[k - 1][vc] ? 1 : 0) + (token_back[k - 1][vc] ? 1 : 0) + (reserve_used[k][vc] ? 1 : 0)
       + ((grant[k - 1].kind != GRANT_NONE & grant[k - 1].vc = vc & grant[k - 1].resource = USE_TOKEN
           & !grant[k - 1].returned) ? 1 : 0) = 1
     end
@@ -1485,7 +1662,15 @@ invariant "landing token is held, reserved or occupied exactly once"
 invariant "a credit counted due belongs to a flit stored at the next router"
   forall k: sender_t do
     forall vc: vc_t do
-      spent_before[k][vc] -> buffers[k + 1][WEST][vc].count > 0
+      spent_before[k][vc] = SPEND_CREDIT -> buffers[k + 1][WEST][vc].count > 0
+    end
+  end;
+
+invariant "a credit due now belongs to a flit stored at the next router or is on its way back"
+  forall k: sender_t do
+    forall vc: vc_t do
+      spent_third[k][vc] = SPEND_CREDIT
+      -> buffers[k + 1][WEST][vc].count > 0 | credit_back[k][vc] | token_back[k][vc]
     end
   end;
 

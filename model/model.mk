@@ -8,7 +8,7 @@ MODEL_CC ?= gcc
 MODEL_CFLAGS := -O2 -mcx16
 MODEL_BUILD ?= build/model
 MODEL_TIMEOUT := 300
-MODEL_RUNS := model-bypass model-bypass-three-slots model-bypass-row-of-five \
+MODEL_RUNS := model-bypass model-bypass-three-slots model-bypass-row-of-five model-bypass-reset \
   model-bypass-qualify-at-setup model-reorder \
   model-reorder-tile-reset model-reorder-two-entries
 
@@ -34,7 +34,7 @@ else \
 fi
 endef
 
-.PHONY: model $(MODEL_RUNS)
+.PHONY: model $(MODEL_RUNS) model-bypass-previous
 model:
 	@$(MAKE) --no-print-directory -k $(MODEL_RUNS) && echo "PASS model" || { echo "FAIL model"; exit 1; }
 
@@ -57,12 +57,22 @@ model-bypass-row-of-five:
 	  -e 's/^  HOP_LIMIT: 3;/  HOP_LIMIT: 4;/' -e 's/^  PACKETS: 3;/  PACKETS: 2;/' \
 	  -e 's/cover "[^"]*" [^;]*;//g')
 
-# The router as built, which qualifies its candidates in the setup cycle and never withholds
+# One reset of the whole network between any two cycles
+model-bypass-reset:
+	@$(call model_check,bypass_reset,bypass,$(BYPASS_OPTIONS),-e 's/^  RESETS: 0;/  RESETS: 1;/')
+
+# The router as built, which qualifies its candidates in the setup cycle on counters that
+# already hold the returns of that cycle
 model-bypass-qualify-at-setup:
-	@$(call model_check,bypass_qualify_at_setup,bypass,$(BYPASS_OPTIONS), \
+	@$(call model_check,bypass_qualify_at_setup,bypass_previous,$(BYPASS_OPTIONS), \
 	  -e 's/^  SETUP_FROM_FLOPS: true;/  SETUP_FROM_FLOPS: false;/' -e '/cover "request withheld/d' \
 	  -e '/cover "withheld request/d' -e '/cover "request sent on a due/d' \
 	  -e '/cover "aged winner sent with one hop/d' -e '/cover "straight-back token absorbed/d')
+
+# The previous plan, which qualified in allocation and withheld a request that failed at setup.
+# Kept for comparison and not part of make model.
+model-bypass-previous:
+	@$(call model_check,bypass_previous,bypass_previous,$(BYPASS_OPTIONS),-e '')
 
 # One thread, so that the runs fit a shared machine. Deadlock is left to
 # liveness, because a drained table has no enabled rule
