@@ -3,10 +3,12 @@ Protocol models
 
 Two Murphi models fix the protocol rules of the multi-hop bypass and of the
 read reorder buffer before their RTL is written. ``model/bypass.m`` runs a row
-of routers cycle by cycle with every table the bypass control keeps.
-``model/reorder.m`` runs the read table, the per-class chunk walks and the data
-slots of one initiator network interface message by message. Run both with
-``make model``, which needs the Debian package ``rumur``. It is not part of CI.
+of routers cycle by cycle through the pipeline planned for the network clock,
+with every table the bypass control keeps. ``model/bypass_previous.m`` holds the
+same row for the router as built and for the previous plan. ``model/reorder.m``
+runs the read table, the per-class chunk walks and the data slots of one
+initiator network interface message by message. Run them with ``make model``,
+which needs the Debian package ``rumur``. It is not part of CI.
 
 Bypass model
 ------------
@@ -20,49 +22,63 @@ run. Every router except the last has an east link, and every router except
 the first has a west input.
 
 The model follows the pipeline planned for the network clock (Router design,
-Pipeline for the network clock). Local allocation runs one cycle ahead of
-setup and qualifies each east winner in the same cycle, and the setup request
-of the winner is registered with the candidate. Every router holds a
-registered candidate for its east output and one for its local output. One
-network cycle starts with a step that may inject a packet. The next steps pick
-and qualify the candidates of the following cycle router by router, in any
-order the allocator could produce. The step of the last router then runs the
-cycle from the state at its start: it sends the registered requests that pass
-the front condition, ranks them, runs the grant check, finishes the traversal
-registered in the previous cycle, registers the new decisions and installs the
-new candidates. A router whose allocation has only one outcome is taken within
-the previous step, which removes intermediate states and no behavior.
+Pipeline for the network clock). Allocation runs one cycle ahead of setup and
+registers the winner of each output whether or not it holds its resource. In
+the setup cycle the candidate is qualified from the registered state and the
+returns that arrive in that cycle, and its request goes out only if it passes,
+so no request is withheld. Every router holds a registered candidate for its
+east output and one for its local output. One network cycle starts with a step
+that may inject a packet. The next steps pick the candidates of the following
+cycle router by router, in any order the allocator could produce. The step of
+the last router then runs the cycle from the state at its start: it qualifies
+and sends the registered requests, ranks and grants them, finishes the
+traversal registered in the previous cycle, registers the new decisions and
+installs the new candidates. A router whose allocation has only one outcome is
+taken within the previous step, which removes intermediate states and no
+behavior. The choices open to the router that allocates next are kept in the
+state, so that the rule guards read them once. They follow from the rest of
+the state and never split it.
 
-The constant ``SETUP_FROM_FLOPS`` selects this pipeline. The run
-``model-bypass-qualify-at-setup`` sets it to false and checks the router as it
-is built now, which qualifies the registered candidate in its setup cycle on
-the registered state, sends only requests that pass and therefore never
-withholds one.
+``model/bypass_previous.m`` is the model as it stood before this pipeline. Its
+constant ``SETUP_FROM_FLOPS`` selects the previous plan, which qualified each
+winner in allocation and withheld a request that failed at setup (``make
+model-bypass-previous``, which is not part of ``make model``). Set to false, it
+checks the router as built, which qualifies the registered candidate in its
+setup cycle on counters that already hold the returns of that cycle (``make
+model-bypass-qualify-at-setup``). The rules below are those of the planned
+pipeline.
 
-An east candidate may be any flit at the front of a VC that is routed east and
-whose output VC suits it. Credits and landing tokens do not limit the choice,
-because the ranking among offered flits decides performance, not safety. They
-decide only whether and with which ``hops`` the winner's request is sent
-(rule 6). The local output takes the lowest VC whose front flit is routed to
-it. A west input may hold a candidate for each of its two outputs in the same
-cycle, which the router does not allow. This only adds behavior. The aged bit
-of a candidate matters in two places. Where the aged and the not-aged rows of
-the ``hops`` rule differ (a due token beside a held credit), it is chosen in
-the allocation step and kept for the ranking. Otherwise it is chosen freely in
-the setup cycle whenever another request wants one of the links that its
-request wants, because only there can the bit change a ranking. A router with a west input also chooses freely, for
-every VC whose local front flit is a head, whether that head is aged and stops
-passing heads of its VC, whenever a router upstream sends a request. A flit in
-the west buffer stops them anyway, so only the local input needs the choice.
+Each input VC offers one flit to allocation: the flit behind its own candidate
+when that candidate applies (rule 5), otherwise its front flit, and the landing
+flit when the VC holds no such flit. A flit written from the west input at the
+end of a cycle is offered from the buffer in the next cycle. The choice of the
+east candidate follows the input stage of the planned arbiters and leaves the
+output stage free:
 
-Allocation sees every input VC, credit counter, landing token and output VC
-as they will be if the current candidate is granted. The current candidate
-changes this view only where it takes effect (rule 5), and the view holds
-every effect that the router applies: the flit behind it is offered, its
-credit or token is spent, and a head claims or a tail releases the output VC.
-The model checks this view in every allocation step (Bypass properties). In
-the run of the router as built the spend feeds only that check, because the
-model leaves the ranking among offered flits free.
+* An offer that holds its resource in the view, or has a return due in its
+  setup cycle, is never passed over for a pending offer of the same input.
+* An offer whose order is unknown wins over an offer of the same input and
+  tier with a known order only as an aged pick, and its request then ranks as
+  aged. A VC's order is known when it offered a buffered flit in the cycle
+  before and now offers a flit of the same packet.
+* Between offers with known orders the choice is free, which stands for every
+  order that the order bits can hold.
+
+The local output takes the lowest VC whose offer is routed to it. A west input
+may hold a candidate for each of its two outputs in the same cycle, which the
+router does not allow. This only adds behavior. The aged bit of a request is
+otherwise chosen freely whenever another request wants one of the links that
+its request wants, because only there can the bit change a ranking. A router
+with a west input also chooses freely, for every VC whose local front flit is
+a head, whether that head is aged and stops passing heads of its VC, whenever
+a router upstream sends a request. A flit in the west buffer stops them
+anyway, so only the local input needs the choice.
+
+Allocation sees every input VC, credit counter, landing token and output VC as
+registered, changed only by the current candidates that apply (rule 5). A
+candidate that applies is assumed granted: its VC offers the flit behind it,
+its credit or token is spent, and a head claims or a tail releases the output
+VC. The model checks this view in every allocation step (Bypass properties).
 
 A packet that has been delivered is cleared to fixed values, so that states
 that differ only in the history of delivered packets are one state. The state
@@ -76,15 +92,26 @@ holds these tables:
    * - Input VC buffers (west and local) with the route and planned stop of
        each flit
      - every router
-   * - Registered east and local candidate (input, VC, position in the VC,
-       head and tail bits, planned stop), and for the east candidate its
-       setup request (sent or not, its ``hops``, and the aged bit where the
-       ``hops`` rule fixed it)
+   * - Registered east and local candidate (input, VC, head and tail bits,
+       planned stop, ``stored``, ``behind``, ``again`` and the output of the
+       candidate ahead), and for the east candidate its resource tier in
+       allocation and whether it won as an aged pick
      - every router
-   * - Credit spends of the two cycles before, per VC of the next router's
-       west input, cleared by a hand-back
+   * - Position of the flit that each candidate names, and whether that flit
+       has left (the model's own record, which the checks read)
+     - every router
+   * - Local grant of each output in the cycle before (``won_q``)
+     - every router
+   * - Order known, per input VC
+     - every router
+   * - Credit and token returns that arrive in the current cycle, per VC of
+       the next router's west input
      - sender of each link
-   * - Credit counter and landing token per VC of the next router's west input
+   * - Credit and token spends of the three cycles before, per VC of the next
+       router's west input, cleared by a hand-back
+     - sender of each link
+   * - Registered credit counter and landing token per VC of the next router's
+       west input
      - sender of each link
    * - Landing slot in use, per west input VC
      - receiver of each link
@@ -98,124 +125,148 @@ holds these tables:
    * - Flit read out of a buffer for traversal
      - every router
 
-The credit counter and the token bit in the model already hold the returns
-that arrive in the current cycle. Qualification in allocation and the grant
-check both count them, as the planned router does. Aged bits, traffic
-classes and urgency only decide which flit is offered, how it ranks and which
-passing heads stop, and the aged bits are free, so every threshold and aging
-history is covered.
+A return arrives in the cycle after the registration that frees its slot and
+is added to the registered counter or token at the end of that cycle.
+Allocation reads the registered values only. Qualification and the grant
+check also count the returns that arrive in the setup cycle. Aged bits,
+traffic classes and urgency only decide which flit is offered, how it ranks
+and which passing heads stop, and the aged bits are free apart from aged
+picks, so every threshold and aging history is covered.
+
+The run ``bypass_reset`` adds one reset of the whole network between any two
+cycles. Every register of the reset table (Router design, Candidates and setup
+requests) takes its reset value, the packets in flight are lost and cleared
+like delivered packets, and injection goes on in the first cycle after the
+reset.
 
 Bypass rules
 ~~~~~~~~~~~~
 
 These rules pass the model. They are the specification of ``wp_router_bypass``
-and of the bypass additions to ``wp_router_credit``.
+and of the bypass additions to ``wp_router_credit``. Cycle ``t`` is the
+allocation cycle of a candidate, and ``t + 1`` its setup cycle.
 
-#. The requests that want a link are the qualified east candidate of the
-   link's sender and every upstream request whose planned stop lies beyond
-   the sender. Both ends of a link receive exactly these requests, including
-   those that stop at the receiver, and rank them by one static order: aged
-   before not aged, then nearer source before farther. The local request is at
-   distance 0.
+#. The requests that want a link are the east request of the link's sender
+   and every upstream request whose planned stop lies beyond the sender. Both
+   ends of a link receive exactly these requests, including those that stop
+   at the receiver, and rank them by one static order: aged before not aged,
+   then nearer source before farther. The local request is at distance 0.
 #. A router grants its output link only to the top-ranked request for that
-   link. If the top request is its own candidate, the grant is certain. A
-   passing top request is granted only if it is also the top request of the
-   router's incoming link, the router's input buffer for its VC is empty and
-   has no write registered for the current cycle, the router holds a credit
-   (the flit stops at the next router) or the landing token (it passes the
-   next router), and the output VC is free for a head or held by the west input
-   for a body flit. A head also needs that no front flit of the router is an
-   aged head routed to the same output VC. In every other case the link stays
-   idle for the cycle. A lower-ranked request is never promoted.
+   link. If the top request is its own, the grant is certain. A passing top
+   request is granted only if it is also the top request of the router's
+   incoming link, the router's input buffer for its VC is empty and has no
+   write registered for the current cycle, the router holds a credit (the
+   flit stops at the next router) or the landing token (it passes the next
+   router), counting the returns of this cycle, and the output VC is free for
+   a head or held by the west input for a body flit. A head also needs that
+   no front flit of the router is an aged head routed to the same output VC.
+   In every other case the link stays idle for the cycle. A lower-ranked
+   request is never promoted.
 #. The receiver of a link takes the top-ranked request of that link. If it
    stops here, the flit is written into the input buffer. If it passes and
    this router granted its own output to it, the bypass multiplexer is set.
    Otherwise the flit is cut short into the input buffer, on the landing slot.
    If no request wants the link, nothing is expected.
-#. Allocation picks the candidate of each output for the next cycle as if the
-   current candidate were granted. When the current candidate of a VC names
-   its front flit, the VC offers the flit behind it. Otherwise it offers its
-   front flit. If the VC holds no such flit, it offers the flit that the
-   registered decision writes into it at the end of the cycle. That landing
-   flit is described by its setup request, with the route and planned stop
-   registered with the decision for a head and the held route and planned stop
-   of the VC for a body flit.
-#. Allocation sees the output VC owner, the credit counter and the landing
-   token as registered, changed by the current candidate only where it takes
-   effect: it is the front flit of its VC, finds the registered owner as
+#. Allocation picks the candidate of each output for the next cycle. A VC
+   offers the flit behind its own candidate when that candidate applies, its
+   front flit otherwise, and the landing flit when it holds no such flit. The
+   landing flit is described by its setup request, with the route and planned
+   stop registered with the decision for a head and the held route and planned
+   stop of the VC for a body flit. A flit written from the west input at the
+   end of a cycle is in the VC's offer in the next cycle.
+#. A VC's own candidate is the candidate that names the VC and passes the
+   front condition (rule 6). It applies when it finds the registered owner as
    qualification requires (free for a head, held by its own input for a body
-   flit) and, with setup from flops, sends a request. The candidate is the
-   front flit when it names position 0 and its VC holds a flit, so a
-   candidate behind one that was not granted, and a landing flit that did not
-   arrive, change nothing. A head that takes effect claims the output VC, a
-   tail releases it, and the spend of rule 6 is taken. The router as built
-   spends the token where the plan passes the next router and the token is
-   registered, and a credit otherwise. A head is offered when the output VC
-   is then free, a body flit when its own input holds it.
-#. In its allocation cycle ``t`` the east winner is qualified against the
-   view of rule 5. A credit is held when the counter less the spend of the
-   candidate of ``t`` is at least one, and due when the output VC spent a
-   credit at the end of ``t - 2`` and that grant was not handed back. The
-   token is held when it is registered or returned in ``t`` and the candidate
-   of ``t`` does not take it, and due when that candidate takes it with a stop
-   beyond the next router. The candidate of ``t`` spends only where it takes
-   effect (rule 5). A winner that stops at the next router is sent on a
-   credit held or due. A winner that is not aged and plans to pass the next router is
-   sent with its planned stop on a token held or due, and otherwise with a
-   stop at the next router on a credit held or due. An aged winner is sent
-   with its planned stop on a held token, or on a due token when it holds no
-   credit, and otherwise with a stop at the next router on a credit held or
-   due. A winner with no resource sends nothing. In the setup cycle the
-   request goes out when the position it names is the front of its VC and
-   holds a flit (the front condition). If it is the top request of its link,
-   it is granted only when it passes the grant check: the credit (stop at the
-   next router) or the landing token (beyond it) held now, counting this
-   cycle's returns, and its output VC free for a head or held by its own
-   input for a body flit. A request that fails the check is withheld. Nothing
-   is sent or reserved and the link goes to no other request, while the
-   routers downstream rank it as sent and treat it as a granted request whose
-   flit does not come (rule 9). A local-output candidate qualifies on the
-   position check alone.
+   flit) and holds its credit or token in the registered counters, or a
+   return is due in ``t``: a spend at the end of ``t - 3`` that was not handed
+   back, or a token taken at the end of ``t - 1``. Allocation sees the output
+   VC owner, the credit counter and the landing token as registered, changed
+   only by a candidate that applies. A head that applies claims the output VC
+   and a tail releases it. The candidate takes the token where its plan passes
+   the next router and the token is registered or due straight back, and a
+   credit otherwise. A head is offered when the output VC is then free, a
+   body flit when its own input holds it.
+#. Every winner is registered with ``stored`` (clear for a landing flit until
+   it arrives), ``behind`` (offered behind its VC's own candidate, which
+   applied), ``again`` (offered as its VC's own candidate, which did not
+   apply) and the output of that candidate. It passes the front condition
+   when ``stored`` is set, ``behind`` is clear or the candidate ahead was
+   granted in ``t``, and ``again`` is clear or that candidate was not granted.
+   A candidate that fails sends, spends, claims and releases nothing.
+#. In ``t + 1`` the east candidate is qualified on the registered state and
+   the returns that arrive in ``t + 1``. A candidate that stops at the next
+   router needs a credit. A candidate that plans to pass it is sent with its
+   planned stop when the token is registered or arrives, and otherwise with a
+   stop at the next router on a credit. It must also find its output VC as in
+   rule 5. A sent request that is the top request of its link is granted, and
+   a candidate that is not sent leaves its link to the passing requests. A
+   local-output candidate qualifies on the front condition alone.
+#. Allocation ranks an offer above the pending offers of its input when it
+   holds its resource in the view, when its output VC spent a credit or token
+   at the end of ``t - 2`` that was not handed back, or when the candidate
+   that applies takes the token with a stop beyond the next router.
 #. Every reservation is made when the setup decision is registered: the credit
    or landing token is spent, a head claims the output VC, a candidate sent
    from a buffer leaves it and its freed slot is returned, and a tail sent
    from a buffer frees the output VC.
 #. When a router grants a flit that passes the next router, and the next
    router's registered decision lets that same request pass, the landing
-   token comes straight back and can be spent in the next setup cycle. The
-   next router returns the token for every request it lets pass, also for one
-   that the sender withheld or stopped. Such a return must find the sender
-   holding its token, and it is absorbed.
+   token comes straight back. It arrives in the next cycle and can be spent
+   in that setup cycle. The next router returns the token for every request
+   it lets pass, also for one that the sender stopped. Such a return must
+   find the sender holding its token, or coincide with the refill of that
+   token, and it is absorbed.
 #. In the traversal cycle, a router whose registered bypass sees no flit on its
    west input gives back what it reserved for that grant (the credit, or the
-   landing token unless it already came back) and frees the output VC it
-   claimed. A router that expected a write and receives nothing gives back
-   nothing, because the sender of its link either sent the flit or gives back
-   its own reservation.
+   landing token unless it already came back), clears the spend from its
+   history and frees the output VC it claimed. A router that expected a write
+   and receives nothing gives back nothing, because the sender of its link
+   either sent the flit or gives back its own reservation.
 #. A router that registers a head, whether it stops, is cut short or passes,
    computes the head's route and planned stop from the request's destination.
    A head that is written or passes sets the held route and planned stop of
    its VC (straight through for a passing head), a body flit takes both when
    it is written, and a tail clears them. A passing tail also frees the output
    VC when it passes, not when it is granted.
-#. A slot freed by a registered setup grant or by ejection is returned in the
-   same registration and can be counted in the next setup cycle, which closes
-   the credit loop in three cycles. The freed slot refills the landing reserve
-   before it returns a credit.
+#. A slot freed by a registered setup grant or by ejection is returned at
+   that registration and arrives at the sender in the next cycle, where
+   qualification counts it. Allocation counts it one cycle later, which closes
+   the credit loop in three cycles. The freed slot refills the landing
+   reserve before it returns a credit.
 
-Note that rule 11's refill order is not needed for safety (planted fault B6
-passes). It is kept because it restores the landing token, and with it
-bypass, as soon as possible. The check for a registered write in rule 2 is
-necessary in both pipelines (B4). With setup from flops, a request sent on the
-token of a flit that was cut short at the next router is withheld, and
-without the check the next router lets it pass while that flit is still on
-its way to the landing slot, so the straight-back return would give the
-sender a second token (Counterexamples). In the router as built, router 0
-sends A to router 3, router 1 lets A pass on its own token and returns router
-0's token straight back, and router 2 cuts A short. In the next cycle router 0
-sends B to router 3 on that token. Router 1 stops B, because A holds its
-token, and without the check router 2 lets B pass while A is still on the
-link and returns to router 1 the token that A holds.
+Rules 4 and 6 hold the fixes of two findings of the ninth design review, and
+the model catches each finding as a planted fault. Without the term of
+``again`` in rule 6 (P1), a candidate offered again while its own flit was
+sent on a return of its setup cycle passes the front condition in the next
+cycle although its flit has left. Without the write of rule 4 (P2), a VC whose
+flit was written from the west input in the cycle before looks empty to
+allocation, which hides that flit and can offer the next landing flit ahead of
+it. Rule 12's refill order was not needed for safety in the model of the
+previous plan (B6), and it is kept because it restores the landing token, and
+with it bypass, as soon as possible.
+
+The check for a registered write in rule 2 is needed in this pipeline as in
+the previous ones (planted fault B4). Router 0 sends A to router 2, and router
+1 lets it pass. Router 0 then sends B to router 3 on its straight-back token.
+Router 1 lets B pass on its own token and returns router 0's token, and
+router 2 cuts B short, because A is still in its buffer. In the next cycle
+router 0 sends C to router 3 on that token, and router 1 stops C, because B
+holds its token. Without the check, router 2, which A has just left, lets C
+pass while B is still on the link and returns to router 1 the token that B
+holds.
+
+The pipeline plan leaves four points open, and the model decides them as
+follows:
+
+* A candidate that applies spends the token in the view where its plan passes
+  the next router and the token is registered or due straight back, and a
+  credit otherwise (rule 5).
+* For the resource tier, a spend of the output VC at the end of ``t - 2``
+  counts as due whichever resource it was and whichever the offer needs
+  (rule 8).
+* A straight-back token arrives as a return in the cycle after the grant, so
+  allocation in that cycle does not see it in the registered token (rule 10).
+* An offer that wins as an aged pick keeps the aged bit for its request.
 
 Bypass properties
 ~~~~~~~~~~~~~~~~~
@@ -225,7 +276,13 @@ A message that a state does not expect stops the run with an error:
 * a flit arrives at a router that expected nothing, or in place of the
   request that router expected, from another source or VC or with other head
   and tail bits (routers disagree),
-* a granted candidate takes a flit other than the one it named,
+* a candidate passes the front condition but does not name the front flit of
+  its VC, so that its grant would take another flit,
+* a candidate names the front flit of its VC, finds its output VC and holds
+  its credit or token in the registered counters, and is not sent, or an aged
+  request is not granted by its own router,
+* a request is sent without the credit, token or output VC it needs, or a
+  landing token is spent while not held,
 * a flit is written into a full buffer,
 * a credit, landing token or slot is returned while already held,
 * a straight-back landing token for a request that the sender did not grant
@@ -240,30 +297,39 @@ A message that a state does not expect stops the run with an error:
   credit or token it holds, unless the current candidate takes effect on the
   same output VC.
 
-A front flit is eligible here when it is routed east, is not its VC's own
-candidate, finds its output VC free (head) or held by its own input (body
-flit), and holds a credit, or the landing token where its plan passes the
-next router. The exception covers a lost claim: a head that takes effect may
-hide the other heads of its output VC, and a candidate that takes effect may
-take the last credit or the token. This is the allocation step of the
-head-of-line bound (Router design, Head-of-line bound, step 3), which the
-front condition exists for. The check works out the exception from the
-registered state itself, not through the view that it checks.
+The model records the position of the flit that each candidate names, and
+whether that flit has left, apart from the front condition. The second and
+third checks compare the two. The third is the step of the head-of-line bound
+in which an aged pick that is eligible in its setup cycle is granted there
+(Router design, Rules for verification).
+
+A front flit is eligible here when it is routed east, is not named by its
+VC's candidate, finds its output VC free (head) or held by its own input
+(body flit), and holds a credit, or the landing token where its plan passes
+the next router, in the registered counters. The exception covers a lost
+claim: a head that takes effect may hide the other heads of its output VC,
+and a candidate that takes effect may take the last credit or the token. This
+is the allocation step of the head-of-line bound (Router design, Head-of-line
+bound, step 3), which the front condition exists for. The check works out the
+exception from the flit that the candidate names and the registered state,
+not through the front condition or the view that it checks.
 
 The straight-back check runs at registration, so a return that coincides with
 a refill of the same token is counted once, as the one token wire of the link
 carries it.
 
-Four invariants hold in every state:
+Five invariants hold in every state:
 
-* for every link and VC the credits, the landing token, the buffer count and
-  the outstanding reservation add up to the number of slots,
-* the landing token is held, in use or reserved exactly once,
+* for every link and VC the credits, the landing token, the returns on their
+  way back, the buffer count and the outstanding reservation add up to the
+  number of slots,
+* the landing token is held, on its way back, in use or reserved exactly once,
 * every injected flit that has not been delivered is in exactly one buffer or
   traversal register,
-* a credit that the spend history shows as due belongs to a flit stored at
-  the next router, whose grant will return it. The router as built counts
-  no credit as due, so this invariant holds trivially in its run.
+* a credit spent two cycles before, which allocation counts as due, belongs to
+  a flit stored at the next router, whose grant will return it,
+* a credit spent three cycles before, which ``applies`` counts as due now,
+  belongs to a flit stored at the next router or is on its way back.
 
 A liveness property requires that from every state all packets can still be
 delivered, which rules out deadlock. Cover points confirm that each listed
@@ -375,18 +441,18 @@ What the models leave out
      - Left out
    * - Bypass
      - Westward and Y traffic (a turn is an exit to the local output); packets
-       longer than two flits; more than four flits in a run; buffers of four
-       slots (runs use two and three); ejection backpressure and the credits of
-       the local output, so a local candidate spends nothing in the view;
-       latency hints,
-       traffic classes, urgency, round robin, the wait class and the
-       resource ranks of allocation (any east candidate whose output VC suits
-       it, the lowest VC on the local output, and any aged bit); the
-       one-candidate limit per input; reset; the minimum build and its
-       allocation in the setup cycle; the count of cycles in the head-of-line
-       bound (the view check holds only its allocation step, and liveness
-       only asks that the row can drain, so the aged row of the ``hops`` rule
-       is checked for safety only)
+       longer than two flits; more than four flits in a run (three in the run
+       with a reset); buffers of four slots (runs use two and three); ejection
+       backpressure and the credits of the local output, so a local candidate
+       spends nothing in the view; latency hints, traffic classes, urgency,
+       the wait class, the rotation pick, the round robin and the output stage
+       of allocation (the input stage keeps the resource tier and the rule for
+       offers with no order, and every known order is a free choice); the
+       one-candidate limit per input; more than one reset, and the reset in
+       the full-size run; the minimum build and its allocation in the setup
+       cycle; the count of cycles in the head-of-line bound (the view check
+       holds only its allocation step and the step of an aged pick at setup,
+       and liveness only asks that the row can drain)
    * - Reorder buffer
      - Beats and cycle timing (a chunk is walked, sent and delivered in one
        step each); the write table, write chunks, B merging and the choice
@@ -419,20 +485,25 @@ Runs
    * - ``bypass``
      - 4 routers, hop limit 3, 2 slots per VC (1 credit), 3 packets, 4
        flits
-     - 100,389
-     - 87 s
+     - 106,815
+     - 150 s
    * - ``bypass_three_slots``
      - as above with 3 slots per VC (2 credits)
-     - 76,597
-     - 63 s
+     - 69,703
+     - 212 s
    * - ``bypass_row_of_five``
      - 5 routers, hop limit 4, 2 slots per VC, 2 packets
-     - 27,902
-     - 21 s
+     - 21,204
+     - 34 s
+   * - ``bypass_reset``
+     - as ``bypass`` with 2 packets, 3 flits and one reset of the network
+     - 8,965
+     - 14 s
    * - ``bypass_qualify_at_setup``
-     - as ``bypass``, qualified in the setup cycle as the router is built
+     - as ``bypass`` on ``model/bypass_previous.m``, qualified in the setup
+       cycle as the router is built
      - 67,013
-     - 49 s
+     - 79 s
    * - ``reorder``
      - 3 entries, 4 slots, 2 classes, 2 IDs, 3 reads, 1 refused chunk, 1
        class hold
@@ -447,25 +518,24 @@ Runs
      - 97,123
      - 6 s
 
-Every run uses one thread. The times are those that ``make model`` printed for
-the search and the liveness proof of each run, measured together on a shared
-machine at a load of 15 to 18 on eight cores, and they vary with its load. The
-whole ``make model``, which also generates and compiles the seven models, took
-691 s. The front condition of every effect changed the states of the runs with
-setup from flops only slightly, because a candidate that sends no request now
-also leaves the output VC forecast alone. The run of the router as built
-reaches exactly the states of the model before the setup from flops. With
-three packets of up to two flits each, six flits in all, the four-router run
-took 265 s without the front condition of rule 5 and ran past five minutes
-with it. With the front condition of every effect, five flits (three
-packets) were tried once on one thread: the search passed 310,000 states in
-103 s, and the liveness proof after it did not finish within five minutes.
-The runs therefore inject at most four flits, which reaches every
-counterexample below and every planted fault that the table lists as caught.
-They clear delivered packets and choose the aged bit only where it can change
-a ranking. Deadlock detection is limited to states with no enabled rule,
-because a drained row repeats its own state. Liveness still fails a row that
-stops moving.
+Every run uses one thread. The bypass times are those that ``make`` printed
+for each target, for the search and the liveness proof, on a shared machine at
+a load of 17 to 26 on eight cores, while up to three other model jobs and the
+jobs of other users ran on the same four cores. They vary with that load. A
+first ``make model-bypass`` beside two fault runs reached the five-minute
+limit in its liveness proof, and it passed in 150 s when no other model job
+ran. At that load the model of the previous plan took 169 s for its 100,389
+states (``make model-bypass`` before this pipeline), against 87 s at a load of
+15 to 18. The reorder times are from an earlier ``make model`` at a load of 15
+to 18. The run with a reset at the size of ``bypass`` passed about 220,000
+states in its search and did not finish its liveness proof within five
+minutes, so that run injects two packets of three flits in all. Runs of the
+previous model with five or six flits ran past five minutes, so every other
+run injects at most four flits, which reaches every counterexample below and
+every planted fault that the table lists as caught. The runs clear delivered
+packets and choose the aged bit only where it can change a ranking. Deadlock
+detection is limited to states with no enabled rule, because a drained row
+repeats its own state. Liveness still fails a row that stops moving.
 
 Three reads in three entries never fill the read table, so one reorder run
 has two entries. Its slots cannot run out, so it drops the cover point of a
@@ -474,23 +544,25 @@ the run with a reset, and entry reuse only with two entries. Every other
 reorder cover point is reached in every reorder run.
 
 At three slots per VC the last-free-landing-slot case needs more packets than
-the model injects, so that cover point is dropped from the run. Every other
-cover point is reached in the runs that carry it. Besides the cases listed
-under Counterexamples, the cover points show a candidate dropped behind a
-candidate that a passing request outranked, a head candidate that finds its
-output VC taken by a passing head, a passing head cut short by an aged head,
-a landing flit allocated in its traversal cycle for either output, a landing
-flit that does not arrive with its candidate dropped, a planned stop cut
-to one hop at qualification, and a candidate behind the front of its VC whose
-claim or release the output VC forecast leaves out. With the setup from flops
-they also show requests sent on a due credit and on a due token, an aged
-winner sent with one hop beside a due token, a request withheld for want of
-a credit, of the landing token and of its output VC, a withheld request let
-pass by the next router, and its straight-back token absorbed by a sender
-that holds its token. The run of the router as built carries none of these,
-and it no longer has the cover point of a head candidate that finds its
-output VC taken by a passing head, which the model of the planned pipeline
-counts as a withheld request.
+the model injects, so that cover point is dropped from the run. The row of
+five and the run with a reset carry no cover points. Every other cover point
+is reached in the runs that carry it. Besides the cases listed under
+Counterexamples, the cover points show a candidate dropped behind a candidate
+that a passing request outranked, a passing head cut short by an aged head, a
+landing flit allocated in its traversal cycle for either output, a landing
+flit that does not arrive with its candidate dropped, a planned stop cut to
+one hop at qualification, and a candidate behind the front of its VC whose
+claim or release the output VC forecast leaves out. For the planned pipeline
+they also show requests sent on a credit and on a token that returned in
+their setup cycle, a request sent on a return of its allocation cycle, a
+candidate that applies on a return due now, a candidate offered again while
+its own candidate sets up, and dropped when that candidate was granted, a
+candidate not sent for want of a credit, of the landing token and of its
+output VC, which a passing head took, an offer with no order picked as aged
+over a known order, and a straight-back token for a stopped request absorbed
+by a sender that holds its token. The runs of ``model/bypass_previous.m``
+keep the cover points of that model (``make model-bypass-previous`` and
+``make model-bypass-qualify-at-setup``).
 
 Counterexamples
 ---------------
@@ -501,8 +573,9 @@ the bypass cases as ``ce_naive_promotion``, ``ce_lost_upstream``,
 as ``pipe_forecast_lock`` and the due-token case as ``pipe_due_token_cut``.
 The reorder-buffer case is covered by ``ni_init_tables_full`` and
 ``ni_init_same_id_reverse`` (test-ni_init). With the rules above, the model of
-the planned pipeline found no counterexample, and the due-token trace comes
-from planted fault B4.
+the planned pipeline found no counterexample. The due-token trace comes from
+planted fault B4 in the model of the previous plan, and the findings P1 and P2
+of the ninth design review are planted faults of this model.
 
 .. list-table::
    :header-rows: 1
@@ -557,7 +630,7 @@ from planted fault B4.
      - Router 1 with a two-flit local packet on VC0 while a packet from router
        0 passes it on VC0 and its tail is cut short at router 1. The tail must
        leave router 1 within the head-of-line bound.
-   * - Token of a flit cut short, due for the next flit (B4)
+   * - Token of a flit cut short, due for the next flit (B4, previous plan)
      - Router 0 sends A to router 1, then B to router 2 on its landing token.
        Router 1 cuts B short onto its landing slot, because A is still in its
        buffer. In the same cycle router 0 qualifies C (to router 2) on the
@@ -578,23 +651,23 @@ from planted fault B4.
        read that still needs slots.
 
 Rule 5 is the model's form of the output VC forecast of the microarchitecture
-specification (Router pipeline), with the front condition of the router design
-(Allocation) applied to every effect of a candidate: the flit offered behind
-it, the credit or token it spends, and the claim or release of its output VC.
-A cover point confirms that the forecast leaves out the claim or release of a
-candidate behind the front of its VC. The view check of the bypass properties
-holds the allocation step of the head-of-line bound, so a fault in any of
-these effects that hides an eligible flit, or shows it without its credit or
-token, stops the run (planted faults B12, B13 and B17 to B19). The model does
-not count cycles, so it still leaves out the bound itself. The directed case
-``hol_pending_candidate`` of the formal testbench checks the bound (Router
-design, Head-of-line bound).
+specification (Router pipeline), with the front condition of rule 6 applied to
+every effect of a candidate: the flit offered behind it, the credit or token
+it spends, and the claim or release of its output VC. A cover point confirms
+that the forecast leaves out the claim or release of a candidate behind the
+front of its VC. The view check of the bypass properties holds the allocation
+step of the head-of-line bound, so a fault in any of these effects that hides
+an eligible flit, or shows it without its credit or token, stops the run
+(planted faults B12 and B17, and in the model of the previous plan also B13,
+B18 and B19). The model does not count cycles, so it still leaves out the
+bound itself. The directed case ``hol_pending_candidate`` of the formal
+testbench checks the bound (Router design, Head-of-line bound).
 
 The architecture states that a router letting a flit pass returns the landing
 token from its own registered decision. Taken literally, the token is returned
 also when the flit never reached that router, so the sender holds it twice or
-gets back a token it never spent. Rule 8 qualifies the return with the
-sender's own grant and rule 9 removes the second hand-back. The architecture's
+gets back a token it never spent. Rule 10 qualifies the return with the
+sender's own grant and rule 11 removes the second hand-back. The architecture's
 claim that the static order alone makes all routers agree also needs rule 2:
 the order agrees, but a router that stops the top request for a reason only it
 can see must not pass its link to the next request.
@@ -605,10 +678,13 @@ Planted faults
 Each fault was applied by hand to a copy of a model with its cover points
 removed, because a cover point that is not reached stops a run before the
 liveness check, and run once on one thread. The table gives the property that
-stopped it. Every B fault was run on the ``bypass`` run as described here. B5
-and B6 were also run on the row of five, and B4, B11, B12, B13 and B17 to B19
-also with ``SETUP_FROM_FLOPS`` false (the router as built). B17 to B19 test
-the front condition of the credit and token effects. O1 to O8 were run on the
+stopped it and the states searched until then. P1, P2 and P5 are the findings
+of the ninth design review planted in this model, P1 and P2 on the
+``bypass`` run and P5 on the run with one reset at the size of ``bypass``.
+The B faults were first planted in the model of the previous plan. Those
+marked with a number of states were applied again to this model on the
+``bypass`` run. The rest were not run on it, so their earlier
+result holds for ``model/bypass_previous.m`` only. O1 to O8 were run on the
 reorder model described here, O7 with one tile reset.
 
 .. list-table::
@@ -617,89 +693,104 @@ reorder model described here, O7 with one tile reset.
    * - Fault
      - Change
      - Caught by
+   * - P1
+     - Front condition without the term of ``again``, as planned before the
+       ninth design review
+     - candidate passes the front condition but does not name the front flit
+       of its VC (105,201 states)
+   * - P2
+     - A flit written from the west input reaches the offer of its VC one cycle
+       late, which the plan allowed before the ninth design review
+     - allocation hides an eligible front flit (6,747 states)
+   * - P5
+     - The grant register and the traversal flit keep their values through
+       reset, in the run with one reset at the size of ``bypass``
+     - slot conservation invariant (590 states)
    * - B1
-     - Promote the local winner when the top passing request cannot pass
-     - flit arrived in place of the expected one
+     - Promote the local request when the top passing request cannot pass
+     - not run on this model. Previous plan: flit arrived in place of the
+       expected one
    * - B1c
-     - Promote the local winner when the top request lost the incoming link
-     - flit arrived in place of the expected one
+     - Promote the local request when the top request lost the incoming link
+     - not run on this model. Previous plan: flit arrived in place of the
+       expected one
    * - B2
      - A passing head records no straight-through route
-     - body flit written with no held route
+     - not run on this model. Previous plan: body flit written with no held
+       route
    * - B3
      - Bypass with a non-empty input buffer
      - straight-back landing token for a request that the sender did not
-       grant, while its token is lent
+       grant, while its token is lent (55,310 states)
    * - B4
      - Ignore the write registered for the current cycle in the empty check
      - straight-back landing token for a request that the sender did not
-       grant, while its token is lent, in both pipelines (Bypass rules)
+       grant, while its token is lent (32,356 states, Bypass rules)
    * - B5
      - Hand the landing token back on an unused link after it came back
-     - landing token handed back while held (row of five). Not caught in the
-       row of four, where a link whose token came straight back never goes
-       unused (What the models leave out)
+     - not run on this model. Previous plan: landing token handed back while
+       held (row of five), and not caught in the row of four, where a link
+       whose token came straight back never goes unused
    * - B6
      - Return a credit before refilling the landing reserve
-     - not caught in either row, see Bypass rules
+     - not run on this model. Not caught in either row of the previous plan
+       (Bypass rules)
    * - B7
      - Spend the credit when the flit arrives, not at the setup decision
-     - slot conservation invariant
+     - not run on this model. Previous plan: slot conservation invariant
    * - B8
      - Keep the output VC claimed when the granted link goes unused
-     - liveness (the row cannot drain)
+     - not run on this model. Previous plan: liveness (the row cannot drain)
    * - B9
      - Do not advance the local buffer head at the setup decision
-     - every injected flit is in exactly one place
+     - not run on this model. Previous plan: every injected flit is in
+       exactly one place
    * - B10
-     - Send the request of a candidate without checking that it names the
-       front of its VC
-     - candidate names a flit that has left
+     - Send the request of a candidate without the front condition
+     - candidate passes the front condition but does not name the front flit
+       of its VC (26,945 states)
    * - B11
      - Cut the planned stop to one hop without checking the credit
-     - not caught with setup from flops, where it is harmless: the request
-       goes out with ``hops`` of 1 and fails the grant check, so the VC loses
-       the two setup cycles of a withheld candidate, which a winner without a
-       resource also loses. The router as built has no grant check apart from
-       qualification. With the model's grant check also removed from that
-       run, which leaves its 67,013 states unchanged, the fault is caught by
-       the range check on the credit counter (a credit spent at zero).
+     - not applied, because this pipeline cuts the stop only at
+       qualification, which checks the credit with it. Previous plan: not
+       caught with setup from flops, and caught in the router as built by the
+       range check on the credit counter
    * - B12
-     - Apply the current candidate's claim or release to the output VC
-       forecast even when it finds the owner wrong
-     - allocation hides an eligible front flit, in both pipelines. The trace
-       is the forecast case under Counterexamples with the inputs swapped.
-       Router 1's local packet holds its east VC 0 and its tail waits at the
-       front, while the head of a packet from router 0, cut short at router
-       1, is the east candidate. The forecast lets that head claim the VC and
-       hides the tail.
+     - Count the claim or release of a candidate that passes the front
+       condition in the output VC forecast, without its owner and resource
+       terms
+     - allocation hides an eligible front flit (33,186 states)
    * - B13
-     - B12 without the front condition of rule 5
-     - allocation hides an eligible front flit, in both pipelines
+     - B12 without the front condition
+     - not run on this model. Previous plan: allocation hides an eligible
+       front flit
    * - B14
-     - Grant check without the credit or token
-     - range check on the credit counter (a credit spent at zero)
+     - Qualification without the credit or token, and no check of the sent
+       request
+     - range check on the credit counter, a credit spent at zero
+       (541 states)
    * - B15
-     - A handed-back grant keeps its bit in the spend history
+     - A handed-back grant keeps its spend in the history
      - a credit counted due belongs to a flit stored at the next router
+       (6,859 states)
    * - B16
-     - Grant check without the output VC
-     - head flit interleaved into an open packet
+     - Qualification without the output VC, and no check of the sent request
+     - head flit interleaved into an open packet (53,579 states)
    * - B17
      - Spend the credit in the view for every candidate, without the front
        condition
-     - allocation shows an eligible front flit without its credit or token,
-       in both pipelines
+     - allocation shows an eligible front flit without its credit or token
+       (14,515 states)
    * - B18
      - Take the token in the view for every candidate, without the front
        condition
-     - allocation shows an eligible front flit without its credit or token,
-       in both pipelines
+     - not run on this model. Previous plan: allocation shows an eligible
+       front flit without its credit or token
    * - B19
-     - Spend the credit in the view for a front candidate that finds its
-       owner wrong
-     - allocation shows an eligible front flit without its credit or token,
-       in both pipelines
+     - Spend the credit in the view for a candidate that passes the front
+       condition but does not apply
+     - not run on this model. Previous plan: allocation shows an eligible
+       front flit without its credit or token
    * - O1
      - Start a new read while the chunk queue of its class holds chunks
      - a class holds slots for the unsent chunks of one read at most. With

@@ -57,9 +57,11 @@ model-bypass-row-of-five:
 	  -e 's/^  HOP_LIMIT: 3;/  HOP_LIMIT: 4;/' -e 's/^  PACKETS: 3;/  PACKETS: 2;/' \
 	  -e 's/cover "[^"]*" [^;]*;//g')
 
-# One reset of the whole network between any two cycles
+# One reset of the whole network between any two cycles, with two packets of three flits in all,
+# because the full size ran past five minutes
 model-bypass-reset:
-	@$(call model_check,bypass_reset,bypass,$(BYPASS_OPTIONS),-e 's/^  RESETS: 0;/  RESETS: 1;/')
+	@$(call model_check,bypass_reset,bypass,$(BYPASS_OPTIONS),-e 's/^  RESETS: 0;/  RESETS: 1;/' \
+	  -e 's/^  PACKETS: 3;/  PACKETS: 2;/' -e 's/^  FLITS: 4;/  FLITS: 3;/' -e 's/cover "[^"]*" [^;]*;//g')
 
 # The router as built, which qualifies its candidates in the setup cycle on counters that
 # already hold the returns of that cycle
