@@ -334,10 +334,10 @@ Cases
      - 2x2
      - The HBM memory model accepts a W beat in every port cycle, keeps four
        reads open, answers oldest first and adds 2 to 8 port cycles of
-       latency, so every answer ends within 72 port cycles. STALL_LIMIT is set to the smallest
-       value the Stall limit values section allows for it, 384 W-beat times
-       plus 72 port cycles (684 network cycles with clock crossing, 456
-       without). Every initiator keeps 256-byte reads and 256-byte writes
+       latency, so every answer ends within 72 port cycles. STALL_LIMIT is set to
+       384 W-beat times plus 72 port cycles (684 network cycles with clock
+       crossing, 456 without), above the minimum of the Stall limit values
+       section for a subordinate that refuses no beat. Every initiator keeps 256-byte reads and 256-byte writes
        waiting for 10,000 network cycles, then 256-byte reads and 128-beat
        one-byte writes for 10,000 more. Every response must be OKAY with the
        model's data, FENCED must read 0, ``irq_error`` must stay low and the

@@ -1715,12 +1715,14 @@ void test_target_stall_full_rate(Harness& h) {
   uint64_t base = h.topo.target_base(hbm);
   Subordinate& sub = *h.subordinates[hbm];
 
-  // Set the memory model inside the rule and the limit at its minimum
+  // Set the memory model inside the rule and the limit above its minimum
   // The model takes one W beat in every port cycle (1.5 network cycles with clock crossing) and
   // holds back no beat. It keeps four reads open and serves them oldest first, at most 8 port
   // cycles after their turn, and a chunk is at most 16 beats (128 bytes from the 64-bit
-  // initiator). Every answer therefore ends within 8 + 4 * 16 = 72 port cycles, and the minimum
-  // is 384 W-beat times plus that. The longest answer is measured and checked below.
+  // initiator). Every answer therefore ends within 8 + 4 * 16 = 72 port cycles. The limit is
+  // that plus 384 W-beat times, the wait behind the writes ahead of a head, which is more than
+  // the specified minimum for a subordinate that refuses no beat. The longest answer is
+  // measured and checked below.
   const double port_cycle = h.topo.has_cdc ? 1.5 : 1.0;
   const uint64_t answer_bound = static_cast<uint64_t>(std::ceil((kLatencyMax + kOpenReads * kLongestChunkBeats) * port_cycle));
   const uint64_t limit = static_cast<uint64_t>(std::ceil(kWriteHeadBeats * port_cycle)) + answer_bound;
