@@ -777,6 +777,12 @@ every six network cycles at the port data rate), so they carry order bits when
 it returns. The budget rows add up as written, and the credit loop keeps one
 flit per cycle on three credits.
 
+The plan was then fixed for every finding and built once (Router design, First
+build), and the Murphi bypass model follows the fixed plan (Murphi models
+document). That build is not in the RTL. Every case in the table also passes
+on the router as built (``make test-mesh`` and ``make test-router``, both
+builds).
+
 .. list-table::
    :header-rows: 1
    :widths: 5 30 7 25 18 15
@@ -811,13 +817,10 @@ flit per cycle on three credits.
        design, Pipeline for the network clock, Candidates and setup
        requests). The count of candidates that were not sent includes
        these.
-     - ``pipe_return_setup_twice`` (test-mesh, 1x4, every VC) drives the
-       case above with the two returns 0 to 2 cycles apart and checks that
-       every flit leaves once with its own head and tail bits, that the
-       output VC is released and that a later packet from node 0 on the same
-       VC is delivered. The Qualified candidates assertion of the checker
-       also fires on the repeated candidate.
-     - plan fixed; RTL not built
+     - ``pipe_return_setup_twice`` (test-mesh)
+     - Plan fixed, and fixed in the first build, which is not in the RTL
+       (Router design, First build). Passes on the 1x4 row and the 1x6 row at hop
+       limit 3, with the own-flit assertion of the checker on.
    * - P2
      - The plan puts a local flit into ``front_q`` in the cycle it is
        written and gives no rule or budget for a flit written from a mesh
@@ -844,11 +847,12 @@ flit per cycle on three credits.
        router constraints), so near 1,830 ps, and 1,929 ps with the
        uncertainty of P3. The minimum build loads the link flit the same
        way, which keeps its loop at four cycles.
-     - ``pipe_landed_skip`` (test-mesh, 1x4) drives the default-build case
-       above and checks that P is ejected at node 1 and Q delivered to node
-       3, each once. ``zero_load_6x6`` and ``chain_stream`` at hop limit 1
-       cover the minimum build.
-     - plan fixed; RTL not built
+     - ``pipe_landed_skip`` (test-mesh), and ``zero_load_6x6`` and
+       ``chain_stream`` in the minimum build
+     - Plan fixed, and fixed in the first build, which is not in the RTL
+       (Router design, First build). ``pipe_landed_skip`` passes on both rows and in the
+       minimum build, where ``zero_load_6x6`` takes 20 cycles and
+       ``chain_stream`` 1.000 flit per cycle.
    * - P3
      - The seventh review gave every stage a 100 ps uncertainty row (N4).
        The plan drops it and takes clock skew out of the 222 ps kept for
@@ -873,7 +877,10 @@ flit per cycle on three credits.
      - ``make synth-router``, ``make synth-router_min`` and ``make
        synth-bypass`` after sizing, with the uncertainty in the router
        constraints, at step 5 and again at step 6
-     - plan fixed; RTL not built
+     - Plan fixed. Not met: ``make synth-router`` gives -877 ps as
+       synthesized and -620 ps sized, and ``make synth-bypass`` -236 ps
+       across four links, so no stage keeps the 322 ps that the budget
+       asks.
    * - P4
      - Three bulk heads of equal urgency meet at one arbiter with injection
        times 0, 21,846 and 43,691, which heads held for more than 43,691
@@ -890,11 +897,9 @@ flit per cycle on three credits.
        run side by side and the OR of the survivors selects their result,
        one AO22 (39 ps) per stage. Allocation ends at 1,868 ps with P3
        included.
-     - ``router_time_wrap`` (test-router) writes three bulk heads for the
-       north output with these injection times on three inputs that hold
-       credits, and checks that the north output grants one of them in every
-       setup cycle.
-     - plan fixed; RTL not built
+     - ``router_time_wrap`` (test-router)
+     - Plan fixed, and fixed in the first build, which is not in the RTL
+       (Router design, First build). ``router_time_wrap`` passes in both builds.
    * - P5
      - The reset rule lists the new registers that reset, and neither the
        four copies of the grant register and crossbar selects nor the
@@ -909,10 +914,11 @@ flit per cycle on three credits.
        reset, with the grant and select copies at no grant and the offer
        position and tail bits invalid. The packet time registers hold data
        only and are not reset.
-     - ``router_reset`` and ``mesh_2x2_reset``, with reset asserted while a
-       grant is in traversal, checking that no flit, request, hint, credit
-       or token leaves in the first cycle after reset
-     - plan fixed; RTL not built
+     - ``router_reset`` (test-router) and ``mesh_2x2_reset`` (test-mesh)
+     - Plan fixed, and fixed in the first build, which is not in the RTL
+       (Router design, First build). ``router_reset`` and ``mesh_2x2_reset`` pass in
+       both builds. The checker asserts the reset values in the first cycle
+       after reset.
    * - P6
      - In the third run of the worked case of a return in the cycle a
        request is qualified, R0's flit takes R1's last credit at the end of
@@ -924,6 +930,6 @@ flit per cycle on three credits.
      - low
      - The worked case now expects that W is not sent, is offered again
        and is sent on the next return.
-     - ``pipe_credit_setup`` (test-mesh), whose flits meet 2 cycles before to
-       2 cycles after each other, with the expected outcome corrected
-     - plan fixed; RTL not built
+     - ``pipe_credit_setup`` (test-mesh)
+     - Fixed. ``pipe_credit_setup`` passes on the 1x4 row and the 1x6 row
+       at hop limit 3.

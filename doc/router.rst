@@ -673,8 +673,14 @@ Pipeline for the network clock
 ------------------------------
 
 This section is the planned pipeline for 2,222 ps at the ASAP7 slow corner.
-Only its link drivers and the router constraints are built (step 2 of RTL
-changes), and the RTL still works as the sections above describe. The plan
+Only its link drivers and the router constraints (step 2 of RTL changes) are
+in the RTL, which still works as the sections above describe. Steps 3 to 5
+were built once as a first attempt, which missed the uniform figure and the
+clock and is not in the RTL (First build). That build departs from the plan
+in four points, each given where it applies: urgency is compared in the
+allocation cycle, eligibility counts the returns of the setup cycle, the
+front condition reads the grant of the candidate's own input, and the select
+copies of the grant register and the circular buffers are not built. The plan
 keeps two cycles per stop, the tiers of local allocation, the one static
 distance order of the bypass, landing slots and every rule of credits and
 aging. It changes where each decision is formed. Allocation reads only
@@ -844,8 +850,13 @@ the second build of the priority register. Order bits for the flit behind the
 front as well would need four compares per pair, about 17,000 more cells.
 
 Note that the class stays a mask tier, so a latency flit never waits behind a
-bulk flit because its order is unknown. Urgency is lost for the same one or
-two cycles as the time.
+bulk flit because its order is unknown. Urgency is not registered with the
+time. Every offer carries its urgency in its plan, and both arbiters compare
+the 2-bit urgency of each pair in the allocation cycle, beside the known
+bits of the time order. A landing flit or a VC that changed its packet
+therefore still ranks by urgency (``router_urgency``, where two heads that
+land together must be served by urgency), and only the time order is lost
+for one or two cycles.
 
 Candidates and setup requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -882,9 +893,10 @@ was its front flit (``own``) and applied. ``again`` is set for a flit offered
 from ``front_q`` while ``own`` held and the current candidate did not apply,
 which is that candidate offered once more. If that candidate is granted in its
 setup cycle, the flit offered again has already left, so it must send nothing.
-That candidate's output is registered with it as a one-hot mask and checked
-against ``won_q``, the outputs that granted a local flit in the cycle before,
-so no grant select over the input VCs is needed. ``stored`` is set for a flit
+Each input has at most one candidate, so the candidate ahead is the one of
+the same input, and ``won_q`` holds one bit per input that is set when that
+input was granted in the cycle before. No output mask or grant select over
+the input VCs is needed. ``stored`` is set for a flit
 in the buffer, and for a landing flit when ``landed_q`` shows that it
 arrived. A candidate that fails sends nothing and is not granted.
 
@@ -1011,8 +1023,8 @@ Units and interfaces
        input, the time tier of every arbiter and the rotation keep logic
        after the output pick
    * - ``wp_router_setup``
-     - ``won_q``, four copies of the grant register and of the crossbar
-       selects
+     - ``won_q``. The four copies of the grant register and of the
+       crossbar selects are not built yet.
      - qualification of the candidate from the input unit's front flit
    * - ``wp_router_credit``
      - third stage of the spend history
@@ -1271,10 +1283,14 @@ Rules for verification
 
 **Eligibility.** A flit at the front of its VC is eligible in a setup cycle
 when it holds the resource of its first hop in the registered counters and
-tokens, which hold every return up to the cycle before, and its output VC is
-free or held by its own packet. A return that arrives in the setup cycle no
-longer makes a flit eligible in that cycle. This applies to both builds and to
-the wait counters.
+tokens or in a return of that cycle, and its output VC is free or held by its
+own packet. The return of the setup cycle counts, as qualification counts
+it, because a local head whose credits come back one at a time and are taken
+by passing packets in the same cycle would otherwise never age
+(``router_single_flit_pass``). Eligibility feeds only the wait counters and
+the rotation keep register, so it adds no path to allocation. In the minimum
+build a flit eligible on a return of the setup cycle is offered from the
+next cycle.
 
 **Head-of-line bound.** The bound stays ``N(c) = T(c) + 44`` with a hop limit
 above one and ``T(c) + 22`` in the minimum build, so a flit loses at most
@@ -1447,6 +1463,135 @@ lengthened allocation. This plan keeps the global order with the order bits
 and qualifies in the setup cycle from registers, so nothing follows the
 output pick but the candidate register.
 
+First build
+~~~~~~~~~~~
+
+Steps 3 to 5 were built together as one attempt and measured on the 6x6
+harness at seed 1 and with ``make synth-router``, ``make synth-router_min``
+and ``make synth-bypass`` at 2,222 ps. Figures are of the default build
+unless the minimum build is named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Zero load, (0,0) to (5,5)
+     - at most 8 cycles, 20 in the minimum build
+     - 8 cycles, 20 in the minimum build
+     - ``make test-mesh`` (``zero_load_6x6``)
+   * - One VC streaming
+     - 1.000 flit per cycle
+     - 1.000 in both builds
+     - ``make test-mesh`` (``chain_stream``)
+   * - Uniform saturation throughput
+     - at least 0.35 flits per node per cycle
+     - 0.348 (0.370 in the minimum build)
+     - ``make test-top HARNESS_SIZES=6x6``
+   * - Hotspot, worst deviation from the configured share
+     - at most 10%
+     - 5.7% (6.2% without escalation)
+     - ``make test-top HARNESS_SIZES=6x6``
+   * - Isolation, 99th percentile over unloaded
+     - at most 16 cycles
+     - 10 cycles (10 regulated, 5 in the minimum build)
+     - ``make test-top HARNESS_SIZES=6x6``
+   * - Router, worst slack as synthesized and sized
+     - no negative slack
+     - -877 ps, -620 ps
+     - ``make synth-router``
+   * - Setup request output, sized
+     - no negative slack
+     - -254 ps
+     - ``make synth-router``
+   * - Flit launch and feedthrough, sized
+     - no negative slack
+     - -3 ps and -1 ps
+     - ``make synth-router``
+   * - Router of the minimum build, as synthesized and sized
+     - no negative slack
+     - -559 ps, -396 ps
+     - ``make synth-router_min``
+   * - Setup path across three and four links, as synthesized
+     - no negative slack
+     - -234 ps, -236 ps (launch 1,187 ps)
+     - ``make synth-bypass``
+   * - Four-link traversal with the link wires
+     - no negative slack
+     - +158 ps, as synthesized
+     - ``make synth-bypass``
+
+Uniform throughput misses its target by 0.002. Leaving the straight-back
+token out of the due returns of the view lowered it to 0.339, so that rule
+stays as planned. ``make synth-bypass`` ran on the synthesized router with a
+pitch of 353.9 um, from the router area and the compute node area of the
+synthesis document (43,131 um2), because the node blocks were not
+synthesized again.
+
+The router misses the cycle by more than the router as built. The worst path
+runs from ``cand_q`` through the output VC check of setup (486 ps), the
+``applies`` of the candidate, the offer select, the view and the tier code to
+the input arbiter (1,645 ps), and through the output stage to the pointer of
+an output arbiter at 3,063 ps, against 1,768 ps in the budget. The input
+arbiter is reached at 1,645 ps against 690 ps. The RTL forms the requests
+after ``applies`` in series, where the plan forms them for both of its values
+and selects at the end, and the output VC check alone takes 486 ps where the
+budget gives the whole of ``applies`` 243 ps.
+
+The cells per unit (``make synth-router`` and ``make synth-router_min``)
+grew against the router as built:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Before
+     - After
+     - Planned
+   * - Input units of the four mesh ports
+     - 55,070
+     - 58,013
+     - 44,800
+   * - Input unit of the local port
+     - 14,023
+     - 15,221
+     - 11,500
+   * - Allocator with its arbiters
+     - 19,729
+     - 30,643
+     - 17,200
+   * - Setup
+     - 3,557
+     - 2,952
+     - 3,400
+   * - Bypass control
+     - 2,746
+     - 2,729
+     - 2,750
+   * - Credits and landing tokens
+     - 882
+     - 990
+     - 950
+   * - Crossbar with link buffers, write buffers
+     - 6,727
+     - 6,727
+     - 6,650
+   * - Router
+     - 102,735
+     - 117,276
+     - about 87,300
+   * - Router of the minimum build
+     - 94,659
+     - 106,752
+     -
+
+The input units grew by the offer registers and the flit two places behind
+the front, and kept the injection time in every entry, because step 6 is not
+built. The allocator grew by the urgency compare of every pair, the order
+registers and the pair order of the input picks.
+
 RTL changes
 ~~~~~~~~~~~
 
@@ -1473,13 +1618,15 @@ Steps 3 to 5 are built together and measured as one attempt.
 Open points
 ~~~~~~~~~~~
 
-* No figure of this section comes from a build of the pipeline. Every budget
-  is a level count with measured median delays, and the synthesized netlist
-  will add buffers where a select fans out to 20 VCs or 380 order bits.
-* The four-link setup path keeps 100 ps of margin only while the returns
-  arrive by 378 ps. A later return moves it one for one.
-* Hotspot, uniform and isolation under the unknown order of a changed offer
-  are argued, not measured.
+* Every budget table is a level count with measured median delays. The
+  first build misses them (First build), and a second build must form the
+  requests for both values of ``applies`` before the budgets can be checked
+  against a netlist.
+* The four-link setup path keeps no margin beyond the wire share, and only
+  while the returns arrive by 378 ps. A later return moves it one for one.
+* Uniform throughput misses by 0.002 on the first build. Which of the lost
+  cycles (unsent candidates, offers without order) costs it was not
+  separated.
 * The cell estimate does not reach 60,000.
 
 Timing
