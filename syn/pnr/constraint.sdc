@@ -63,6 +63,13 @@ set unit_fraction(*_q,input) 0.05
 set unit_fraction(*,input) 0.50
 set unit_fraction(*,output) 0.50
 
+# Take 50 ps off the delay of every unit port, measured or default. The unit netlists that the
+# budgets come from have no port buffers and ideal clocks, while a unit layout adds an input or
+# output buffer on every port (about 25 ps) and clocks its flops up to about 25 ps after the
+# reference register. Both belong to the layout of a unit alone and would not sit on the path
+# in a layout of the whole node.
+set unit_allowance 50
+
 # Read the measured budgets of the unit ports, written by budget.tcl
 set unit_budgets {}
 set budget_file [file join [file dirname $::env(SDC_FILE)] budget $::env(DESIGN_NICKNAME).sdc]
@@ -107,7 +114,7 @@ proc sort_ports {ports budgets direction} {
           $port
         dict incr unit_counts measured
       } else {
-        dict lappend groups [list $clock_name fraction $unit_fraction($pattern,$direction)] $port
+        dict lappend groups [list $clock_name unit $unit_fraction($pattern,$direction)] $port
         dict incr unit_counts default
         dict set unit_defaults $name 1
       }
@@ -118,8 +125,14 @@ proc sort_ports {ports budgets direction} {
 }
 
 proc budget_delay {clock_name kind value} {
-  if {$kind eq "ps"} {
-    return $value
+  global unit_allowance
+  switch $kind {
+    ps {
+      return [expr {max($value - $unit_allowance, 0)}]
+    }
+    unit {
+      return [expr {max([clock_period $clock_name] * $value - $unit_allowance, 0)}]
+    }
   }
   return [expr {[clock_period $clock_name] * $value}]
 }
@@ -151,7 +164,7 @@ set unit_defaults [dict create]
 dict for {key ports} [sort_ports $data_inputs $input_budgets input] {
   lassign $key clock_name kind value
   set max_delay [budget_delay $clock_name $kind $value]
-  set min_delay [expr {$max_delay > 0 ? $hold_margin : 0}]
+  set min_delay [expr {$kind eq "fraction" && $value == 0 ? 0 : $hold_margin}]
   set reference [reference_args $clock_name]
   set_input_delay -max $max_delay -clock $clock_name {*}$reference $ports
   set_input_delay -min $min_delay -clock $clock_name {*}$reference $ports
@@ -166,7 +179,8 @@ dict for {key ports} [sort_ports [all_outputs] $output_budgets output] {
   set_output_delay -min [expr {-$hold_margin}] -clock $clock_name {*}$reference $ports
 }
 puts "constraint: [dict get $unit_counts measured] unit ports with measured budgets,\
-  [dict get $unit_counts default] with the default fractions ([lsort [dict keys $unit_defaults]])"
+  [dict get $unit_counts default] with the default fractions ([lsort [dict keys $unit_defaults]]),\
+  each less $unit_allowance ps"
 
 # A bypassed flit crosses the router inputs on its way to a later link, so the flit-to-flit path
 # takes a feedthrough budget of 10 percent of the cycle instead of a full cycle less both link
