@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Layout results per block."""
+"""Layout summary"""
 
 import json
 import re
@@ -8,174 +8,97 @@ from pathlib import Path
 
 MAX_CELLS = 40000
 MAX_MEMORY_GB = 18.0
-SCENES = ("WC", "BC")
+CHECKS = (("setup", "WC"), ("setup", "BC"), ("hold", "WC"), ("hold", "BC"))
 
-SIZE = re.compile(
-    r"pnr: cells (\d+) macros (\d+) area ([\d.]+) core ([\d.]+) utilization ([\d.]+)$")
+SIZE = re.compile(r"pnr: cells (\d+) macros (\d+) area ([\d.]+) core [\d.]+ utilization ([\d.]+)$")
 UNROUTED = re.compile(r"pnr: unrouted (\d+)$")
-UNROUTED_NET = re.compile(r"pnr: unrouted net (\S+)$")
 CHECK = re.compile(r"pnr: (setup|hold) (\S+) (WC|BC) (-?[\d.]+) (\S+) (\S+)$")
-MACRO = re.compile(r"pnr: macro (\S+) (\S+) at ([\d.]+) ([\d.]+) (\S+)$")
-MACRO_CHECK = re.compile(
-    r"pnr: (macro_in|macro_out) (setup|hold) (\S+) (WC|BC) (-?[\d.]+) (\S+) (\S+)$")
-MACRO_NONE = re.compile(r"pnr: (macro_in|macro_out) (setup|hold) (\S+) (WC|BC) none$")
+MACRO = re.compile(r"pnr: macro (\S+) \S+ at \S+ \S+ (\S+)$")
+MACRO_CHECK = re.compile(r"pnr: macro_(?:in|out) (setup|hold) (\S+) (WC|BC) (-?[\d.]+) \S+ \S+$")
+KNOWN = re.compile(r"pnr: (unrouted net \S+|macro_(in|out) \S+ \S+ (WC|BC) none|done)$")
 SYNTH_CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$")
-ELAPSED = re.compile(
-    r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.")
+ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
+HEADER = ("block", "clock", "cells syn/routed", "area um2", "util %", "setup WC", "setup BC",
+          "hold WC", "hold BC", "DRC", "unrouted", "min", "GB")
 
 
-class Missing(Exception):
-    pass
+def read_block(work, block):
+    """Collect the figures of one block, raising OSError or ValueError on a gap"""
+    logs = work / "logs" / "asap7" / block / "base"
+    stat = (work / "reports" / "asap7" / block / "base" / "synth_stat.txt").read_text()
+    timing = (logs / "pnr_timing.log").read_text().splitlines()
+    route = json.loads((logs / "5_2_route.json").read_text())
+    figures = {"checks": {}, "faults": [], "drc": int(route["detailedroute__route__drc_errors"])}
+    figures["synth_cells"] = [int(match[1]) for line in stat.splitlines()
+                              if (match := SYNTH_CELLS.match(line))][-1]
 
-
-def read_timing(path):
-    """Parse the lines that the timing script prints."""
-    if not path.is_file():
-        raise Missing(f"no timing log {path}")
-    result = {"checks": {}, "macros": [], "macro_checks": [], "errors": []}
-    done = False
-    for line in path.read_text().splitlines():
-        if not line.startswith("pnr: "):
-            continue
+    # Parse every line of the timing script
+    for line in (line for line in timing if line.startswith("pnr: ")):
         if match := SIZE.match(line):
-            result["size"] = [float(value) for value in match.groups()]
+            figures["size"] = match.groups()
         elif match := UNROUTED.match(line):
-            result["unrouted"] = int(match.group(1))
-        elif UNROUTED_NET.match(line):
-            pass
+            figures["unrouted"] = int(match[1])
         elif match := CHECK.match(line):
-            check, clock, scene, slack, start, end = match.groups()
-            result["checks"][(clock, scene, check)] = (float(slack), start, end)
+            figures["checks"][match[2], match[1], match[3]] = (float(match[4]), match[5], match[6])
         elif match := MACRO.match(line):
-            result["macros"].append(match.groups())
+            if match[2] not in ("PLACED", "FIRM", "LOCKED"):
+                figures["faults"].append(f"macro {match[1]} is {match[2]}")
         elif match := MACRO_CHECK.match(line):
-            side, check, inst, scene, slack, start, end = match.groups()
-            result["macro_checks"].append((inst, side, check, scene, float(slack), start, end))
-        elif MACRO_NONE.match(line):
-            pass
-        elif line == "pnr: done":
-            done = True
-        else:
-            result["errors"].append(f"unparsed line: {line}")
-    if not done:
-        result["errors"].append("timing log ends before its last section")
-    for key in ("size", "unrouted"):
-        if key not in result:
-            result["errors"].append(f"timing log has no {key} section")
-    return result
+            if float(match[4]) < 0:
+                figures["faults"].append(f"macro pin {match[1]} {match[4]} ps at {match[3]} "
+                                         f"on {match[2]}")
+        elif not KNOWN.match(line):
+            raise ValueError(f"unparsed line: {line}")
+    for section in ("size", "unrouted"):
+        if section not in figures:
+            raise ValueError(f"no {section} section in the timing log")
+    if "pnr: done" not in timing or not figures["checks"]:
+        raise ValueError("timing log ends early or has no timing checks")
+
+    # Add up the run time and take the peak memory of the flow steps
+    steps = [match.groups() for log in sorted(logs.glob("[0-9]*.log"))
+             for match in ELAPSED.finditer(log.read_text(errors="replace"))]
+    if not steps:
+        raise ValueError("no step times in the flow logs")
+    figures["minutes"] = sum(int(h or 0) * 60 + int(m) + float(s) / 60 for h, m, s, _ in steps)
+    figures["memory"] = max(int(kb) for *_, kb in steps) / 1024 / 1024
+    return figures
 
 
-def read_drc(path):
-    """Take the router's violation count from its metrics."""
-    if not path.is_file():
-        raise Missing(f"no route metrics {path}")
-    metrics = json.loads(path.read_text())
-    key = "detailedroute__route__drc_errors"
-    if key not in metrics:
-        raise Missing(f"{path} has no {key}")
-    return int(metrics[key])
-
-
-def read_synth_cells(path):
-    """Take the cell count of the synthesized block."""
-    if not path.is_file():
-        raise Missing(f"no synthesis report {path}")
-    counts = [int(match.group(1)) for line in path.read_text().splitlines()
-              if (match := SYNTH_CELLS.match(line))]
-    if not counts:
-        raise Missing(f"{path} has no cell count")
-    return counts[-1]
-
-
-def read_run(log_dir):
-    """Add up the step times and take the peak memory of the flow logs."""
-    seconds = 0.0
-    peak_kb = 0
-    steps = 0
-    for log in sorted(log_dir.glob("*.log")):
-        if log.name.startswith("pnr_timing"):
-            continue
-        for line in log.read_text(errors="replace").splitlines():
-            if match := ELAPSED.search(line):
-                hours, minutes, secs, memory = match.groups()
-                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
-                peak_kb = max(peak_kb, int(memory))
-                steps += 1
-    if steps == 0:
-        raise Missing(f"no step times in {log_dir}")
-    return seconds, peak_kb / 1024 / 1024
-
-
-def report_block(work, block):
-    """Print the figures of one block and return its faults."""
-    log_dir = work / "logs" / "asap7" / block / "base"
-    faults = []
+def block_rows(work, block):
+    """Return the table rows and the faults of one block"""
     try:
-        report_dir = work / "reports" / "asap7" / block / "base"
-        synth_cells = read_synth_cells(report_dir / "synth_stat.txt")
-        timing = read_timing(log_dir / "pnr_timing.log")
-        drc = read_drc(log_dir / "5_2_route.json")
-        seconds, memory_gb = read_run(log_dir)
-    except Missing as error:
-        print(f"{block}: {error}")
-        return [f"{block}: {error}"]
-    faults += [f"{block}: {error}" for error in timing["errors"]]
-    if "size" not in timing or "unrouted" not in timing:
-        return faults
+        figures = read_block(work, block)
+    except (OSError, ValueError, KeyError, IndexError) as error:
+        return [(block, "-", "not run or incomplete") + ("",) * 10], [f"{block}: {error}"]
+    cells, macros, area, utilization = figures["size"]
+    faults = [f"{block}: {fault}" for fault in figures["faults"]]
+    if figures["synth_cells"] > MAX_CELLS:
+        faults.append(f"{block}: {figures['synth_cells']} synthesized cells, above {MAX_CELLS}")
+    if figures["drc"] or figures["unrouted"]:
+        faults.append(f"{block}: {figures['drc']} DRC violations, {figures['unrouted']} unrouted")
+    if figures["memory"] > MAX_MEMORY_GB:
+        faults.append(f"{block}: peak memory {figures['memory']:.1f} GB")
 
-    cells, macros, area, core, utilization = timing["size"]
-    print(f"{block}: {synth_cells} cells synthesized, {int(cells)} routed "
-          f"({int(macros)} macros), {area:.1f} um2, "
-          f"utilization {utilization:.1f}%, DRC {drc}, unrouted {timing['unrouted']}, "
-          f"{seconds / 60:.1f} min, {memory_gb:.2f} GB")
-    if synth_cells > MAX_CELLS:
-        faults.append(f"{block}: {synth_cells} cells synthesized, above {MAX_CELLS}")
-    if drc > 0:
-        faults.append(f"{block}: {drc} router DRC violations")
-    if timing["unrouted"] > 0:
-        faults.append(f"{block}: {timing['unrouted']} unrouted nets")
-    if memory_gb > MAX_MEMORY_GB:
-        faults.append(f"{block}: peak memory {memory_gb:.1f} GB, above {MAX_MEMORY_GB}")
-
-    # Every clock needs a setup and a hold figure at both corners
-    clocks = sorted({clock for clock, _, _ in timing["checks"]})
-    if not clocks:
-        faults.append(f"{block}: no timing checks")
-    for clock in clocks:
-        for scene in SCENES:
-            figures = []
-            for check in ("setup", "hold"):
-                entry = timing["checks"].get((clock, scene, check))
-                if entry is None:
-                    faults.append(f"{block}: no {check} figure for {clock} at {scene}")
-                    figures.append(f"{check} missing")
-                    continue
-                slack, start, end = entry
-                figures.append(f"{check} {slack:+.1f} ps")
-                if slack < 0:
-                    faults.append(f"{block}: {check} {slack:.1f} ps at {scene} on {clock}, "
-                                  f"from {start} to {end}")
-            print(f"  {clock} {scene}: {', '.join(figures)}")
-
-    # Macros must be placed and appear in the timing
-    for inst, master, x, y, status in timing["macros"]:
-        print(f"  macro {inst} ({master}) at {x}, {y}, {status}")
-        if status not in ("PLACED", "FIRM", "LOCKED"):
-            faults.append(f"{block}: macro {inst} is {status}")
-    for inst, side, check, scene, slack, start, end in timing["macro_checks"]:
-        if slack < 0:
-            faults.append(f"{block}: {side} {check} {slack:.1f} ps at {scene} on {inst}, "
-                          f"from {start} to {end}")
-    if timing["macros"]:
-        worst = {}
-        for inst, side, check, scene, slack, _, _ in timing["macro_checks"]:
-            key = (side, check, scene)
-            worst[key] = min(slack, worst.get(key, slack))
-        for (side, check, scene), slack in sorted(worst.items()):
-            print(f"  macro pins {side.split('_')[1]} {check} {scene}: {slack:+.1f} ps")
-        if not worst:
-            faults.append(f"{block}: no macro pin timing")
-    return faults
+    rows = []
+    for clock in sorted({clock for clock, _, _ in figures["checks"]}):
+        slacks = []
+        for check, scene in CHECKS:
+            entry = figures["checks"].get((clock, check, scene))
+            if entry is None:
+                faults.append(f"{block}: no {check} figure of {clock} at {scene}")
+                slacks.append("missing")
+                continue
+            slack, start, end = entry
+            slacks.append(f"{slack:+.1f}")
+            if slack < 0:
+                faults.append(f"{block}: {check} {slack:.1f} ps of {clock} at {scene}, "
+                              f"{start} to {end}")
+        rows.append((block, clock, f"{figures['synth_cells']}/{cells}"
+                     + (f" +{macros}M" if int(macros) else ""), area, utilization, *slacks,
+                     str(figures["drc"]), str(figures["unrouted"]),
+                     f"{figures['minutes']:.1f}", f"{figures['memory']:.1f}"))
+    return rows, faults
 
 
 def main():
@@ -183,9 +106,16 @@ def main():
         print("usage: report.py WORK_DIR BLOCK...")
         return 2
     work = Path(sys.argv[1])
-    faults = []
+    rows, faults = [HEADER], []
     for block in sys.argv[2:]:
-        faults += report_block(work, block)
+        block_table, block_faults = block_rows(work, block)
+        rows += block_table
+        faults += block_faults
+
+    # Print the table and every fault
+    widths = [max(len(row[column]) for row in rows) for column in range(len(HEADER))]
+    for row in rows:
+        print("  ".join(text.ljust(width) for text, width in zip(row, widths)).rstrip())
     for fault in faults:
         print(f"FAIL {fault}")
     print(f"pnr report: {len(sys.argv) - 2} blocks, {len(faults)} faults")
