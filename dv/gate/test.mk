@@ -1,25 +1,45 @@
-# Gate-level reset check of a routed block (outside CI)
+# Gate-level reset check of the routed blocks (outside CI)
 
-GATE_BLOCK := router_credit
-GATE_NETLIST := build/pnr/results/asap7/$(GATE_BLOCK)/base/6_final.v
+GATE_BLOCKS ?= $(PNR_BLOCKS)
 GATE_BUILD := build/gate
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 IVERILOG ?= iverilog
 VVP ?= vvp
 
+# The credit unit keeps its own bench. Every other block gets one written from its netlist,
+# which checks every output except the payloads named here, whose valid or read enable is
+# checked in their place.
+GATE_BENCH_router_credit := dv/gate/tb_gate_credit.sv
+GATE_DATA_PORTS := *info *flit *data *desc *owner *chunk *codes code job ni_tile_ar ni_tile_aw \
+  rsp_id rsp_last *_slot *_entry *_index rd_buf
+
 .PHONY: gate
+
+# Check every routed block, finish the list after a failure and fail at the end
 gate:
+	@status=0; \
+	for block in $(GATE_BLOCKS); do \
+	  $(MAKE) --no-print-directory gate-$$block || { echo "gate: FAIL $$block"; status=1; }; \
+	done; \
+	exit $$status
+
+gate-%:
 	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
-	@test -f $(GATE_NETLIST) || { echo "gate: no routed netlist, run make pnr-$(GATE_BLOCK) first"; exit 1; }
-	@mkdir -p $(GATE_BUILD)
-	@echo "gate: building the routed $(GATE_BLOCK) netlist with the ASAP7 cell models"
-	$(IVERILOG) -g2012 -s tb_gate_credit -o $(GATE_BUILD)/tb_gate_credit \
-	  $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v $(GATE_NETLIST) \
-	  dv/gate/tb_gate_credit.sv > $(GATE_BUILD)/build.log 2>&1 || \
-	  { tail -n 20 $(GATE_BUILD)/build.log; exit 1; }
-	@echo "gate: running from unknown flop values"
-	$(VVP) -n $(GATE_BUILD)/tb_gate_credit | tee $(GATE_BUILD)/run.log
-	@grep -q "^gate: PASS" $(GATE_BUILD)/run.log
+	@test -f build/pnr/results/asap7/$*/base/6_final.v || \
+	  { echo "gate-$*: no routed netlist, run make pnr-$* first"; exit 1; }
+	@mkdir -p $(GATE_BUILD)/$*
+	@echo "gate-$*: building the routed netlist with the ASAP7 cell models"
+	$(if $(GATE_BENCH_$*),cp $(GATE_BENCH_$*) $(GATE_BUILD)/$*/tb_gate.sv,\
+	  python3 syn/pnr/gate_bench.py build/pnr/results/asap7/$*/base/6_final.v \
+	  $(shell sed -n 's/^PNR_TOP_$*[ ]*=[ ]*//p' syn/pnr/config.mk) $(GATE_BUILD)/$*/tb_gate.sv \
+	  '$(subst $() ,' ',$(strip $(GATE_DATA_PORTS)))')
+	$(IVERILOG) -g2012 -s $(basename $(notdir $(or $(GATE_BENCH_$*),tb_gate))) -o $(GATE_BUILD)/$*/tb_gate \
+	  $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v \
+	  build/pnr/results/asap7/$*/base/6_final.v $(GATE_BUILD)/$*/tb_gate.sv \
+	  > $(GATE_BUILD)/$*/build.log 2>&1 || { tail -n 20 $(GATE_BUILD)/$*/build.log; exit 1; }
+	@echo "gate-$*: running from unknown flop values"
+	$(VVP) -n $(GATE_BUILD)/$*/tb_gate | tee $(GATE_BUILD)/$*/run.log
+	@grep -q "^gate: PASS" $(GATE_BUILD)/$*/run.log
 
 # Sequential cell models of the netlist harness build, in a flop chain and against the PDK cells
 GATE_CELLS_BUILD := build/gate/cells
