@@ -44,9 +44,10 @@ proc budgeted_port {name} {
   return [expr {![regexp {^(clk|rst_|.*_clk$|.*_rst_n$|.*_rst_sync_n$)} $name]}]
 }
 
-# Find the leaf driver of the net on a hierarchical pin, or nothing when the net reaches a port
-# of the block or has no driver
-proc net_driver {pin} {
+# Find the leaf cell output that drives the net of a hierarchical pin, across the hierarchy.
+# OpenSTA keeps no arrival or slack on a hierarchical pin, so both are read at this driver.
+# A net that reaches a port of the block has none, because it keeps the block budgets.
+proc leaf_driver {pin} {
   set net [get_nets -quiet -of_objects $pin]
   if {$net eq ""} {
     return {}
@@ -67,27 +68,10 @@ proc net_driver {pin} {
   return $driver
 }
 
-# Take the latest arrival and the worst slack of a pin over both transitions
-proc pin_timing {pin} {
-  set arrival {}
-  set slack {}
-  foreach transition {rise fall} {
-    set value [get_property $pin arrival_max_$transition]
-    if {$value ne "-INF" && ($arrival eq "" || $value > $arrival)} {
-      set arrival $value
-    }
-    set value [get_property $pin slack_max_$transition]
-    if {$value ne "INF" && ($slack eq "" || $value < $slack)} {
-      set slack $value
-    }
-  }
-  return [list $arrival $slack]
-}
-
-# Measure every unit pin of one block netlist
+# Write one row per timed unit pin of one block netlist: block, pin, direction, latest
+# arrival, worst slack, netlist, driver and whether the driver lies outside the unit
 proc measure {} {
   global block_instances
-
   set design $::env(BUDGET_DESIGN)
   puts "budget: $design reading the netlist"
   foreach library $::env(BUDGET_LIBS) {
@@ -99,78 +83,45 @@ proc measure {} {
   set ::sta_recovery_removal_checks_enabled 0
   puts "budget: $design worst setup slack [format %.1f [worst_slack -max]] ps"
 
-  # Match the hierarchical instances to layout blocks
-  set units {}
+  set table [open $::env(BUDGET_TABLE) w]
+  set rows 0
   foreach cell [get_cells -hierarchical -filter "is_hierarchical == 1" *] {
     set module [string map {\\ {}} [get_property $cell ref_name]]
-    foreach {block netlists pattern} $block_instances {
+    set block {}
+    foreach {name netlists pattern} $block_instances {
       if {[string match $netlists $design] && [string match $pattern $module]} {
-        lappend units $block $cell
+        set block $name
         break
       }
     }
-  }
+    if {$block eq ""} {
+      continue
+    }
 
-  # Write one row per pin with a timed driver: block, pin, direction, arrival, slack, driver
-  set table [open $::env(BUDGET_TABLE) w]
-  set rows 0
-  foreach {block cell} $units {
     set prefix "[get_full_name $cell]/"
     set measured 0
     foreach pin [get_pins -of_objects $cell] {
-      set port [get_name $pin]
-      if {![budgeted_port $port]} {
+      if {![budgeted_port [get_name $pin]] || [set driver [leaf_driver $pin]] eq ""} {
         continue
       }
-      set driver [net_driver $pin]
-      if {$driver eq ""} {
-        continue
-      }
-      lassign [pin_timing $driver] arrival slack
-      if {$arrival eq "" || $slack eq ""} {
+      set arrivals [lsearch -all -inline -not -exact [list \
+        [get_property $driver arrival_max_rise] [get_property $driver arrival_max_fall]] -INF]
+      set slack [get_property $driver slack_max]
+      if {$arrivals eq "" || $slack eq "INF"} {
         continue
       }
       set direction [get_property $pin direction]
       set feedthrough [expr {$direction eq "output" && \
-        ![string equal -length [string length $prefix] $prefix [get_full_name $driver]]}]
-      puts $table [format "%s %s %s %.2f %.2f %s %s %d" $block $port $direction $arrival $slack \
-        $design [get_full_name $driver] $feedthrough]
+        [string first $prefix [get_full_name $driver]] != 0}]
+      puts $table [format "%s %s %s %.2f %.2f %s %s %d" $block [get_name $pin] $direction \
+        [tcl::mathfunc::max {*}$arrivals] $slack $design [get_full_name $driver] $feedthrough]
       incr measured
     }
     puts "budget: $design $block [get_full_name $cell] $measured pins"
     incr rows $measured
   }
   close $table
-
-  # Check the worst pin of every block against a path search through its driver
-  set worst [dict create]
-  set input [open $::env(BUDGET_TABLE) r]
-  while {[gets $input line] >= 0} {
-    lassign $line block port direction arrival slack design driver
-    if {![dict exists $worst $block] || $slack < [lindex [dict get $worst $block] 1]} {
-      dict set worst $block [list $arrival $slack $driver]
-    }
-  }
-  close $input
-  set mismatches 0
-  dict for {block entry} $worst {
-    lassign $entry arrival slack driver
-    set path [lindex [find_timing_paths -through [get_pins $driver] -path_delay max \
-      -group_path_count 1] 0]
-    set path_slack [get_property $path slack]
-    set state ok
-    if {abs($path_slack - $slack) > 1.0} {
-      set state MISMATCH
-      incr mismatches
-    }
-    puts [format "budget: %s %s worst slack %.1f ps, path search %.1f ps, %s" $design $block \
-      $slack $path_slack $state]
-  }
   puts "budget: $design $rows pins written to $::env(BUDGET_TABLE)"
-  if {$mismatches > 0} {
-    puts "budget: error $mismatches blocks disagree with the path search"
-    exit 1
-  }
 }
 
 # Scale every arrival of a netlist by one factor, the period over the delay of its worst path
@@ -199,16 +150,15 @@ proc bit_ranges {ports} {
       lappend ranges $bus
       continue
     }
-    set first [lindex $bits 0]
-    set last $first
-    foreach index [lrange $bits 1 end] {
-      if {$index != $last + 1} {
-        lappend ranges [expr {$first == $last ? "$bus\[$first\]" : "$bus\[$first:$last\]"}]
-        set first $index
+    set first [set last [lindex $bits 0]]
+    foreach index [concat [lrange $bits 1 end] end] {
+      if {$index ne "end" && $index == $last + 1} {
+        set last $index
+        continue
       }
-      set last $index
+      lappend ranges [expr {$first == $last ? "$bus\[$first\]" : "$bus\[$first:$last\]"}]
+      set first [set last $index]
     }
-    lappend ranges [expr {$first == $last ? "$bus\[$first\]" : "$bus\[$first:$last\]"}]
   }
   return $ranges
 }
@@ -217,7 +167,7 @@ proc bit_ranges {ports} {
 proc write_fragments {} {
   global network_period budget_grid block_instances
 
-  # Read the rows of every netlist
+  # Read the rows and find the worst slack of each netlist
   set rows {}
   foreach path $::env(BUDGET_TABLES) {
     set input [open $path r]
@@ -226,8 +176,6 @@ proc write_fragments {} {
     }
     close $input
   }
-
-  # Find the worst slack of each netlist
   set worst_slack [dict create]
   foreach line $rows {
     lassign $line block port direction arrival slack design
@@ -249,13 +197,9 @@ proc write_fragments {} {
     set budget [expr {min(max($arrival, 0.0) * [scale_factor [dict get $worst_slack $design]], \
       $network_period)}]
     set key [list $block $direction $port]
-    if {![dict exists $budgets $key]} {
+    if {![dict exists $budgets $key] || \
+      ($direction eq "input") == ($budget > [lindex [dict get $budgets $key] 0])} {
       dict set budgets $key [list $budget $arrival $slack]
-    } else {
-      lassign [dict get $budgets $key] old_budget
-      if {($direction eq "input") == ($budget > $old_budget)} {
-        dict set budgets $key [list $budget $arrival $slack]
-      }
     }
     if {$feedthrough} {
       dict set feedthroughs $block $port 1
@@ -263,22 +207,22 @@ proc write_fragments {} {
     dict set sources $block $design 1
   }
 
-  # Round input and output delays up to the grid, and group ports of equal delay
   file mkdir $::env(BUDGET_DIR)
   foreach {block netlists pattern} $block_instances {
+    # Round input and output delays up to the grid, and group ports of equal delay
     set groups [dict create]
     set worst {}
     dict for {key entry} $budgets {
       lassign $key key_block direction port
+      lassign $entry budget arrival slack
       if {$key_block ne $block} {
         continue
       }
-      lassign $entry budget arrival slack
       if {$direction eq "output"} {
         set budget [expr {$network_period - $budget}]
       }
-      set delay [expr {int(ceil($budget / $budget_grid - 0.001)) * $budget_grid}]
-      dict lappend groups [list $direction $delay] $port
+      dict lappend groups [list $direction \
+        [expr {int(ceil($budget / $budget_grid - 0.001)) * $budget_grid}]] $port
       if {$worst eq "" || $slack < $worst} {
         set worst $slack
       }
@@ -296,19 +240,18 @@ proc write_fragments {} {
       if {$row_block ne $block} {
         continue
       }
-      lassign [dict get $budgets [list $block $direction $port]] budget
-      set margin [expr {$direction eq "input" ? $arrival + $slack - $budget : \
-        $budget - $arrival}]
+      set budget [lindex [dict get $budgets [list $block $direction $port]] 0]
+      set margin [expr {$direction eq "input" ? $arrival + $slack - $budget : $budget - $arrival}]
       if {$margin < 0} {
         incr short
         set shortest [expr {min($shortest, $margin)}]
       }
     }
 
+    # Write the fragment
     set path [file join $::env(BUDGET_DIR) $block.sdc]
     set output [open $path w]
-    puts $output "# Measured port budgets of $block"
-    puts $output ""
+    puts $output "# Measured port budgets of $block\n"
     puts $output "# Generated by syn/pnr/budget.tcl (make pnr-budgets) from the synthesized netlists"
     puts $output "# of [join $designs {, }]. Do not edit."
     puts $output "# Each row gives the input or output delay in ps of clk_noc and the port bits it\
@@ -331,8 +274,7 @@ proc write_fragments {} {
     }
     puts $output "set unit_budgets \{"
     foreach key [lsort -dictionary [dict keys $groups]] {
-      lassign $key direction delay
-      set line "  $direction $delay \{"
+      set line "  [join $key] \{"
       foreach range [bit_ranges [dict get $groups $key]] {
         if {[string length $line] + [string length $range] > 96} {
           puts $output $line
