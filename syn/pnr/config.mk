@@ -74,14 +74,15 @@ export SDC_FILE = $(SYN_DIR)/pnr/constraint.sdc
 export SYNTH_HIERARCHICAL = 0
 
 # Give the small units room for their pins and the power grid. The router units carry whole
-# links and setup requests on their ports, so their size is set by the pins.
+# links and setup requests on their ports, so their size is set by the pins. The 6,136 pins of
+# tgt_inject need a die edge of about 300 um, which it reaches at 12 percent.
 PNR_UTILIZATION_router_credit = 20
 PNR_UTILIZATION_router_bypass = 15
 PNR_UTILIZATION_router_setup = 15
 PNR_UTILIZATION_router_xbar = 15
 PNR_UTILIZATION_ini_stat = 20
 PNR_UTILIZATION_rob_ram = 25
-PNR_UTILIZATION_tgt_inject = 20
+PNR_UTILIZATION_tgt_inject = 12
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_BLOCK)),50)
 
 # Place pins one track apart, twice as dense as the default
