@@ -64,10 +64,9 @@ set unit_fraction(*,input) 0.50
 set unit_fraction(*,output) 0.50
 
 # Take 50 ps off the delay of every unit port, measured or default. The unit netlists that the
-# budgets come from have no port buffers and ideal clocks, while a unit layout adds an input or
-# output buffer on every port (about 25 ps) and clocks its flops up to about 25 ps after the
-# reference register. Both belong to the layout of a unit alone and would not sit on the path
-# in a layout of the whole node.
+# budgets come from have no port buffers and ideal clocks, while a unit layout puts a buffer on
+# every port (about 30 ps at WC) and clocks its flops some 20 ps apart from the reference
+# register. Both belong to the layout of a unit alone, not to the path in the whole node.
 set unit_allowance 50
 
 # Read the measured budgets of the unit ports, written by budget.tcl
