@@ -1,6 +1,8 @@
 # Gate-level reset check of the routed blocks (outside CI)
 
-GATE_BLOCKS ?= $(PNR_BLOCKS)
+# Leave out the two blocks without reset state. The crossbar has no flops and no clock, and
+# the only output of the RAM wrapper is read data, which the macros leave unknown until written.
+GATE_BLOCKS ?= $(filter-out router_xbar rob_ram,$(PNR_BLOCKS))
 GATE_BUILD := build/gate
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 IVERILOG ?= iverilog
