@@ -843,7 +843,8 @@ the reorder buffer). Each block is synthesized flat, because it is a single
 unit. The core utilization is 50 percent. The setup, bypass and crossbar units
 of the router carry whole links and setup requests on their ports, so their
 size is set by the pins, and they start at 15 percent (``router_credit`` at 20
-and ``rob_ram`` at 25). Pins are placed one track apart, twice as dense as the
+and ``rob_ram`` at 25). The 6,136 pins of ``tgt_inject`` need a die perimeter
+of 295 um, so it starts at 12 percent. Pins are placed one track apart, twice as dense as the
 flow default. The first layout of ``router_setup`` at 30 percent stopped in pin
 placement with 2,046 pins for 1,660 positions (``PPL-0024``).
 
@@ -1015,10 +1016,20 @@ from the hierarchical netlists of ``make synth-router`` and
 after a change to the RTL of a router or node unit and commit the fragments
 with the change.
 
-``make gate`` runs the routed netlist of ``router_credit`` in Icarus with the
-ASAP7 cell models. The flops start unknown, the inputs are held idle, and the
-reset is asserted for five cycles. The check fails if any output is unknown in
-the last reset cycle or in the ten cycles after the release.
+``make gate`` runs the routed netlist of every block in Icarus with the ASAP7
+cell models, and ``make gate-<block>`` runs one. The flops start unknown, the
+clocks run, every other input is held at zero, and each reset is asserted for
+five network cycles. The check fails if a control output is unknown in the
+last reset cycle or in the ten cycles after the release, and a block without a
+routed netlist fails. ``router_credit`` has its own testbench
+(``dv/gate/tb_gate_credit.sv``), which checks every output. For every other
+block ``syn/pnr/gate_bench.py`` writes the testbench from the ports of the
+routed netlist. It checks every output except the payloads that a valid or a
+read enable qualifies, which ``GATE_DATA_PORTS`` in ``dv/gate/test.mk`` names
+by pattern (such as ``*info``, ``*flit``, ``*data`` and ``*_index``), and it
+prints the payloads that stay unknown. ``router_xbar`` has no flops and no
+clock, and the only output of ``rob_ram`` is read data, which the macros leave
+unknown until it is written, so neither is checked.
 
 Constraints
 ~~~~~~~~~~~
@@ -1050,7 +1061,8 @@ Budgets of the unit ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A port between two units gets an input delay at the unit that receives it and
-an output delay at the unit that drives it, and the two add up to the cycle.
+an output delay at the unit that drives it, and the two add up to the cycle
+less the allowance of each side (below).
 Each side gets time in proportion to the delay it has in the synthesized
 block. The budgets are measured by OpenSTA on the hierarchical netlists of
 ``make synth``, in which every unit is a module instance, and each block has
@@ -1060,9 +1072,10 @@ its own fragment ``syn/pnr/budget/<block>.sdc``, which
 ``syn/pnr/budget.tcl`` loads each netlist (the router and the compute, host,
 peripheral and HBM nodes) with the slow corner libraries and the block SDC of
 ``make synth``. For every pin of an instance of a layout unit it finds the cell
-that drives the net on the pin. It takes the latest arrival *A* at that cell
-and the worst slack of the paths through it, over both transitions and every
-load of the net. With *S* the worst such slack of any unit port in the netlist
+that drives the net on the pin, because OpenSTA keeps no arrival or slack on a
+hierarchical pin (its pin properties read -INF and INF there). It takes the
+latest arrival *A* at that cell and the worst slack of the paths through it,
+over both transitions and every load of the net. With *S* the worst such slack of any unit port in the netlist
 and *T* the period of 2,222 ps, the budget of the port is
 
 .. math::
@@ -1123,11 +1136,7 @@ A few rules complete the budgets:
   percent. The synthesis log of a layout (``1_synth.log``) counts the measured
   ports and names the buses that fell back to these defaults.
 
-The script checks itself against the path search of OpenSTA. For the worst
-port of each unit it reports the worst path through the driving cell with
-``find_timing_paths`` and fails if the two slacks differ by more than 1 ps.
-Every unit passed this check on all five netlists. It also counts the ports
-whose merged budget leaves a unit less time than it took in one of the
+The script counts the ports whose merged budget leaves a unit less time than it took in one of the
 netlists, and the fragment states that count. Within one netlist this cannot
 happen while *S* is positive, so it comes only from node kinds that disagree:
 ``ini_wbuf`` has 21 such ports (worst -98.2 ps), ``ini_inject`` 2 (-13.1 ps)
@@ -1135,6 +1144,26 @@ and ``ini_rd_table`` 1 (-26.4 ps), all from the peripheral node. The router
 misses timing as synthesized, so its factor is below one and every router unit
 except the crossbar is short by up to 486 ps. Its budgets cannot be met until
 the router meets timing.
+
+The merged budgets are taken port by port, so a path from an input to an output
+of one unit can take its input budget from one node kind and its output budget
+from another. In ``ini_rd_chunk`` the traffic class bit ``req[7]`` takes its
+input delay of 1,030 ps from the peripheral node and ``req_ready`` its output
+delay of 1,220 ps from the compute and host nodes. The 63 ps multiplexer between
+them therefore gets -28 ps before the allowance below. The count of short ports
+does not show such a path, because each port alone has its time.
+
+Every unit port, measured or given a default, then loses a fixed allowance of
+50 ps from its input or output delay in ``syn/pnr/constraint.sdc``. The
+allowance is the same for every block and is not part of the fragments. The
+netlists of ``make synth`` have no port buffers and ideal clocks. A unit
+layout puts a buffer on every port (32 ps at an input and 27 ps at an output of
+``tgt_issue`` at the WC corner) and clocks its flops up to about 20 ps from the
+register that the port delays are referenced to (15 ps in ``tgt_issue``). Both
+belong to the layout of a unit alone, and neither would sit on the path in a
+layout of the whole node. A path between two units therefore gets 100 ps more
+than the cycle over both layouts, and a path through a unit 100 ps more than
+its measured share.
 
 The budgets come from netlists without placement, so they leave each unit the
 margin of its factor (17 percent in the initiator units, 48 percent in the
@@ -1149,10 +1178,13 @@ Results
 The figures are from the routed database with extracted parasitics and
 propagated clocks. Slack is given in ps as the worst setup and hold slack of
 ``clk_noc`` at the WC and BC corners. Run time is the sum of the flow steps on
-2 cores (``PNR_CORES=2``) of a machine shared with other jobs, 3 cores for
-``router_credit``, so it is longer than on an idle machine. The last column
-gives the WC setup slack of the same block when every port between units took
-half the cycle on each side.
+3 cores (``PNR_CORES=3``) of a machine shared with other jobs at a load average
+of 10 to 21 on 8 cores, so it is longer than on an idle machine. The first two
+rows were laid out with the measured budgets and the 50 ps allowance. The other
+three are from earlier runs, two with the measured budgets before the allowance
+and ``router_credit`` with half the cycle on each side of a unit port, and have
+not been laid out again. The allowance gives every unit port more time, so it
+cannot make those runs worse.
 
 .. list-table::
    :header-rows: 1
@@ -1164,17 +1196,26 @@ half the cycle on each side.
      - Hold WC, BC
      - DRC, unrouted nets
      - Run time, peak memory
+     - Budgets
      - Measured by
-     - Setup WC with half-cycle budgets
-   * - ``router_credit``
-     - 882, 1,409
-     - 165.1, 26.5%
-     - +92.8, +111.1
+   * - ``tgt_issue``
+     - 1,097, 1,712
+     - 195.3, 66.9%
+     - +60.1, +110.1
      - 0.0, 0.0
      - 0, 0
-     - 5.2 min, 1.5 GB
-     - ``pnr-router_credit``
-     - +92.8
+     - 7.5 min, 1.5 GB
+     - measured, allowance
+     - ``pnr-tgt_issue``
+   * - ``tgt_wr_table``
+     - 11,248, 13,448
+     - 1,921.3, 56.8%
+     - +12.7, +114.6
+     - +4.9, +10.5
+     - 0, 0
+     - 125.0 min, 4.7 GB
+     - measured, allowance
+     - ``pnr-tgt_wr_table``
    * - ``node_inject``
      - 1,935, 3,065
      - 359.6, 65.9%
@@ -1182,17 +1223,8 @@ half the cycle on each side.
      - +24.7, +20.4
      - 0, 0
      - 13.3 min, 1.5 GB
+     - measured
      - ``pnr-node_inject``
-     - -238.5
-   * - ``tgt_issue``
-     - 1,097, 1,724
-     - 210.8, 72.2%
-     - -32.7, +18.6
-     - 0.0, 0.0
-     - 0, 0
-     - 9.1 min, 2.8 GB
-     - ``pnr-tgt_issue``
-     - -276.5
    * - ``tgt_wgen``
      - 2,515, 3,318
      - 404.1, 59.9%
@@ -1200,101 +1232,106 @@ half the cycle on each side.
      - +9.7, +13.1
      - 0, 0
      - 10.1 min, 1.7 GB
+     - measured
      - ``pnr-tgt_wgen``
-     - -115.9
-   * - ``tgt_wr_table``
-     - 11,248, 14,590
-     - 2,056.5, 60.7%
-     - -19.5, +65.1
-     - +27.6, +25.0
+   * - ``router_credit``
+     - 882, 1,409
+     - 165.1, 26.5%
+     - +92.8, +111.1
+     - 0.0, 0.0
      - 0, 0
-     - 67.1 min, 4.6 GB
-     - ``pnr-tgt_wr_table``
-     - -600.4
+     - 5.2 min, 1.5 GB
+     - half cycle
+     - ``pnr-router_credit``
 
-``router_credit`` was laid out with the half-cycle budgets and has not been
-laid out again with its measured budgets. Its fragment gives 152 of its ports
-less than their delay in the router netlist (up to 454 ps), because the router
-misses timing as synthesized, so it is expected to miss once it is run again.
-The hold slack of zero in ``router_credit`` and ``tgt_issue`` is a wire
-through the unit (``alloc_input_grant_q`` to ``rtr_link_credit``,
-``buf_alloc_index`` to ``rd_alloc_info``) whose minimum input and output delays
-cancel. ``make gate`` passes on the routed credit unit. Every output is unknown
-before the reset and known in the last reset cycle and in the ten cycles after
-it.
+``tgt_issue`` missed by 32.7 ps before the allowance, on the 65 ps path from
+``cmd_req`` to ``ans_info`` that passes an input and an output buffer. It now
+meets with +60.1 ps, and its worst path runs from ``tile_live`` to
+``ni_tile_aw_valid``. ``tgt_wr_table`` missed by 19.5 ps on a flop that drives
+an output port (``info[774]``), whose clock came late through the tree and
+whose output buffer added its own delay. It now meets with +12.7 ps, and its
+worst path is again a flop that drives an output port (``bulk[6]``), which the
+budget gives 2,010 ps of output delay. The hold slack of zero in ``tgt_issue``
+and ``router_credit`` is a wire through the unit (``buf_alloc_index`` to
+``rd_alloc_info``, ``alloc_input_grant_q`` to ``rtr_link_credit``) whose
+minimum input and output delays cancel.
 
-With half the cycle on each side, every node unit missed setup on a path from
-an input port to an output port, because such a path had no time for its own
-logic. The measured budgets give these paths their delay in the node netlist
-times the factor of the netlist. ``node_inject`` and ``tgt_wgen`` now meet
-timing. ``tgt_issue`` still misses by 32.7 ps on ``cmd_req`` to ``ans_info``,
-a path of 65 ps in the HBM node, which the factor of 1.48 and the rounding
-give 82 ps. In the layout the path takes 115 ps, 49 ps of it in the input and
-output buffers that the flow puts on every port of a block and that the node
-netlist does not have. The proportional split gives every unit port no fixed
-allowance for these buffers, so short paths through a unit are the ones left
-short.
+``make gate-tgt_issue`` and ``make gate-tgt_wr_table`` pass, and the check
+passed on ``router_credit`` after its earlier layout. In ``tgt_wr_table`` 8 of the 10 control outputs are
+unknown before the reset and all are known in the last reset cycle and the ten
+cycles after it. Its ``info`` table stays unknown, because the entries have no
+reset. In ``tgt_issue`` the control outputs are already known before the reset
+with every input idle, and the AXI request payloads ``ni_tile_ar`` and
+``ni_tile_aw`` stay unknown.
 
-``ini_rd_chunk`` has no final figures with the measured budgets. After global
-route it stood at -183 ps on ``req_ready`` with 183 failing endpoints, and hold
-had been repaired with the 20 ps margin (no hold violation after global
-route). Its detailed route was then stopped by the kernel when the shared
-machine ran out of memory (26.5 min into the run, at 4.1 GB), and it has not
-been run again. An earlier layout with a budget factor per net, the rule
-replaced above, stood at -107 ps on the same output after global route and
-was stopped in detailed route. ``tgt_wr_table`` misses by 19.5 ps on a flop
-that drives an output port directly (``info[774]``), where the flop's clock
-arrives late through the clock tree and the output buffer adds its own delay,
-neither of which the output budget allows for.
+The following blocks have no final figures.
 
-Three blocks of the earlier run with half-cycle budgets have no result. The
-detailed route of ``tgt_rdata`` at its full size (four ``fakeregfile_128x64``
-macros) was stopped by the kernel when the shared machine ran out of memory,
-after global route had left it at -487 ps on the same kind of path
-(``rd_buf`` to ``rd_codes``).
-The pin placement of ``tgt_inject`` failed at 50 percent utilization because
-its 6,136 pins need a die perimeter of 295 um (``PPL-0024``), and the block now
-starts at 20 percent, which has not been run.
+.. list-table::
+   :header-rows: 1
 
-The second layout of
-``router_setup``, at 15 percent, was stopped in global placement to give the
-machine to ``rob_ram`` and has no result. The first layout of ``rob_ram``, at
-a core utilization of 40 percent, stopped in the detailed placement of clock
-tree synthesis (``DPL-0036``) because a clock buffer found no legal site
-between the macros, and the block now starts at 25 percent. The second stopped
-in the hold repair after clock tree synthesis. The macros hold their write
-data and address for 50 ps, and the write data arrive from the block inputs
-with a minimum delay of 20 ps, so 273 macro pins failed hold by up to 98 ps and
-needed more buffers than the stock limit of 20 percent of the cells
-(``RSZ-0060``). ``syn/pnr/repair.tcl`` now raises the limit to 100 percent for
-the timing repair after clock tree synthesis and after global route. With it
-the third layout repaired hold with 953 buffers and met setup after clock tree
-synthesis (582 ps) and after global route. Its detailed route was still
-running, in its second iteration with 618 violations, when these results were
-taken, so it has no final figures.
+   * - Block
+     - State
+   * - ``ini_rd_chunk``
+     - Running with the allowance when these results were taken. Its run with
+       the measured budgets before the allowance stood at -183 ps on
+       ``req_ready`` after global route and was stopped for memory in detailed
+       route, with the machine shared. Its budgets leave the path from
+       ``req[7]`` to ``req_ready`` -28 ps before the allowance (Budgets of the
+       unit ports), so it is expected to miss.
+   * - ``tgt_inject``
+     - Not run at 12 percent. It failed pin placement at 50 percent
+       (``PPL-0024``).
+   * - ``tgt_rdata``
+     - Not run again. Its detailed route at its full size was stopped for
+       memory with the half-cycle budgets, after global route had left it at
+       -487 ps (``rd_buf`` to ``rd_codes``).
+   * - ``rob_ram``
+     - Not run again. Its third layout repaired hold with 953 buffers and met
+       setup after global route (582 ps), and its detailed route had not
+       finished (second iteration, 618 violations) when the earlier results
+       were taken.
+   * - ``router_input``, ``router_alloc``, ``router_setup``, ``router_bypass``,
+       ``router_xbar``
+     - Not run with the measured budgets. The router misses timing as
+       synthesized, so its budgets leave most router units less than their
+       delay in the router netlist. ``router_setup`` stopped in pin placement
+       at 30 percent and was stopped in global placement at 15 percent.
+   * - ``ini_rd_table``, ``ini_slots``, ``ini_wr_table``, ``ini_wbuf``,
+       ``ini_inject``, ``ini_qos``, ``ini_rsp``, ``ini_rpath``, ``ini_stat``,
+       ``tgt_intake``, ``tgt_rd_table``, ``node_eject``, ``cdc``, ``dwc``,
+       ``regs``
+     - Not run.
+
+The earlier runs of ``rob_ram`` explain two settings. The first, at 40
+percent, stopped in the detailed placement of clock tree synthesis
+(``DPL-0036``) because a clock buffer found no legal site between the macros,
+so the block starts at 25 percent. The second stopped in the hold repair after
+clock tree synthesis. The macros hold their write data and address for 50 ps,
+and the write data arrive from the block inputs with a minimum delay of 20 ps,
+so 273 macro pins failed hold by up to 98 ps and needed more buffers than the
+stock limit of 20 percent of the cells (``RSZ-0060``). ``syn/pnr/repair.tcl``
+raises the limit to 100 percent for the timing repair after clock tree
+synthesis and after global route.
 
 What was not run
 ~~~~~~~~~~~~~~~~
 
-* Every block missing from the results table. ``make pnr`` has not been run
-  over the whole list, so the mesh has no layout figures yet. With the
-  measured budgets, ``node_inject``, ``tgt_issue``, ``tgt_wgen`` and
-  ``ini_rd_chunk`` were laid out one at a time with ``make pnr-<block>`` on 2
-  cores, then ``tgt_wr_table``, and ``ini_rd_chunk`` was stopped for memory.
-  ``tgt_inject`` and ``rob_ram`` were not run again.
+* ``make pnr`` over the whole list. The blocks were laid out one at a time
+  with ``make pnr-<block>``, so the mesh has no layout figures yet, and every
+  block of the second table above is missing.
 * A layout at the 40,000-cell size. No run has shown the memory and run time
   of the largest blocks.
 * KLayout DRC and LVS of the final GDS. The DRC count is that of the
   detailed router.
-* The gate-level check on any block other than ``router_credit``.
+* ``make gate`` on any block other than ``tgt_issue``, ``tgt_wr_table`` and
+  ``router_credit``.
 * A top-level test on the netlist of the whole top. ``make gate-top`` puts
   only the routers at gate level (Top-level test on a netlist below).
 * Timing between blocks. The budgets of the ports between units add up to the
-  cycle by construction, but no run times two laid-out units together.
+  cycle less the allowance on each side, but no run times two laid-out units
+  together.
 * A layout of ``router_xbar`` with the link drivers. They are now marked
   dont-touch, and the block has not been laid out since.
-* A layout of any router unit with its measured budgets. The router misses
-  timing as synthesized, so those budgets are short of the delay of its units.
 
 
 Top-level test on a netlist
