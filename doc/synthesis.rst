@@ -1168,9 +1168,9 @@ its measured share.
 The budgets come from netlists without placement, so they leave each unit the
 margin of its factor (17 percent in the initiator units, 48 percent in the
 target units) for the wires and buffers of the layout. The committed fragments
-were measured on netlists of the RTL as it stands. The node RTL changed after
-the compute, host and peripheral netlists were written only in the slot count
-parameter of ``wp_ni_rob_slots``, whose default is unchanged.
+were measured on netlists of the RTL as it stands. ``make pnr-budgets`` was
+run again on new netlists of ``make synth-router`` and the four
+``make synth-node_<kind>`` targets, and every fragment came out unchanged.
 
 Results
 ~~~~~~~
