@@ -1001,8 +1001,10 @@ every clock at both corners, each with its start and end point. For a block
 with macros it prints their placement and the worst paths into and out of
 their pins. ``syn/pnr/report.py`` reads this output, the router violation count
 of the route step (``5_2_route.json``) and the run time and peak memory of
-every step. It fails a block when a file or section is missing, a line does
-not parse, or a figure misses:
+every step. It prints one table with a row per block and clock (cells, area,
+utilization, setup and hold slack at both corners, DRC count, unrouted nets,
+run time and peak memory). It fails a block that has not run, and a block
+where a file or section is missing, a line does not parse, or a figure misses:
 
 * negative setup or hold slack on any clock at either corner,
 * a router DRC violation or an unrouted net,

@@ -41,9 +41,11 @@ def read_block(work, block):
         elif match := CHECK.match(line):
             figures["checks"][match[2], match[1], match[3]] = (float(match[4]), match[5], match[6])
         elif match := MACRO.match(line):
+            figures["macros"] = figures.get("macros", 0) + 1
             if match[2] not in ("PLACED", "FIRM", "LOCKED"):
                 figures["faults"].append(f"macro {match[1]} is {match[2]}")
         elif match := MACRO_CHECK.match(line):
+            figures["macro_checks"] = figures.get("macro_checks", 0) + 1
             if float(match[4]) < 0:
                 figures["faults"].append(f"macro pin {match[1]} {match[4]} ps at {match[3]} "
                                          f"on {match[2]}")
@@ -54,6 +56,8 @@ def read_block(work, block):
             raise ValueError(f"no {section} section in the timing log")
     if "pnr: done" not in timing or not figures["checks"]:
         raise ValueError("timing log ends early or has no timing checks")
+    if figures.get("macros") and not figures.get("macro_checks"):
+        figures["faults"].append("no timing on the macro pins")
 
     # Add up the run time and take the peak memory of the flow steps
     steps = [match.groups() for log in sorted(logs.glob("[0-9]*.log"))
