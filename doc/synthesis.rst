@@ -1274,12 +1274,14 @@ The following blocks have no final figures.
    * - Block
      - State
    * - ``ini_rd_chunk``
-     - Running with the allowance when these results were taken. Its run with
-       the measured budgets before the allowance stood at -183 ps on
-       ``req_ready`` after global route and was stopped for memory in detailed
-       route, with the machine shared. Its budgets leave the path from
-       ``req[7]`` to ``req_ready`` -28 ps before the allowance (Budgets of the
-       unit ports), so it is expected to miss.
+     - In detailed route with the allowance when these results were taken.
+       After global route it stood at -87.2 ps on the path from ``req[7]`` to
+       ``req_ready`` (total negative slack -130.4 ps), which its budgets leave
+       -28 ps before the allowance (Budgets of the unit ports). The path takes
+       156 ps after clock tree synthesis, 58 ps of it in the two port buffers.
+       The run before the allowance stood at -183 ps with 183 failing
+       endpoints after global route and was stopped for memory in detailed
+       route, with the machine shared.
    * - ``tgt_inject``
      - Not run at 12 percent. It failed pin placement at 50 percent
        (``PPL-0024``).
