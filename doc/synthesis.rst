@@ -1181,7 +1181,7 @@ The figures are from the routed database with extracted parasitics and
 propagated clocks. Slack is given in ps as the worst setup and hold slack of
 ``clk_noc`` at the WC and BC corners. Run time is the sum of the flow steps on
 3 cores (``PNR_CORES=3``) of a machine shared with other jobs at a load average
-of 10 to 21 on 8 cores, so it is longer than on an idle machine. The first two
+of 10 to 21 on 8 cores, so it is longer than on an idle machine. The first three
 rows were laid out with the measured budgets and the 50 ps allowance. The other
 three are from earlier runs, two with the measured budgets before the allowance
 and ``router_credit`` with half the cycle on each side of a unit port, and have
@@ -1236,6 +1236,15 @@ cannot make those runs worse.
      - 10.1 min, 1.7 GB
      - measured
      - ``pnr-tgt_wgen``
+   * - ``ini_rd_chunk``
+     - 11,659 and 4 macros, 12,033
+     - 2,048.3, 52.1%
+     - -83.2, -4.0
+     - +43.6, +14.5
+     - 0, 0
+     - 32.5 min, 4.2 GB
+     - measured, allowance
+     - ``pnr-ini_rd_chunk``
    * - ``router_credit``
      - 882, 1,409
      - 165.1, 26.5%
@@ -1258,8 +1267,17 @@ and ``router_credit`` is a wire through the unit (``buf_alloc_index`` to
 ``rd_alloc_info``, ``alloc_input_grant_q`` to ``rtr_link_credit``) whose
 minimum input and output delays cancel.
 
-``make gate-tgt_issue`` and ``make gate-tgt_wr_table`` pass, and the check
-passed on ``router_credit`` after its earlier layout. In ``tgt_wr_table`` 8 of the 10 control outputs are
+``ini_rd_chunk`` routes whole within 4.2 GB and misses setup by 83.2 ps at WC
+and 4.0 ps at BC on the path from ``req[7]`` to ``req_ready``, which its
+budgets leave -28 ps before the allowance (Budgets of the unit ports). The path
+takes 156 ps after clock tree synthesis, 58 ps of it in the two port buffers.
+Its run before the allowance stood at -183 ps with 183 failing endpoints after
+global route and was stopped for memory in detailed route.
+
+``make gate-tgt_issue``, ``make gate-tgt_wr_table`` and
+``make gate-ini_rd_chunk`` pass, and the check passed on ``router_credit``
+after its earlier layout. The macros of ``ini_rd_chunk`` run on the simulation
+models of ``dv/ram``. In ``tgt_wr_table`` 8 of the 10 control outputs are
 unknown before the reset and all are known in the last reset cycle and the ten
 cycles after it. Its ``info`` table stays unknown, because the entries have no
 reset. In ``tgt_issue`` the control outputs are already known before the reset
@@ -1273,18 +1291,9 @@ The following blocks have no final figures.
 
    * - Block
      - State
-   * - ``ini_rd_chunk``
-     - In detailed route with the allowance when these results were taken.
-       After global route it stood at -87.2 ps on the path from ``req[7]`` to
-       ``req_ready`` (total negative slack -130.4 ps), which its budgets leave
-       -28 ps before the allowance (Budgets of the unit ports). The path takes
-       156 ps after clock tree synthesis, 58 ps of it in the two port buffers.
-       The run before the allowance stood at -183 ps with 183 failing
-       endpoints after global route and was stopped for memory in detailed
-       route, with the machine shared.
    * - ``tgt_inject``
-     - Not run at 12 percent. It failed pin placement at 50 percent
-       (``PPL-0024``).
+     - Running at 12 percent when these results were taken. It failed pin
+       placement at 50 percent (``PPL-0024``).
    * - ``tgt_rdata``
      - Not run again. Its detailed route at its full size was stopped for
        memory with the half-cycle budgets, after global route had left it at
@@ -1327,8 +1336,8 @@ What was not run
   of the largest blocks.
 * KLayout DRC and LVS of the final GDS. The DRC count is that of the
   detailed router.
-* ``make gate`` on any block other than ``tgt_issue``, ``tgt_wr_table`` and
-  ``router_credit``.
+* ``make gate`` on any block other than ``tgt_issue``, ``tgt_wr_table``,
+  ``ini_rd_chunk`` and ``router_credit``.
 * A top-level test on the netlist of the whole top. ``make gate-top`` puts
   only the routers at gate level (Top-level test on a netlist below).
 * Timing between blocks. The budgets of the ports between units add up to the

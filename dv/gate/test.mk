@@ -37,7 +37,7 @@ gate-%:
 	  '$(subst $() ,' ',$(strip $(GATE_DATA_PORTS)))')
 	$(IVERILOG) -g2012 -s $(basename $(notdir $(or $(GATE_BENCH_$*),tb_gate))) -o $(GATE_BUILD)/$*/tb_gate \
 	  $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v \
-	  build/pnr/results/asap7/$*/base/6_final.v $(GATE_BUILD)/$*/tb_gate.sv \
+	  dv/ram/asap7_macro_models.sv build/pnr/results/asap7/$*/base/6_final.v $(GATE_BUILD)/$*/tb_gate.sv \
 	  > $(GATE_BUILD)/$*/build.log 2>&1 || { tail -n 20 $(GATE_BUILD)/$*/build.log; exit 1; }
 	@echo "gate-$*: running from unknown flop values"
 	$(VVP) -n $(GATE_BUILD)/$*/tb_gate | tee $(GATE_BUILD)/$*/run.log
