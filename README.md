@@ -44,6 +44,7 @@ at 48 of its 64 slots.
 | `make lint test elab coverage formal-ci` | the per-landing checks on the default build and `BUILD=min` |
 | `make test SEED=11` | every directed and random test at one fixed seed |
 | `make test BUILDS=min` | one build only |
+| `make test-top-6x6-min` | the 6x6 harness cases of the minimum build (outside CI) |
 | `./build/wp_harness --pattern bit-complement --rate 0.30 --cycles 20000 --seed 3` | synthetic traffic on the 6x6 default build |
 | `./build/wp_harness --scenario aggressor --victim-class latency` | the isolation scenario |
 | `make model` | the Murphi models of the bypass protocol and the reorder buffer (outside CI) |
@@ -56,17 +57,20 @@ at 48 of its 64 slots.
 | `make pnr` | layout of every unit of the 3x3 mesh through the OpenROAD flow on ASAP7, one block at a time, with a report per block (outside CI) |
 | `make pnr-router_credit` | layout of one block and its report (outside CI) |
 | `make pnr-budgets` | the budgets of the ports between layout units, measured with OpenSTA on the netlists of `make synth-router` and `make synth-node_<kind>` and written to `syn/pnr/budget` (outside CI) |
-| `make gate` | the routed netlist of a block in Icarus from unknown values, checking that its outputs are known after reset (outside CI) |
+| `make gate` | the routed netlist of every laid-out block in Icarus from unknown values, checking that every control output is known after reset, and `make gate-<block>` for one block (outside CI) |
 | `make gate-cells` | the Verilator models of the netlist's flops and clock gate, in flop chains and against the PDK cells in Icarus (outside CI) |
 | `make gate-top` | `random_traffic` on the 2x2 minimum build with its four routers replaced by their synthesized ASAP7 netlist, over the PDK combinational cells and those models (outside CI) |
 
 `make test` builds `build/wp_harness` on its way and runs the targets and builds
 in parallel as make jobs, each into its own log in `build/logs`. It also runs
 the mutant rows of the units whose own tests pass (`test-mutants`). Every test
-build is instrumented for line, branch and cover point coverage, and every
-simulation writes its own data file, so `make coverage` needs no build or run
-of its own. `COVERAGE=0` leaves the instrumentation out of a quick local run
-or of `build/wp_harness` (`make harness COVERAGE=0`).
+build but the 6x6 harness and mesh builds is instrumented for line, branch and
+cover point coverage, and every simulation writes its own data file, so
+`make coverage` needs no build or run of its own. The 6x6 builds are left out
+because instrumenting them made the build about 30% slower and their figure
+runs about twice as slow, and `COV_6X6=1` instruments them again. `COVERAGE=0`
+leaves the instrumentation out of a quick local run. Each target run records
+its processor time beside its log, and the summary adds them up.
 The proofs of the formal subset start beside the tests on four or more cores
 and after them on fewer, and the `formal-sva` wrappers are built and run as make
 jobs among the tests. The minimum build (`BUILD=min`) has a hop limit of one, no regulators
@@ -83,8 +87,8 @@ Layout).
 The tools are Verilator 5.040 or newer, slang, Yosys with `read_slang`, eqy
 (for the equivalence rows of the mutant table), SymbiYosys, and Rumur (Debian
 package `rumur`) for `make model`. `.ci/run` checks for the tools of the
-per-landing checks, installs ccache, which the builds use when it is present,
-and runs `make lint test elab coverage formal-ci`.
+per-landing checks, installs ccache (which the builds use when it is present),
+GNU time and patch, and runs `make lint test elab coverage formal-ci`.
 
 ## Documents
 
@@ -131,8 +135,10 @@ These work and are tested in `make test`:
   ID, a tracking table with a latency-class reserve, response assembly buffers
   reserved per read, latency-class requests first and then urgency among the
   oldest request of each ID, exclusive pass-through, SLVERR answers for a tile in
-  reset, and the fence on no progress or on an intake blocked past the stall
-  limit, which finishes every burst already started at the subordinate.
+  reset, and the fence on no progress or on a waiting request whose count of
+  cycles in which the subordinate holds the port back, less the cycles in
+  which it moves, passes the stall limit. The fence finishes every burst
+  already started at the subordinate.
 - Clock crossing on all five channels of every port, with a reset handshake so
   that a reset of either domain alone never replays stale entries.
 - 256-to-64-bit width converter at the peripheral nodes, with narrow, unaligned,
@@ -153,60 +159,67 @@ These work and are tested in `make test`:
 | Figure | Target | Default build | Minimum build | Measured by |
 |---|---|---|---|---|
 | Zero load, (0,0) to (5,5), router to router | 8 cycles (default), 20 (min) | 8 cycles | 20 cycles | `make test` (test-mesh) |
-| Uniform random saturation throughput | at least 0.35 flits per node per cycle | 0.355 | 0.381 (the target applies to the default build) | `make test` (test-top) |
-| Isolation, victim 99th percentile above unloaded | at most 16 cycles | 9 cycles, 10 with regulators | 5 cycles | `make test` (test-top) |
+| Uniform random saturation throughput | at least 0.35 flits per node per cycle | 0.355 | 0.381 (the target applies to the default build) | `make test` (test-top), and `make test-top-6x6-min` for the minimum build (last run before the restated target fence) |
+| Isolation, victim 99th percentile above unloaded | at most 16 cycles | 9 cycles, 10 with regulators | 5 cycles | `make test` (test-top), and `make test-top-6x6-min` for the minimum build (last run before the restated target fence) |
 | Hotspot, worst deviation from the configured share | at most 10% | 6.3% (5.7% without escalation) | no regulators | `make test` (test-top) |
-| Slow target, other tenant's worst latency beside it, stall limit 300 | at most its unloaded worst plus 4 x 300 + 256 cycles | 677 cycles (99 alone, bound 1,555) | 674 cycles (76 alone, bound 1,532) | `make test` (test-top) |
+| Slow target, other tenant's worst latency beside it, stall limit 300 | at most its unloaded worst plus 4 x 300 + 256 cycles | 687 cycles (99 alone, bound 1,555) | 674 cycles (76 alone, bound 1,532) | `make test` (test-top), and `make test-top-6x6-min` for the minimum build (last run before the restated target fence) |
 | One VC streaming through a row of routers | 1 flit per cycle | 1.000 | 1.000 | `make test` (test-mesh) |
 | Router, ASAP7 slow corner, 2,222 ps, synthesized and sized without placement | no negative slack | -520 ps synthesized and -358 ps sized, 102,735 cells with clock-gated input buffers and link drivers | -389 ps synthesized and -202 ps sized, 94,659 cells, on the path from the grant register to the credit counters | `make synth-router`, `make size-router`, `make synth-router_min` |
 | Four-link traversal with 348 um links, synthesized | no negative slack | +246 ps (-568 ps before the link drivers) | | `make synth-bypass` |
 | Setup path across three links, synthesized | no negative slack | -474 ps (-563 ps across four) | | `make synth-bypass` |
 | Nodes, synthesized and sized, worst path of each clock with the RAM macros | no negative slack | network clock +133 ps and tile clock +1,565 ps at compute, host and HBM nodes, +133 ps and +1,594 ps at peripheral nodes. Cells: compute and host 289,414 (387,654 before node storage moved into RAM macros), HBM 156,284 (438,207), peripheral 262,994 (359,460) | | `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph` |
 | Whole 6x6 mesh, sum of the blocks | | 13,070,194 cells (17.8 million before node storage moved into RAM macros) | | `make synth-router`, `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph`, `make synth-regs` |
-| RTL line and branch coverage of every test of both builds, 6x6 cases included, with the exclusions of `cov/exclusions.tsv` | 90% | 99.6% lines (94.8% without exclusions), 99.6% branch arms (95.0% without), 38 of 38 cover points | | `make coverage` |
-| Per-landing `.ci/run` on 8 cores, clean clone | about 30 minutes | 40 minutes (2,410 s), 263 passed, 0 failed, every step passing, on commit 8b0088f, while two of the eight cores ran a two-core CI run and two more a layout; 26 minutes (1,540 s) on an idle machine for an earlier tree | | `.ci/run` |
-| Per-landing `.ci/run` on 2 cores | under 90 minutes | missed: 90 minutes (5,396 s) to the end of `make test` on commit 2b29546, with 261 passed and 2 failed (`top_target_stall_no_fence` past its 900 s limit in both builds), so coverage and `formal-ci-proofs` did not run after it (below) | | `.ci/run` under `taskset -c 4,5` |
+| RTL line and branch coverage of every test of both builds except the 6x6 harness and mesh runs, with the exclusions of `cov/exclusions.tsv` | 90% | 99.6% lines (94.8% without exclusions), 99.6% branch arms (94.8% without), 38 of 38 cover points, on commit 00d6572 | | `make coverage` |
+| Per-landing `.ci/run` on 8 cores, clean clone | about 30 minutes | not measured on this tree; 48 minutes (2,893 s) on an idle machine for the tree before the changes below | | `.ci/run` |
+| Per-landing `.ci/run` on 2 cores, clean clone | under 90 minutes | missed: 104 minutes (6,260 s, 12,021 s of processor time) on commit 00d6572, 270 passed, 0 failed, every step passing | | `.ci/run` under `taskset -c 6,7` |
 
-The CI time on 2 cores was measured with `.ci/run` on a clean clone of commit
-2b29546 under `taskset -c 4,5`, two cores of a shared 8-core machine whose other
-six cores ran other builds, proofs and a layout. Lint and elaboration of the
-default and the minimum build were clean, and the four `formal-sva` cases and
-`hol_pending_candidate` passed among the tests. The longest make jobs took
-these times, beside those of the earlier run on commit 65a3f5b:
+The two-core time was measured with `.ci/run` on a clean clone of commit
+00d6572 under `taskset -c 6,7`, with an empty HOME, on a shared 8-core machine
+whose other six cores ran layouts, builds and a second CI run. Lint and
+elaboration of both builds were clean, `make test` passed 270 cases with no
+known failure, coverage passed, and the two proofs of `formal-ci` took 501 s
+(`hol_row1x4_hop1`) and 336 s (`buffer_mesh2x2_hop1`) after the tests. The
+processor time of each test run, which the test summary now prints:
 
-| Make job | Commit 65a3f5b | Commit 2b29546 |
+| Make job | Processor time | Wall time |
 |---|---|---|
-| test-top, default build | 4,400 s | 3,807 s |
-| test-top, minimum build | 2,104 s | 2,034 s |
-| test-mesh, default build | 2,501 s | 3,600 s |
-| test-mesh, minimum build | 986 s | 1,127 s |
-| The ten unit target runs, added | 733 s | 875 s |
-| test-mutants | 1,919 s | 1,030 s |
+| test-top, default build | 3,212 s | 3,458 s |
+| test-mesh, default build | 2,105 s | 3,598 s |
+| test-mutants | 2,045 s | 1,329 s |
+| test-top, minimum build | 720 s | 1,287 s |
+| test-mesh, minimum build | 587 s | 1,149 s |
+| The ten unit target runs, added | 533 s | |
+| All test runs | 9,202 s | |
 
-`top_target_stall_no_fence`, which now starts beside the 6x6 cases, ran past
-the case limit of 900 s in both builds. The limit is now 1,800 s, which has not
-been run on two cores. `figure_aggressor` took 721 s. In the earlier run
-`make test` ended after 5,437 s with mutant row 18 past its time limit. That
-row and rows 32 and 40 now run one harness case each, and all 40 rows were
-killed or waived. Coverage follows the tests, and the proofs wait for them on
-fewer than four cores, so neither ran in either run. With the proofs of about
-15 minutes after the tests, the whole run is estimated at 105 minutes, not
-measured.
+The rest of the 12,021 s went to lint, elaboration, the `formal-sva` builds,
+coverage and the proofs. Against the earlier two-core runs, the 6x6 harness and
+mesh builds are no longer instrumented for coverage, the minimum build runs no
+6x6 harness case, and the wall-clock limits of single cases allow for a loaded
+two-core machine (3,600 s for a top-level case, 900 s for a unit or mesh case,
+1,800 s for a mutant row). Two later commits take processor time out of that
+run. The stopped-target case (`target_stall_no_fence`, 2^20 cycles on the fence
+counters that both builds share) runs on the default build only, and the
+minimum build's top-level run then took 151 s instead of 720 s in a second
+two-core run of the final tree (`taskset -c 4,5`, stopped before its end). The
+hop-limit-1 starvation cases run once, on the minimum build's 1x4 row, which is
+the same mesh at the same parameters as the default build's former hop-limit-1
+row, saving one mesh build of about 300 s (estimated). The whole run is
+therefore estimated, not measured, at about 97 minutes on two cores.
 
 ## Known issues
 
 Each line is a failing test, a missed target or a feature not built yet.
 
-- The router misses the 450 MHz network clock by 520 ps as synthesized and 358 ps after gate sizing without placement (`make synth-router`), and the router of the minimum build by 389 ps and 202 ps (`make synth-router_min`). This was the third attempt. Allocation now orders every pair of requests before arbitration and checks its candidates from its own flops, with every grant unchanged, which took the allocation stage from -1,578 ps (-1,033 ps sized) to -463 ps (-282 ps sized). The front condition of a candidate's effects and the stop for passing heads then cost 57 ps (76 ps sized) on the same path. The worst path runs from the grant register through the candidate check, the offered flit, both arbitration stages and the rotation keep logic. After sizing, the setup-request outputs miss by 239 ps on the path from an incoming token and the flit feedthrough by 1 ps, while the flit launch meets its budget by 1 ps (`make size-router`), and the setup path across three links misses by 474 ps as synthesized (`make synth-bypass`). The link drivers took the four-link traversal from -568 ps to +246 ps (`make synth-bypass`, unsized). The router document (Timing) lists what is left. A new pipeline that sends setup requests from flops and ranks by a registered priority per VC is planned and reviewed (router document, Pipeline for the network clock, and design review, seventh review) but not in the RTL. Each of its two RTL steps was built twice and neither is kept. The priority register missed the uniform figure and the hotspot share in both builds (best 0.341 and 29.8%), because it loses the age order at the merges of a column. Setup from flops met both in its second build (0.353 and 3.3%) but, without the priority register, lengthened the worst path to -762 ps as synthesized and -508 ps sized (router document, Pipeline for the network clock, Effects). The two directed cases of that review and the three mesh cases of its setup step run on today's router, and the Murphi bypass model checks the planned pipeline (`make model-bypass`) beside the router as built (`make model-bypass-qualify-at-setup`).
+- The router misses the 450 MHz network clock by 520 ps as synthesized and 358 ps after gate sizing without placement (`make synth-router`), and the router of the minimum build by 389 ps and 202 ps (`make synth-router_min`). The worst path runs from the grant register through the candidate check, the offered flit, both arbitration stages and the rotation keep logic. After sizing, the setup-request outputs miss by 239 ps on the path from an incoming token and the flit feedthrough by 1 ps, while the flit launch meets its budget by 1 ps (`make size-router`), and the setup path across three links misses by 474 ps as synthesized (`make synth-bypass`). The link drivers took the four-link traversal from -568 ps to +246 ps (`make synth-bypass`, unsized). A pipeline that allocates from registered offers with order bits per pair of input VCs and masked tiers, and qualifies setup requests from flops, is planned and reviewed (router document, Pipeline for the network clock, and design review, ninth review, six findings all fixed in the plan). Its first build met zero load (8 and 20 cycles), one VC streaming (1.000), the hotspot share (5.7%) and isolation (10 cycles), and passed every router, mesh and 2x2 harness case with the new review cases, but gave a uniform saturation of 0.348 and timing worse than the router as built (-877 ps synthesized and -620 ps sized, the minimum build's router -559 ps and -396 ps, 117,276 cells), because it forms the requests after the late `applies` bit in series instead of for both of its values. It is not in the RTL (router document, First build, with the changes planned for a second build). The setup paths of that build across three and four links improved to -234 ps and -236 ps as synthesized (`make synth-bypass`). The earlier builds of the priority register and of setup from flops on their own are described in the router document (Pipeline for the network clock, Effects). The Murphi bypass model checks the planned pipeline (`make model-bypass`) beside the router as built (`make model-bypass-qualify-at-setup`).
 - Uniform random saturation meets its target with little margin, at 0.355 flits per node per cycle for seed 1 (`make test`, test-top). It was 0.347 before node storage moved into RAM wrappers, which changed the timing of both interfaces. The router did not change, and how the interface timing raised the figure has not been analysed. The breakdown that `figure_uniform` prints places the remaining losses in the routers: node injection waits for a router credit in 37% of node cycles, while an interface holds back ejection in 0.4%. The east and west links carry 0.37 to 0.39 flits per cycle against 0.42 on north and south, and in 3 to 4% of their setup cycles they stay idle while an eligible flit for them waits at an input without a candidate (no candidate at all 1.7%, bulk flits kept out by a latency hint 0.8%, a candidate without credit or token 0.8%, a candidate behind an unqualified one 0.4%). Offering nothing behind a candidate without its resource gave 0.345 in a scratch build.
 - The router is 102,735 cells against an estimate of about 60,000, 2,088 of them link buffers (`make synth-router`). Clock-gating every input buffer entry in synthesis took it from 153,532. Most of the rest is the read multiplexers of the input units and the arbiters.
-- Of the `make pnr` blocks `router_credit`, `node_inject` and `tgt_wgen` meet timing after layout, `node_inject` at +76.1 ps and `tgt_wgen` at +7.7 ps WC setup with the unit port budgets that `make pnr-budgets` measures on the node netlists (`make pnr-node_inject`, `make pnr-tgt_wgen`), and `make gate` passes on the credit unit. `tgt_issue` still misses setup by 32.7 ps at the WC corner (`make pnr-tgt_issue`, -276.5 ps with half the cycle on each side of a unit port) on a 65 ps path from `cmd_req` to `ans_info`, because the input and output buffers of the layout add 49 ps that the node netlist does not have and the budgets give a port no fixed allowance for them (synthesis document, Budgets of the unit ports). `ini_rd_chunk` stood at -183 ps on `req_ready` after global route with the measured budgets and the 20 ps hold margin, and its detailed route was stopped by the kernel for memory, so neither its setup nor its hold fix has a final figure. `tgt_wr_table` misses setup by 19.5 ps at the WC corner (`make pnr-tgt_wr_table`, -600.4 ps with half-cycle budgets) on a flop that drives an output port directly, with every net routed and no DRC violation. `router_credit` was laid out with the half-cycle budgets, and the router units cannot meet their measured budgets while the router misses timing as synthesized. `tgt_rdata` was stopped for memory in detailed route, `rob_ram` has not finished a layout, `tgt_inject` failed pin placement and now starts at a lower utilization (not run), and the other blocks have not been laid out, so the mesh has no layout figures and no tile-clock check after layout has been run. Block timing of `make synth` is taken on synthesized netlists, sized without placement.
-- The first phase of the target testbench case `fence_age_limit` (300 requests taken at once must not fence at a stall limit of 100) fails at seeds 2, 7 and 9 of seeds 1 to 11 (`make test-ni_targ SEED=2`, listed in `dv/known_failures.txt`), where a request waits 102 cycles at its stream. Seed 7 failed before the response buffers moved to RAM. Seeds 2 and 9 fail since the two class sequencers share one buffer read port, which gives the target one response flit per cycle, the rate of the node's injection, while the testbench accepts up to 0.8 flits per cycle on each class stream. The case leaves the stall limit too little margin over the queueing of its own traffic.
+- Of the `make pnr` blocks, `tgt_issue` (+60.1 ps) and `tgt_wr_table` (+12.7 ps) meet timing at the WC corner, with every net routed and no DRC violation, with the measured unit port budgets less a fixed 50 ps allowance per port for the port buffers and clock spread of a unit layout (synthesis document, Budgets of the unit ports; `make pnr-tgt_issue`, `make pnr-tgt_wr_table`). `node_inject` (+76.1 ps), `tgt_wgen` (+7.7 ps) and `router_credit` met in earlier runs, before the allowance, and were not rerun. `ini_rd_chunk` routes whole but misses setup by 83.2 ps at the WC corner and 4.0 ps at the BC corner on the path from `req[7]` to `req_ready` (`make pnr-ini_rd_chunk`), because the budgets are merged port by port across node kinds and give that path -28 ps before the allowance; the merge in `syn/pnr/budget.tcl` must take both ends of such a path from one node kind. `make gate` passes on the routed netlists of `tgt_issue`, `tgt_wr_table` and `ini_rd_chunk` (`make gate-<block>`). `tgt_inject` (at 12% utilization), `tgt_rdata` and `rob_ram` have no final layout result, the other node units, `cdc`, `dwc` and `regs` have not been laid out, and the router units cannot meet their budgets while the router misses timing as synthesized, so the mesh has no layout figures and no tile-clock check after layout. Block timing of `make synth` is taken on synthesized netlists, sized without placement.
 - Only the routers have run a top-level test at gate level. `make gate-top` passes `random_traffic` (seed 1, 1,156 transactions) on the 2x2 minimum build with the synthesized router (80,228 cells with its link drivers) in all four positions and the nodes and register block in RTL, and seeds 2 and 3 pass too. The netlist is synthesized, not laid out, and its flops and clock gates run on Verilator models of the three sequential cells (`make gate-cells`), because with the PDK models Verilator 5.052 lets a flop take the new value of the flop in front of it at the same edge. The whole 2x2 top could not be synthesized here, because the machine ran out of memory and the kernel stopped Yosys after 12 minutes at 3 GB (synthesis document, Top-level test on a netlist).
 - Formal (`make formal`): no flit at a full buffer, exactly-once delivery (counted per VC) and the order of a watched packet are proved by k-induction on the 1x4 row and the 2x2 mesh at hop limits 1 and 3, bypass agreement on both at hop limit 3, and the head-of-line bound at hop limit 1. At hop limit 3 `buffer_row1x4_hop3`, `delivery_row1x4_hop3`, `bypass_row1x4_hop3`, `bypass_mesh2x2_hop3`, `order_row1x4_hop3` and `order_mesh2x2_hop3` are proved on the router as it stands, and the other proved rows ran on earlier routers that differ from it only in logic proved equivalent or left out at their hop limit (formal document, Results). The head-of-line bound at hop limit 3 is not proved, and the claim and bounded head-of-line checks stop far short of their depth.
 - With a hop limit above 1 the head-of-line bound (T(c) + 43 lost cycles, router document) is argued and checked in simulation (`hol_pending_candidate` of `make formal-ci` and the random runs), not proved. The hol tasks at hop limit 3 have no invariants for allocation one cycle ahead, whose ranking of an aged VC against the rotation pointer is not written, so their induction step fails, and they have not been rerun on the router as it stands. The bounded form `holbmc_row1x4_hop3` (abc bmc3, required depth 49) passes frames 0 to 14, and frame 15 had no answer after 16 minutes. On the 2x2 mesh it passes frames 0 to 13. Before allocation applied only the effects of candidates at the front of their VC, that directed case broke the bound.
 - An aged head loses no output VC claim to passing packets (router document, Lost claims). The limit of four claims that it can lose to the heads of other inputs of its own router is tested in the router and mesh cases at every hop limit, not proved. The claim tasks of `make formal` run BMC with abc bmc3 on the claim property alone. On the 1x4 row at hop limits 1 and 3 and on the 2x2 mesh at hop limit 3 they pass frames 0 to 15 of the 48 they need, and frame 16 had no answer after 5 to 22 minutes. `claim_mesh2x2_hop1` has not run (formal document, Not proved).
-- The Murphi bypass model injects at most four flits per run. It holds the front condition of every allocation effect and checks the allocation step of the head-of-line bound, but it counts no cycles, so the bound itself rests on `hol_pending_candidate` and the random runs (models document, Planted faults). The registered front bit of the allocator is compared with the allocator's own front check only by a simulation run outside the testbench (design review, sixth review).
+- The Murphi bypass model injects at most four flits per run and now follows the planned pipeline, which is not in the RTL (`make model-bypass`); the router as built is modelled by `make model-bypass-qualify-at-setup`. It models the order of offered flits only at the input stage of allocation, as a free choice among known orders with the unknown-order rule kept, and counts no cycles, so the head-of-line bound itself rests on `hol_pending_candidate` and the random runs (models document). Its reset run is cut down to two packets of three flits. The planted faults B1, B1c, B2, B5, B7, B8, B9, B13, B18 and B19 were not rerun on it. `make model-bypass` passed in 150 s with no other model job running and reached its five-minute limit once beside two other model runs. The registered front bit of the allocator is compared with the allocator's own front check only by a simulation run outside the testbench (design review, sixth review).
+- The target fence counts, for a waiting request, the cycles in which the subordinate holds the port back less the cycles in which it moves (interface specification, Target fence). A request behind a slow target is therefore taken within the stall limit plus twice the moving cycles of its wait, so the slow-target bound (the other tenant's unloaded worst plus 4 x stall limit + 256 cycles) no longer follows from the specification's argument alone. The measured 687 cycles against a bound of 1,555 keeps it (`make test`, test-top).
 - A held regulator class can still stall the other class through the port's shared W order and tables, as the interface specification states.
 - One traffic class on its own sends reads of one chunk at one request every second cycle (32 in 62 cycles in the throughput case of `make test-ni_init`), because a chunk walk starts a new read only once its class's chunk queue is empty. The rule keeps the unsent chunks of a class to one read, so the other class can always gather the slots of its largest read. Both classes together send one request per cycle.
 - Mutants: rows 45 and 47 are waived as equivalent without an eqy proof.
@@ -214,5 +227,6 @@ Each line is a failing test, a missed target or a feature not built yet.
 - The cover points of review findings T1 and T2 rest on their unit and top-level cases alone, without a cover property, because the issue order of same-ID requests and the wait of a request at the intake are internal to the target interface's command queues.
 - The flat latch, loop and net check of `make elab` runs on the 2x2 mesh, which holds every module and node kind. On the 6x6 mesh Yosys reads and elaborates the whole design, but the flat check did not finish within 20 minutes.
 - The head-of-line proof on the 2x2 mesh at hop limit 1 (`hol_mesh2x2_hop1`, 936 s in its last proved run, and one later run stopped at 1,500 s without a verdict) left the per-landing CI to save time and runs in `make formal` only. In its place `make formal-ci` proves no flit at a full buffer on the 2x2 mesh (`buffer_mesh2x2_hop1`, proved on the router as it stands with 720 s of processor time), beside the head-of-line proof on the 1x4 row (`hol_row1x4_hop1`, 914 s). Per landing, the head-of-line bound on the 2x2 mesh is therefore checked only in simulation.
-- The per-landing CI on 2 cores misses its aim of 90 minutes (measured results). The last clean-clone run took 90 minutes (5,396 s) to the end of `make test`, which failed `top_target_stall_no_fence` on its 900 s limit in both builds, and the two proofs of about 15 minutes come after it. Most of the time goes to the 6x6 harness and mesh builds and the 6x6 figure runs, none of which was shortened. The wall-clock limits of single cases were set on 8 cores. A top-level case now has 1,800 s, a `formal-sva` run 900 s and a unit or mesh case 300 s, and on 2 cores `figure_aggressor` took 721 s. The per-landing proofs stop at the limits of the SymbiYosys file (1,800 s for `buffer_mesh2x2_hop1`, 3,600 s for `hol_row1x4_hop1`), and on a shared machine at a load of 30 to 50 the buffer proof reached its limit while Yosys was still preparing the model. On fewer than four cores they therefore start after the tests, and on more the tests run beside them at a lower priority.
+- The per-landing CI on 2 cores misses its aim of 90 minutes, and on 8 cores it has not been measured on this tree (measured results). The last clean-clone two-core run passed in 104 minutes (6,260 s) on commit 00d6572, and the final tree is estimated at about 97 minutes, under CI's limit of 120 but with little margin. Most of the processor time goes to the default build's top-level run (3,212 s: the 6x6 build of 851 s, the 6x6 figure runs and the 2^20-cycle stopped-target case on the coverage-instrumented 2x2 build), the mesh builds (2,105 s in the default build) and the mutant rows (2,045 s, whose copies are built with coverage so that they reuse the compiler cache of the tests). None of the figure runs was shortened. The per-landing proofs stop at the limits of the SymbiYosys file (1,800 s for `buffer_mesh2x2_hop1`, 3,600 s for `hol_row1x4_hop1`), and on fewer than four cores they start after the tests.
+- The 6x6 harness cases of the minimum build (`figure_uniform`, `figure_aggressor`, `slow_target`, `same_id_reverse_hbm`) are left out of `make test` to save CI time, because their figure targets apply to the default build, which runs the same cases. `make test-top-6x6-min` runs them. The minimum build's zero-load figure (20 cycles) is still measured by test-mesh. `make coverage` leaves out the 6x6 harness and mesh runs, which are built without coverage (`COV_6X6=1` puts them back); the other runs keep 94.8% of lines and branch arms without exclusions and hit all 38 cover points.
 - At peripheral nodes the width converter keeps at most four reads and four writes outstanding per direction, and a FIXED read wider than 8 bytes waits until no other read is outstanding.
