@@ -343,8 +343,9 @@ Cases
        model's data, FENCED must read 0, ``irq_error`` must stay low and the
        longest answer must stay within the bound. The case prints the peak
        request queue and the busiest response flit rate. The subordinate then
-       stops, and ``irq_error`` must rise within the limit plus 2 cycles (plus
-       5 port cycles with clock crossing) of the last transfer at its port.
+       stops, and ``irq_error`` must rise within the limit plus 6 cycles, the
+       delay the Target fence section gives for the intake count (plus 5 port
+       cycles with clock crossing), of the last transfer at its port.
      - A healthy target under its own load is never fenced
    * - ``same_id_reverse_hbm``
      - 6x6

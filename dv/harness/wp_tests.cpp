@@ -1862,7 +1862,9 @@ void test_target_stall_full_rate(Harness& h) {
   sub.stopped = true;
   h.model->disrupt_begin(hbm, h.tick);
   uint64_t stop_cycle = h.noc_cycle;
-  uint64_t allowance = static_cast<uint64_t>(std::ceil((h.topo.has_cdc ? 5 : 0) * port_cycle)) + 2;
+  // Allow the specified delay from the trip of a count to irq_error, 6 cycles for the intake
+  // count, and with clock crossing the 5 port cycles of the crossing
+  uint64_t allowance = static_cast<uint64_t>(std::ceil((h.topo.has_cdc ? 5 : 0) * port_cycle)) + 6;
   bool fenced = h.run_until([&] { return h.irq(); }, limit + 2000, "fence of the stopped target");
   uint64_t fence_cycle = h.noc_cycle;
   uint64_t since_transfer = fence_cycle - sub.last_transfer_cycle;

@@ -890,14 +890,22 @@ module tb_ni_targ;
   endtask
 
   // Send new chunks while fewer than the limit are live
+  // Give up after 100 cycles per chunk on average, so that an interface that stops answering
+  // fails the case on the cycle count instead of running into the wall-clock limit.
   task automatic traffic(int count, int limit, int write_pct, logic [39:0] base, int region);
     int sent = 0;
+    int cycles = 0;
     while (sent < count) begin
       if (live.size() < limit && drv_flits[0].size() < 12 && drv_flits[1].size() < 12) begin
         send(make_txn($urandom_range(99) < write_pct, $urandom_range(1), base, region));
         sent++;
       end
       step();
+      cycles++;
+      if (cycles > 100 * count) begin
+        fail($sformatf("watchdog: %0d of %0d chunks sent after %0d cycles", sent, count, cycles));
+        break;
+      end
     end
   endtask
 
