@@ -2975,13 +2975,15 @@ module tb_mesh;
     probe_bypass(0, MESH_X - 1);
   endtask
 
-  // Case: a withheld head that a neighbour lets pass. Router 0's latency flits age against its
-  // urgent flits for node 1, whose ejection is slow, and outrank router 1's bulk tails. Router
-  // 0's bulk heads for the row end stop at router 1 while router 1's packet holds the output VC,
-  // so a head of another input is qualified as the tail's release is forecast and finds the
-  // output VC still held at setup. Router 1's packets first go to the row end, as in
-  // pipe_tail_outranked, and then to node 2 in two flits, so that router 2 holds neither the
-  // output VC nor a flit of the VC and would let the head pass.
+  // Case: a head allocated on a release that does not happen. Router 0's latency flits age
+  // against its urgent flits for node 1, whose ejection is slow, and outrank router 1's bulk
+  // tails. Router 0's bulk heads for the row end stop at router 1 while router 1's packet holds
+  // the output VC. Allocation counts the release of the tail, the output's candidate, so a head
+  // of another input becomes the next candidate, and when an aged passing request outranks the
+  // tail the head finds the output VC still held at setup and must send no request. Router 1's
+  // packets first go to the row end, as in pipe_tail_outranked, and then to node 2 in two
+  // flits, so that router 2 holds neither the output VC nor a flit of the VC and would let the
+  // head pass if it were sent.
   task automatic run_pipe_withheld_head_pass();
     int unsigned seen_start;
     set_thresholds(0, NEVER_AGED);
