@@ -12,8 +12,10 @@ Running the tests
 -----------------
 
 ``make test-top`` builds the harness for the 2x2 and the 6x6 mesh of the
-selected build (``BUILD=default`` or ``BUILD=min``) and runs every case at seed
-``SEED``. Each case is a separate run of the harness binary, with random initial
+default build, or for the 2x2 mesh of the minimum build (``BUILD=min``), and
+runs every case of those meshes at seed ``SEED``. ``make test-top-6x6-min``
+builds and runs the 6x6 cases of the minimum build, which ``make test``
+leaves out. Each case is a separate run of the harness binary, with random initial
 state (``+verilator+rand+reset+2``) and assertions on. The target prints one
 ``PASS top_<case>`` or ``FAIL top_<case>`` line per case and the measured
 figures as ``FIGURE`` lines. The log of each case is in
@@ -328,7 +330,7 @@ Cases
        30,000 network cycles, longer than the 20-bit fence counters can
        count, nothing may complete, FENCED must read 0 and ``irq_error`` must
        stay low. The subordinate then resumes and every request must complete
-       with OKAY and the model's data.
+       with OKAY and the model's data. Default build only.
      - A stall limit of 0 disables the fence
    * - ``target_stall_full_rate``
      - 2x2
@@ -399,16 +401,15 @@ Cases
        W beat every 100 tile cycles. Tenant B at (2,2) keeps 4 bulk reads and
        writes of 128 bytes in flight to the HBM port at (5,2), so its requests
        share A's links and VC from (2,2) to (4,2). B runs 2,500 cycles alone,
-       then 6,000 beside A. STALL_LIMIT is 300, so a write
-       that takes 600 cycles at the subordinate blocks the intake for longer
-       than the limit, while the W beats every 150 cycles keep the no-progress
-       count from reaching it. Each fence is cleared 500 cycles after it is
-       seen. No transaction of B may take longer than its unloaded maximum plus
-       4 times STALL_LIMIT plus 256 cycles, and the HBM port must never be
-       fenced. Four is the number of A's 5-flit packets that can be ahead of a
-       request of B (one at the intake and three in the 4-flit VC buffers and
-       landing slots of routers (3,2) and (4,2)), each of which the intake
-       takes within the stall limit, and 256 cycles cover the drain.
+       then 6,000 beside A. STALL_LIMIT is 300. With clock crossing a write
+       takes 600 cycles at the subordinate, so a head of A that waits behind it is held in
+       nearly every cycle and its intake count passes the limit, while the W
+       beats every 150 cycles keep the no-progress count from reaching it.
+       Each fence is cleared 500 cycles after it is seen. No transaction of B
+       may take longer than its unloaded maximum plus 4 times STALL_LIMIT
+       plus 256 cycles, and the HBM port must never be fenced. This limit is
+       the figure's target. The case also prints the bound that the
+       specification gives (Slow-target bound).
      - Intake condition of the target fence, the wait bound beside a slow
        target, no fence of a healthy target
 
@@ -449,6 +450,78 @@ Target figures
 slow target and alone, and the number of fences, without a target. The error
 of a share is ``|measured / configured - 1|``, where the measured share is an
 initiator's completed bytes over the total of the 24.
+
+Slow-target bound
+~~~~~~~~~~~~~~~~~
+
+A request of B waits beside the slow target at three shared resources: the
+credits of the bulk request VC from (2,2) to (4,2), which A's packets hold
+until the target's intake takes them, the intake itself, and the bulk
+response VC from (4,2) to (2,2), where B's responses meet A's. The limit of
+``slow_target`` allows four packets of A at the stall limit each and 256
+cycles of drain. It does not follow from the specification, because the
+intake count falls in every cycle in which the subordinate moves, and
+because B's head can lose many claims at router (2,2) before it is aged. The
+case therefore prints, in its ``slow_target: derived bound`` line, the bound
+that the specification does give, computed from its own settings. It is B's
+unloaded maximum plus the terms below, with their values in the default
+build at seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Value
+     - Given by
+   * - Intake wait of one head of A while the target is not fenced: the stall
+       limit ``S`` plus twice its cycles of progress ``M``
+     - 316
+     - Interface specification, Target fence
+   * - ``M``: the W beats of the write whose last beat frees a write slot of
+       the class (4), the AWs of the two writes in the slots (2), and the B
+       responses that the subordinate returns in the wait, at one write per
+       four W beats of 150 network cycles (2 for a wait under 600 cycles)
+     - 8
+     - Interface specification, Stall limit values (two write slots per
+       class, freed by the last W beat), and the W interval of the case
+   * - Transfer of the head and four data flits through the intake, at one
+       flit per cycle
+     - 5
+     - Microarchitecture specification, Packets and Node attachment
+   * - A's packets on the path ahead of B's head when it reaches the front of
+       its VC at (2,2): one at the intake and three in the VC buffers and
+       landing slots of (3,2) and (4,2)
+     - 4
+     - Microarchitecture specification, Links and credits
+   * - A's packets that pass a waiting head of B at (2,2): ``T(c) + 6``
+       claims for each of B's four requests, with the bulk ``AGING``
+       threshold of 128
+     - 536
+     - Router design, Head-of-line bound (Lost claims), and the starvation
+       limits of this plan
+   * - The cycle that trips the intake count and the delay until SLVERR
+       answers start
+     - 1 + 3
+     - Interface specification, Target fence (delay table)
+   * - Lost cycles of B's response head at (4,2), where A's responses join:
+       ``T(c) + 1`` before aging and ``C + 1`` windows of ``T(c) + 43``
+     - 984
+     - Router design, Head-of-line bound
+
+With 540 packets of 321 cycles each, the terms add up to 174,328 cycles
+(174,218 in the minimum build, where a W beat takes 100 cycles and a window
+``T(c) + 21``). The bound rests on three assumptions that the specification
+does not state. Each B response is counted as one cycle of progress, which
+holds only while BREADY is high. No cycle of a head's wait is counted as
+having no work at the subordinate, because A keeps writes outstanding at it
+throughout. Waits of B's response for a credit are not counted, because the
+router design bounds only lost eligible cycles and every response ahead of it
+sinks at its initiator (Interface specification, Flow-control guarantees).
+
+The limit is more than a hundred times tighter than the bound, and almost
+all of the difference is the claims at (2,2), which the specification bounds
+only through the aging threshold. The case checks the limit and prints the
+bound.
 
 Cover points
 ------------
@@ -611,7 +684,8 @@ target where the table gives one.
      - ``random``, ``exclusive``, ``fence``, ``tile_reset``, ``first_cycle``,
        ``stream``, ``isolation``, ``fence_stall``, ``fence_age``,
        ``fence_age_limit``, ``fence_clear``, ``fence_wstall``,
-       ``fence_clear_wstall``, ``urgency``
+       ``fence_clear_wstall``, ``urgency``, ``fence_late``,
+       ``tile_reset_last``
      - Target network interface, Unit testbench
    * - ``test-qos`` (``qos_``)
      - ``rate_zero``, ``rate_max``, ``depth_zero``, ``depth_max``,
@@ -972,16 +1046,18 @@ and random destination bits with a body flit.
        holds its landing slot. The case runs on every VC.
    * - ``pipe_withheld_head_pass``
      - 1x4, 1x6 at hop limit 3
-     - A withheld head that a neighbour let pass. Router 0's latency flits age
-       against its urgent flits for node 1, whose ejection is slow, and
-       outrank router 1's bulk tails, while router 0's bulk heads for the row
-       end stop at router 1 and wait for the same output VC. The head is set
-       up as the tail's release is forecast and finds the output VC still
-       held. Router 1's packets go first to the row end and then, in two
-       flits, to node 2, where router 2 holds neither the output VC nor a
-       flit of the VC and would let the head pass. The head must not move
-       while the other packet holds the VC, router 2 must hand back what it
-       reserved, and every flit is delivered once and in order.
+     - A head allocated on a release that does not happen. Router 0's latency
+       flits age against its urgent flits for node 1, whose ejection is slow,
+       and outrank router 1's bulk tails, while router 0's bulk heads for the
+       row end stop at router 1 and wait for the same output VC. Allocation
+       counts the release of the tail that is the output's candidate, so a
+       head of another input becomes the next candidate. When the tail is
+       outranked, the head finds the output VC still held in its setup cycle.
+       Router 1's packets go first to the row end and then, in two flits, to
+       node 2, where router 2 holds neither the output VC nor a flit of the
+       VC and would let the head pass. The head must send no request while
+       the other packet holds the VC, and every flit is delivered once and in
+       order.
    * - ``pipe_return_setup_twice``
      - 1x4, 1x6 at hop limit 3
      - Node 2 stops ejecting one VC, its ejection buffer fills, and node 1
@@ -1020,8 +1096,8 @@ they reach their scenario fewer than 10 times in a run, and
 ``pipe_due_token_cut`` fewer than 8 times. ``pipe_aged_due_token`` fails with fewer than 4 aged
 waits or without a tail cut short at router 2 after its head passed,
 ``pipe_handback_stream`` with fewer than 4 hand-backs, and
-``pipe_withheld_head_pass`` without a head set up behind an outranked tail
-while router 2 was free to let it pass. ``pipe_return_setup_twice`` fails
+``pipe_withheld_head_pass`` without a head allocated behind an outranked
+tail while router 2 was free to let it pass. ``pipe_return_setup_twice`` fails
 unless its requests on a return of their setup cycle are at least as many as
 its trials (24) and a tail follows the body flit that way in the next cycle at
 least 8 times. ``pipe_landed_skip`` fails when P loses its first allocation

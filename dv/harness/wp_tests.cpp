@@ -1334,6 +1334,48 @@ void test_figure_hotspot_no_escalation(Harness& h) {
   h.check(worst <= 0.10, "without escalation an initiator's hotspot share is more than 10% from its configured share");
 }
 
+// Terms of the slow-target bound, in network cycles beyond B's unloaded worst
+struct SlowTargetBound {
+  uint64_t moving = 0;
+  uint64_t wait = 0;
+  uint32_t packet_flits = 0;
+  uint64_t per_packet = 0;
+  uint64_t packets = 0;
+  uint32_t trip = 0;
+  uint64_t response = 0;
+  uint64_t total = 0;
+};
+
+SlowTargetBound slow_target_bound(const Topology& topo, uint32_t stall_limit, uint32_t bulk_threshold,
+                                  uint32_t w_interval, size_t b_in_flight) {
+  const uint64_t write_beats = 128 / 32;
+  const uint64_t path_packets = 4;
+  const uint64_t claim_limit = 4;
+  const uint64_t window_loss = topo.hop_limit > 1 ? 43 : 21;
+  const uint64_t fence_delay = 3;
+  double beat_cycles = w_interval * (topo.has_cdc ? 1.5 : 1.0);
+  SlowTargetBound bound;
+
+  // Grow the progress count of one wait until the wait it allows holds no more B responses
+  uint64_t responses = 1;
+  for (;;) {
+    bound.moving = write_beats + 2 + responses;
+    bound.wait = stall_limit + 2 * bound.moving;
+    uint64_t fit = static_cast<uint64_t>(std::ceil(bound.wait / (write_beats * beat_cycles))) + 1;
+    if (fit <= responses) break;
+    responses = fit;
+  }
+
+  // Add up the packets of A ahead, the trip of the fence and the response path
+  bound.packet_flits = static_cast<uint32_t>(1 + write_beats);
+  bound.per_packet = bound.wait + bound.packet_flits;
+  bound.packets = path_packets + b_in_flight * (bulk_threshold + 2 + claim_limit);
+  bound.trip = static_cast<uint32_t>(1 + fence_delay);
+  bound.response = bulk_threshold + 1 + (claim_limit + 1) * (bulk_threshold + window_loss);
+  bound.total = bound.packets * bound.per_packet + bound.trip + bound.response;
+  return bound;
+}
+
 // Slow target, where A streams writes to its own tile, whose subordinate takes one W beat per 100
 // tile cycles, while B sends bulk requests along the same links and VC to the HBM port beyond it
 void test_slow_target(Harness& h) {
@@ -1350,13 +1392,15 @@ void test_slow_target(Harness& h) {
   const int hbm = at(5, 2);
 
   // A write takes 600 network cycles at the slow subordinate, twice the stall limit, while
-  // its W beats come every 150, so only the intake condition can fence it. Each of the at
-  // most four packets of A ahead of a request of B (the one at the intake, and three whose
-  // flits fit in the VC buffers and landing slots of routers (3,2) and (4,2)) is taken
-  // within the stall limit, and the rest is the drain.
+  // its W beats come every 150, so only the intake condition can fence it
   const uint32_t stall_limit = 300;
-  const uint32_t packets_ahead = 4;
-  const uint32_t drain = 256;
+  const uint32_t w_interval = 100;
+  const size_t b_in_flight = 4;
+
+  // Figure limit, four packets of A at the stall limit each and 256 cycles of drain
+  const uint32_t limit_packets = 4;
+  const uint32_t limit_drain = 256;
+
   h.set_tenant(a, 1);
   h.set_tenant(b, 2);
   h.fw_region(0, 0, 0xFFFFFFF, 0xFF, 0xFF);
@@ -1364,7 +1408,7 @@ void test_slow_target(Harness& h) {
   auto from_b = std::make_shared<Stream>();
   from_b->target = hbm;
   from_b->write_share = 0.5;
-  from_b->cap = 4;
+  from_b->cap = b_in_flight;
   start_streams(h, b, {from_b});
 
   // Figures of B's transactions issued in a window
@@ -1399,7 +1443,7 @@ void test_slow_target(Harness& h) {
               static_cast<unsigned long long>(unloaded.p99), unloaded.rate);
 
   // A's stream starts, and the target may be fenced from now on
-  h.subordinates[tile]->w_interval = 100;
+  h.subordinates[tile]->w_interval = w_interval;
   h.model->disrupt_begin(tile, h.tick, false);
   auto from_a = std::make_shared<Stream>();
   from_a->target = tile;
@@ -1444,22 +1488,32 @@ void test_slow_target(Harness& h) {
   h.model->disrupt_end(tile, h.tick);
   Figures loaded = figures(from, to);
 
-  uint64_t bound = unloaded.max + packets_ahead * stall_limit + drain;
+  SlowTargetBound derived = slow_target_bound(topo, stall_limit, (h.reg_read(kRegAging) >> 16) & 0x3FF, w_interval,
+                                              b_in_flight);
+  uint64_t limit = unloaded.max + limit_packets * stall_limit + limit_drain;
+  uint64_t bound = unloaded.max + derived.total;
   std::printf("slow_target: B beside A, %llu transactions, max %llu and p99 %llu cycles, %.2f bytes per cycle\n",
               static_cast<unsigned long long>(loaded.count), static_cast<unsigned long long>(loaded.max),
               static_cast<unsigned long long>(loaded.p99), loaded.rate);
+  std::printf("slow_target: derived bound, %llu cycles alone plus %llu packets of A ahead at %llu cycles each "
+              "(intake wait %llu with %llu cycles of progress, %u flits), %u for the trip and fence, "
+              "%llu on the response path\n",
+              static_cast<unsigned long long>(unloaded.max), static_cast<unsigned long long>(derived.packets),
+              static_cast<unsigned long long>(derived.per_packet), static_cast<unsigned long long>(derived.wait),
+              static_cast<unsigned long long>(derived.moving), derived.packet_flits, derived.trip,
+              static_cast<unsigned long long>(derived.response));
   std::printf("FIGURE slow_target_b_latency_max: %llu cycles beside a slow target, %llu alone "
-              "(bound %llu, STALL_LIMIT %u)\n",
+              "(limit %llu, derived bound %llu, STALL_LIMIT %u)\n",
               static_cast<unsigned long long>(loaded.max), static_cast<unsigned long long>(unloaded.max),
-              static_cast<unsigned long long>(bound), stall_limit);
+              static_cast<unsigned long long>(limit), static_cast<unsigned long long>(bound), stall_limit);
   std::printf("FIGURE slow_target_b_p99: %llu cycles beside a slow target, %llu alone\n",
               static_cast<unsigned long long>(loaded.p99), static_cast<unsigned long long>(unloaded.p99));
   std::printf("FIGURE slow_target_b_throughput: %.2f bytes per cycle beside a slow target, %.2f alone\n", loaded.rate,
               unloaded.rate);
   std::printf("FIGURE slow_target_fences: %d in 6000 cycles\n", fences);
   h.check(!healthy_fenced, "the HBM target was fenced because requests reached it late");
-  h.check(loaded.max <= bound, "a request of B took " + std::to_string(loaded.max) +
-                                   " cycles beside the slow target, beyond the bound of " + std::to_string(bound));
+  h.check(loaded.max <= limit, "a request of B took " + std::to_string(loaded.max) +
+                                   " cycles beside the slow target, beyond the limit of " + std::to_string(limit));
 }
 
 // Aggressor, where one tenant saturates bulk traffic to an HBM port and another reads in the
