@@ -465,7 +465,7 @@ because B's head can lose many claims at router (2,2) before it is aged. The
 case therefore prints, in its ``slow_target: derived bound`` line, the bound
 that the specification does give, computed from its own settings. It is B's
 unloaded maximum plus the terms below, with their values in the default
-build at seed 1.
+build.
 
 .. list-table::
    :header-rows: 1
@@ -499,8 +499,8 @@ build at seed 1.
      - 536
      - Router design, Head-of-line bound (Lost claims), and the starvation
        limits of this plan
-   * - The cycle that trips the intake count and the delay until SLVERR
-       answers start
+   * - For a head whose count trips the fence, the tripping cycle and the
+       delay until SLVERR answers start
      - 1 + 3
      - Interface specification, Target fence (delay table)
    * - Lost cycles of B's response head at (4,2), where A's responses join:
@@ -508,10 +508,10 @@ build at seed 1.
      - 984
      - Router design, Head-of-line bound
 
-With 540 packets of 321 cycles each, the terms add up to 174,328 cycles
-(174,218 in the minimum build, where a W beat takes 100 cycles and a window
-``T(c) + 21``). The bound rests on three assumptions that the specification
-does not state. Each B response is counted as one cycle of progress, which
+With 540 packets of at most 325 cycles each, the terms add up to 176,484
+cycles (176,374 in the minimum build, where a W beat takes 100 cycles and a
+window ``T(c) + 21``). The bound rests on three assumptions that the
+specification does not state. Each B response is counted as one cycle of progress, which
 holds only while BREADY is high. No cycle of a head's wait is counted as
 having no work at the subordinate, because A keeps writes outstanding at it
 throughout. Waits of B's response for a credit are not counted, because the

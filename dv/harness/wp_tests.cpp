@@ -1366,13 +1366,13 @@ SlowTargetBound slow_target_bound(const Topology& topo, uint32_t stall_limit, ui
     responses = fit;
   }
 
-  // Add up the packets of A ahead, the trip of the fence and the response path
+  // Add up the packets of A ahead, each of which can trip the fence, and the response path
   bound.packet_flits = static_cast<uint32_t>(1 + write_beats);
-  bound.per_packet = bound.wait + bound.packet_flits;
-  bound.packets = path_packets + b_in_flight * (bulk_threshold + 2 + claim_limit);
   bound.trip = static_cast<uint32_t>(1 + fence_delay);
+  bound.per_packet = bound.wait + bound.trip + bound.packet_flits;
+  bound.packets = path_packets + b_in_flight * (bulk_threshold + 2 + claim_limit);
   bound.response = bulk_threshold + 1 + (claim_limit + 1) * (bulk_threshold + window_loss);
-  bound.total = bound.packets * bound.per_packet + bound.trip + bound.response;
+  bound.total = bound.packets * bound.per_packet + bound.response;
   return bound;
 }
 
@@ -1496,11 +1496,11 @@ void test_slow_target(Harness& h) {
               static_cast<unsigned long long>(loaded.count), static_cast<unsigned long long>(loaded.max),
               static_cast<unsigned long long>(loaded.p99), loaded.rate);
   std::printf("slow_target: derived bound, %llu cycles alone plus %llu packets of A ahead at %llu cycles each "
-              "(intake wait %llu with %llu cycles of progress, %u flits), %u for the trip and fence, "
+              "(intake wait %llu with %llu cycles of progress, %u for a trip of the fence, %u flits), "
               "%llu on the response path\n",
               static_cast<unsigned long long>(unloaded.max), static_cast<unsigned long long>(derived.packets),
               static_cast<unsigned long long>(derived.per_packet), static_cast<unsigned long long>(derived.wait),
-              static_cast<unsigned long long>(derived.moving), derived.packet_flits, derived.trip,
+              static_cast<unsigned long long>(derived.moving), derived.trip, derived.packet_flits,
               static_cast<unsigned long long>(derived.response));
   std::printf("FIGURE slow_target_b_latency_max: %llu cycles beside a slow target, %llu alone "
               "(limit %llu, derived bound %llu, STALL_LIMIT %u)\n",
