@@ -1149,15 +1149,14 @@ A starvation trial ends when its victim is delivered, when its head has seen
 three times its claim or head limit, or when the watchdog has seen it in the
 mesh for 3,000 cycles, so a starved victim fails its case.
 
-At hop limits 4 and 3, ``mesh_pass_stream_starve`` fails in every trial with
-one idle cycle between stream packets, on both VCs and for both victim
-lengths. Each stream head passes router 1 and claims its east VC in the setup
-cycle after the previous tail has crossed, router 1 drives no setup request
-for its own head, and the head stays at the front of its VC until the stream
-stops. The case is listed with the known failures. At hop limit 1 every
-starvation case passes, and in the directed cases no head sees more than
-three claims. Each case prints its largest victim latency, the most claims
-that one head saw and the number of starved trials as figures.
+Passing stream heads stop at a router where an aged head waits for their
+output VC, so ``mesh_pass_stream_starve`` starves no victim at hop limits 4,
+3 and 1. At hop limits 4 and 3 one head saw at most 9 claims, within the
+claim limits of both classes, and the largest victim latency was 70 cycles.
+At hop limit 1 one head saw at most one claim and the largest victim latency
+was 16 cycles (make test-mesh, seed 1). Each starvation case prints its
+largest victim latency, the most claims that one head saw and the number of
+starved trials as figures.
 
 Mutants
 -------
