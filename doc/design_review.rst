@@ -283,13 +283,16 @@ specification sections that describe them.
        target queue behind a slow target's requests on a shared VC and arrive
        older than the stall limit, so the fast target is fenced too.
      - high
-     - The fence counts how long a request waits at the target's own intake
-       without being taken. Time spent in the mesh never counts.
+     - While the head of a request packet waits at the target's own intake,
+       the fence counts the cycles in which the subordinate holds the port
+       back less the cycles in which it moves, and fences the target when
+       the count passes the stall limit. Time spent in the mesh never counts.
      - ``ni_targ_fence_age`` and ``ni_targ_fence_age_limit`` (test-ni_targ),
        ``top_slow_target`` (test-top)
-     - Both ni_targ cases pass at seed 1, make test-ni_targ (fence_age_limit
-       fails at seeds 2, 7 and 9, known issues). top_slow_target 677 cycles
-       against a bound of 1,555, make test-top.
+     - Both ni_targ cases pass at seeds 1, 2, 7 and 9, make test-ni_targ.
+       top_slow_target 687 cycles against its limit of 1,555 (99 alone), make
+       test-top at seed 1. The limit does not follow from the specification,
+       which gives 176,583 (test plan, Slow-target bound).
    * - T3
      - A fence fired while the subordinate had taken an AW and two of its four
        W beats. The rest were dropped, so the subordinate took the first beats
