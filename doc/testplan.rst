@@ -23,8 +23,11 @@ figures as ``FIGURE`` lines. The log of each case is in
 
 Most cases run on the 2x2 mesh and take a few seconds each. Only the target
 figures, the slow target and the two-port order case need the 6x6 mesh, and
-the figure runs are kept to the cycles their targets need. The cases that
-configure regulators do not run in the minimum build. Building the 6x6 harness
+the figure runs are kept to the cycles their targets need. The 6x6 cases
+that configure regulators (``figure_hotspot``,
+``figure_hotspot_no_escalation`` and ``figure_aggressor_regulated``) do not
+run in the minimum build. The 2x2 regulator cases run there on a build
+without regulators. Building the 6x6 harness
 takes 13 to 19 minutes at two compile jobs on a loaded machine. Wall times of
 the 6x6 cases at seed 1 on the default build, two cases at a time, on the
 committed RTL with regulators and bypass but without the intake condition of
