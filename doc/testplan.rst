@@ -15,8 +15,8 @@ Running the tests
 default build, or for the 2x2 mesh of the minimum build (``BUILD=min``), and
 runs every case of those meshes at seed ``SEED``. ``make test-top-6x6-min``
 builds and runs the 6x6 cases of the minimum build, which ``make test``
-leaves out. Each case is a separate run of the harness binary, with random initial
-state (``+verilator+rand+reset+2``) and assertions on. The target prints one
+leaves out. Each case is a separate run of the harness binary, with random
+initial state (``+verilator+rand+reset+2``) and assertions on. The target prints one
 ``PASS top_<case>`` or ``FAIL top_<case>`` line per case and the measured
 figures as ``FIGURE`` lines. The log of each case is in
 ``build/<build>/harness/<case>.log``.
@@ -27,11 +27,10 @@ the figure runs are kept to the cycles their targets need. The 6x6 cases
 that configure regulators (``figure_hotspot``,
 ``figure_hotspot_no_escalation`` and ``figure_aggressor_regulated``) do not
 run in the minimum build. The 2x2 regulator cases run there on a build
-without regulators. Building the 6x6 harness
-takes 13 to 19 minutes at two compile jobs on a loaded machine. Wall times of
-the 6x6 cases at seed 1 on the default build, two cases at a time, on the
-committed RTL with regulators and bypass but without the intake condition of
-the fence:
+without regulators. Building the 6x6 harness takes 13 to 19 minutes at two
+compile jobs on a loaded machine. Wall times of the 6x6 cases at seed 1 on the
+default build, two cases at a time, on the committed RTL with regulators and
+bypass but without the intake condition of the fence:
 
 .. list-table::
    :header-rows: 1
@@ -405,9 +404,10 @@ Cases
        writes of 128 bytes in flight to the HBM port at (5,2), so its requests
        share A's links and VC from (2,2) to (4,2). B runs 2,500 cycles alone,
        then 6,000 beside A. STALL_LIMIT is 300. With clock crossing a write
-       takes 600 cycles at the subordinate, so a head of A that waits behind it is held in
-       nearly every cycle and its intake count passes the limit, while the W
-       beats every 150 cycles keep the no-progress count from reaching it.
+       takes 600 cycles at the subordinate, so a head of A that waits behind
+       it is held in nearly every cycle and its intake count passes the
+       limit, while the W beats every 150 cycles keep the no-progress count
+       from reaching it.
        Each fence is cleared 500 cycles after it is seen. No transaction of B
        may take longer than its unloaded maximum plus 4 times STALL_LIMIT
        plus 256 cycles, and the HBM port must never be fenced. This limit is
@@ -514,8 +514,8 @@ build.
 With 540 packets of at most 325 cycles each, the terms add up to 176,484
 cycles (176,374 in the minimum build, where a W beat takes 100 cycles and a
 window ``T(c) + 21``). The bound rests on three assumptions that the
-specification does not state. Each B response is counted as one cycle of progress, which
-holds only while BREADY is high. No cycle of a head's wait is counted as
+specification does not state. Each B response is counted as one cycle of
+progress, which holds only while BREADY is high. No cycle of a head's wait is counted as
 having no work at the subordinate, because A keeps writes outstanding at it
 throughout. Waits of B's response for a credit are not counted, because the
 router design bounds only lost eligible cycles and every response ahead of it
