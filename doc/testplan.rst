@@ -16,9 +16,9 @@ default build, or for the 2x2 mesh of the minimum build (``BUILD=min``), and
 runs every case of those meshes at seed ``SEED``. ``make test-top-6x6-min``
 builds and runs the 6x6 cases of the minimum build, which ``make test``
 leaves out. Each case is a separate run of the harness binary, with random
-initial state (``+verilator+rand+reset+2``) and assertions on. The target prints one
-``PASS top_<case>`` or ``FAIL top_<case>`` line per case and the measured
-figures as ``FIGURE`` lines. The log of each case is in
+initial state (``+verilator+rand+reset+2``) and assertions on. The target
+prints one ``PASS top_<case>`` or ``FAIL top_<case>`` line per case and the
+measured figures as ``FIGURE`` lines. The log of each case is in
 ``build/<build>/harness/<case>.log``.
 
 Most cases run on the 2x2 mesh and take a few seconds each. Only the target
@@ -515,11 +515,12 @@ With 540 packets of at most 325 cycles each, the terms add up to 176,484
 cycles (176,374 in the minimum build, where a W beat takes 100 cycles and a
 window ``T(c) + 21``). The bound rests on three assumptions that the
 specification does not state. Each B response is counted as one cycle of
-progress, which holds only while BREADY is high. No cycle of a head's wait is counted as
-having no work at the subordinate, because A keeps writes outstanding at it
-throughout. Waits of B's response for a credit are not counted, because the
-router design bounds only lost eligible cycles and every response ahead of it
-sinks at its initiator (Interface specification, Flow-control guarantees).
+progress, which holds only while BREADY is high. No cycle of a head's wait
+is counted as having no work at the subordinate, because A keeps writes
+outstanding at it throughout. Waits of B's response for a credit are not
+counted, because the router design bounds only lost eligible cycles and every
+response ahead of it sinks at its initiator (Interface specification,
+Flow-control guarantees).
 
 The limit is more than a hundred times tighter than the bound, and almost
 all of the difference is the claims at (2,2), which the specification bounds
