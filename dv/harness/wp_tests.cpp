@@ -1348,6 +1348,7 @@ struct SlowTargetBound {
 
 SlowTargetBound slow_target_bound(const Topology& topo, uint32_t stall_limit, uint32_t bulk_threshold,
                                   uint32_t w_interval, size_t b_in_flight) {
+  // Chunk, path, claim and fence figures
   const uint64_t write_beats = 128 / 32;
   const uint64_t path_packets = 4;
   const uint64_t claim_limit = 4;
