@@ -5,8 +5,9 @@ TEST_TARGETS += test-mesh
 MESH_BUILD := $(BUILD_DIR)/mesh
 MESH_HOP_PARAMS := $(addprefix -G,$(filter HOP_LIMIT=%,$(TOP_PARAMS)))
 # Limited unrolling, no inlining and an unoptimized C++ compile keep the 6x6 build within the
-# test budget. The cases run fast enough without optimization.
-MESH_VFLAGS := --unroll-count 4 --unroll-stmts 100 -fno-inline -CFLAGS -O0
+# test budget. The cases run fast enough without optimization. The classes are compiled in two
+# groups rather than one file each, because every compile loads the 90 MB precompiled header.
+MESH_VFLAGS := --unroll-count 4 --unroll-stmts 100 -fno-inline -CFLAGS -O0 --output-groups 2
 MESH_SOURCES := rtl/wp_pkg.sv rtl/common/wp_fifo.sv rtl/common/wp_rr_arbiter.sv \
   -f rtl/router/router.f $(wildcard dv/sva/wp_router_checker.sv dv/sva/wp_router_bind.sv) \
   dv/mesh/tb_mesh.sv $(COV_POINTS)
