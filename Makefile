@@ -86,13 +86,18 @@ endif
 # Lint: Verilator -Wall and slang on every shipped build
 lint: $(addprefix lint-build-,$(BUILDS))
 
+# A lint run of Verilator goes through most of the model build. Statement reordering takes about a
+# quarter of it and gave the same warnings on and off, so it is turned off. Inlining and unrolling
+# stay on, because the combinational loop warnings depend on them.
+VLT_LINT_FLAGS := -fno-reorder
+
 lint-build-%:
 	@$(MAKE) --no-print-directory lint-one BUILD=$*
 
 .PHONY: lint-one
 lint-one:
 	@echo "lint: verilator -Wall ($(BUILD) build)"
-	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(RTL_F) --top-module wp_noc \
+	$(VERILATOR) --lint-only -Wall $(VLT_LINT_FLAGS) $(VLT_WAIVERS) -f $(RTL_F) --top-module wp_noc \
 	  $(addprefix -G,$(TOP_PARAMS))
 	@echo "lint: slang ($(BUILD) build)"
 	$(SLANG) --quiet -f $(RTL_F) --top wp_noc $(addprefix -G ,$(TOP_PARAMS))
