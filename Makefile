@@ -59,6 +59,25 @@ SIM_ARGS = $(SEED_ARGS) $(COV_SIM_ARG)
 # Wall-clock limit of one unit or mesh case, with room for a loaded two-core machine
 CASE_TIMEOUT ?= 900
 
+# Run each case of a unit testbench into its own log and print its verdict. The arguments are
+# the unit, the binary, the log folder, the prefix of the verdict names, the cases and any extra
+# simulator arguments. A case passes when it exits cleanly, prints its PASS line and logs no error.
+define run_cases
+status=0; \
+for name in $(5); do \
+  echo "$(1): running $$name"; \
+  timeout $(CASE_TIMEOUT) $(2) +case=$$name $(SIM_ARGS) $(6) >$(3)/$$name.log 2>&1; \
+  code=$$?; \
+  grep -E '^(ERROR|FIGURE)|%Error|%Warning' $(3)/$$name.log | head -n 20; \
+  if [ $$code -eq 0 ] && grep -qx "PASS $(4)$$name" $(3)/$$name.log && ! grep -q '%Error' $(3)/$$name.log; then \
+    echo "PASS $(4)$$name"; \
+  else \
+    echo "FAIL $(4)$$name"; status=1; \
+  fi; \
+done; \
+exit $$status
+endef
+
 TEST_TARGETS :=
 BUILD_INDEPENDENT_TARGETS :=
 

@@ -19,17 +19,4 @@ test-ni_init:
 	@$(VERILATOR) $(VERILATOR_TB_FLAGS) --binary -Mdir $(NI_INIT_DIR) --top-module tb_ni_init \
 	  -o tb_ni_init $(NI_INIT_SRCS) >$(NI_INIT_DIR)/build.log 2>&1 || \
 	  { tail -n 30 $(NI_INIT_DIR)/build.log; echo "FAIL ni_init_build"; exit 1; }
-	@status=0; \
-	for name in $(NI_INIT_CASES); do \
-	  echo "ni_init: running $$name"; \
-	  timeout $(CASE_TIMEOUT) $(NI_INIT_DIR)/tb_ni_init +case=$$name $(SIM_ARGS) \
-	    >$(NI_INIT_DIR)/$$name.log 2>&1; \
-	  code=$$?; \
-	  grep -E '^(ERROR|FIGURE|%Error|%Warning)' $(NI_INIT_DIR)/$$name.log | head -n 20; \
-	  if [ $$code -eq 0 ] && grep -qx "PASS ni_init_$$name" $(NI_INIT_DIR)/$$name.log; then \
-	    echo "PASS ni_init_$$name"; \
-	  else \
-	    echo "FAIL ni_init_$$name"; status=1; \
-	  fi; \
-	done; \
-	exit $$status
+	@$(call run_cases,ni_init,$(NI_INIT_DIR)/tb_ni_init,$(NI_INIT_DIR),ni_init_,$(NI_INIT_CASES))

@@ -19,17 +19,4 @@ test-ni_targ:
 	@$(VERILATOR) $(VERILATOR_TB_FLAGS) --binary -Mdir $(NI_TARG_DIR) --top-module tb_ni_targ \
 	  -o tb_ni_targ $(NI_TARG_SRCS) >$(NI_TARG_DIR)/build.log 2>&1 || \
 	  { tail -n 30 $(NI_TARG_DIR)/build.log; echo "FAIL ni_targ_build"; exit 1; }
-	@status=0; \
-	for name in $(NI_TARG_CASES); do \
-	  echo "ni_targ: running $$name"; \
-	  timeout $(CASE_TIMEOUT) $(NI_TARG_DIR)/tb_ni_targ +case=$$name $(SIM_ARGS) \
-	    >$(NI_TARG_DIR)/$$name.log 2>&1; \
-	  code=$$?; \
-	  grep -E '^(ERROR|FIGURE|%Error|%Warning)' $(NI_TARG_DIR)/$$name.log | head -n 20; \
-	  if [ $$code -eq 0 ] && grep -qx "PASS ni_targ_$$name" $(NI_TARG_DIR)/$$name.log; then \
-	    echo "PASS ni_targ_$$name"; \
-	  else \
-	    echo "FAIL ni_targ_$$name"; status=1; \
-	  fi; \
-	done; \
-	exit $$status
+	@$(call run_cases,ni_targ,$(NI_TARG_DIR)/tb_ni_targ,$(NI_TARG_DIR),ni_targ_,$(NI_TARG_CASES))

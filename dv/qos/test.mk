@@ -16,18 +16,4 @@ test-qos:
 	@$(VERILATOR) $(VERILATOR_TB_FLAGS) --binary -Mdir $(QOS_DIR) --top-module tb_qos_reg \
 	  -o tb_qos_reg $(QOS_SRCS) >$(QOS_DIR)/build.log 2>&1 || \
 	  { tail -n 30 $(QOS_DIR)/build.log; echo "FAIL qos_build"; exit 1; }
-	@status=0; \
-	for name in $(QOS_CASES); do \
-	  echo "qos: running $$name"; \
-	  timeout $(CASE_TIMEOUT) $(QOS_DIR)/tb_qos_reg +case=$$name $(SIM_ARGS) +verilator+error+limit+1000 \
-	    >$(QOS_DIR)/$$name.log 2>&1; \
-	  code=$$?; \
-	  grep -E '^(ERROR|FIGURE)|%Error|%Warning' $(QOS_DIR)/$$name.log | head -n 20; \
-	  if [ $$code -eq 0 ] && grep -qx "PASS qos_$$name" $(QOS_DIR)/$$name.log && \
-	    ! grep -q '%Error' $(QOS_DIR)/$$name.log; then \
-	    echo "PASS qos_$$name"; \
-	  else \
-	    echo "FAIL qos_$$name"; status=1; \
-	  fi; \
-	done; \
-	exit $$status
+	@$(call run_cases,qos,$(QOS_DIR)/tb_qos_reg,$(QOS_DIR),qos_,$(QOS_CASES),+verilator+error+limit+1000)

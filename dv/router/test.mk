@@ -19,16 +19,4 @@ test-router:
 	@$(VERILATOR) $(VERILATOR_TB_FLAGS) $(ROUTER_VFLAGS) --binary --Mdir $(ROUTER_BUILD) -o tb_router \
 	  --top-module tb_router $(ROUTER_PARAMS) $(ROUTER_SOURCES) >$(ROUTER_BUILD)/build.log 2>&1 \
 	  || { tail -n 30 $(ROUTER_BUILD)/build.log; echo "test-router: build failed"; exit 1; }
-	@failed=0; \
-	for name in $(ROUTER_CASES); do \
-	  echo "test-router: running $$name"; \
-	  timeout $(CASE_TIMEOUT) $(ROUTER_BUILD)/tb_router +case=$$name $(SIM_ARGS) >$(ROUTER_BUILD)/$$name.log 2>&1; \
-	  status=$$?; \
-	  grep -vE '^(PASS|FAIL) ' $(ROUTER_BUILD)/$$name.log | grep -v '^- ' | tail -n 40; \
-	  if [ $$status -eq 0 ] && grep -qx "PASS $$name" $(ROUTER_BUILD)/$$name.log; then \
-	    echo "PASS $$name"; \
-	  else \
-	    echo "FAIL $$name"; failed=1; \
-	  fi; \
-	done; \
-	exit $$failed
+	@$(call run_cases,test-router,$(ROUTER_BUILD)/tb_router,$(ROUTER_BUILD),,$(ROUTER_CASES))
