@@ -106,7 +106,7 @@ endif
 lint: $(addprefix lint-build-,$(BUILDS))
 
 # A lint run of Verilator goes through most of the model build. Statement reordering takes about a
-# quarter of it and gave the same warnings on and off, so it is turned off. Inlining and unrolling
+# third of it and gave the same warnings on and off, so it is turned off. Inlining and unrolling
 # stay on, because the combinational loop warnings depend on them.
 VLT_LINT_FLAGS := -fno-reorder
 
