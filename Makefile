@@ -59,6 +59,25 @@ SIM_ARGS = $(SEED_ARGS) $(COV_SIM_ARG)
 # Wall-clock limit of one unit or mesh case, with room for a loaded two-core machine
 CASE_TIMEOUT ?= 900
 
+# Run each case of a unit testbench into its own log and print its verdict. The arguments are
+# the unit, the binary, the log folder, the prefix of the verdict names, the cases and any extra
+# simulator arguments. A case passes when it exits cleanly, prints its PASS line and logs no error.
+define run_cases
+status=0; \
+for name in $(5); do \
+  echo "$(1): running $$name"; \
+  timeout $(CASE_TIMEOUT) $(2) +case=$$name $(SIM_ARGS) $(6) >$(3)/$$name.log 2>&1; \
+  code=$$?; \
+  grep -E '^(ERROR|FIGURE)|%Error|%Warning' $(3)/$$name.log | head -n 20; \
+  if [ $$code -eq 0 ] && grep -qx "PASS $(4)$$name" $(3)/$$name.log && ! grep -q '%Error' $(3)/$$name.log; then \
+    echo "PASS $(4)$$name"; \
+  else \
+    echo "FAIL $(4)$$name"; status=1; \
+  fi; \
+done; \
+exit $$status
+endef
+
 TEST_TARGETS :=
 BUILD_INDEPENDENT_TARGETS :=
 
@@ -86,13 +105,18 @@ endif
 # Lint: Verilator -Wall and slang on every shipped build
 lint: $(addprefix lint-build-,$(BUILDS))
 
+# A lint run of Verilator goes through most of the model build. Statement reordering takes about a
+# third of it and gave the same warnings on and off, so it is turned off. Inlining and unrolling
+# stay on, because the combinational loop warnings depend on them.
+VLT_LINT_FLAGS := -fno-reorder
+
 lint-build-%:
 	@$(MAKE) --no-print-directory lint-one BUILD=$*
 
 .PHONY: lint-one
 lint-one:
 	@echo "lint: verilator -Wall ($(BUILD) build)"
-	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(RTL_F) --top-module wp_noc \
+	$(VERILATOR) --lint-only -Wall $(VLT_LINT_FLAGS) $(VLT_WAIVERS) -f $(RTL_F) --top-module wp_noc \
 	  $(addprefix -G,$(TOP_PARAMS))
 	@echo "lint: slang ($(BUILD) build)"
 	$(SLANG) --quiet -f $(RTL_F) --top wp_noc $(addprefix -G ,$(TOP_PARAMS))
