@@ -675,10 +675,11 @@ Pipeline for the network clock
 This section is the planned pipeline for 2,222 ps at the ASAP7 slow corner.
 Only its link drivers and the router constraints (step 2 of RTL changes) are
 in the RTL, which still works as the sections above describe. Steps 3 to 5
-were built once as a first attempt, which missed the uniform figure and the
-clock and is not in the RTL (First build). That build departs from the plan
-in four points, each given where it applies: urgency is compared in the
-allocation cycle, eligibility counts the returns of the setup cycle, the
+were built twice, and neither build is in the RTL. The first missed the
+uniform figure and the clock (First build). The second met more of the clock
+but still missed it, and its 6x6 figures and part of its cases were not run
+when it was recorded (Second build). Both builds depart from the plan where
+each section says: eligibility counts the returns of the setup cycle, the
 front condition reads the grant of the candidate's own input, and the select
 copies of the grant register and the circular buffers are not built. The plan
 keeps two cycles per stop, the tiers of local allocation, the one static
@@ -1592,6 +1593,228 @@ the front, and kept the injection time in every entry, because step 6 is not
 built. The allocator grew by the urgency compare of every pair, the order
 registers and the pair order of the input picks.
 
+Second build
+~~~~~~~~~~~~
+
+The second build keeps the stages, tiers and rules of the first and changes
+where the late bits enter allocation. It was measured with ``make
+synth-router``, ``make synth-router_min`` and ``make synth-bypass`` at 2,222
+ps and on the 6x6 harness at seed 1. The changes against the first build:
+
+* **Requests for both values.** Every input VC forms its request, tier code
+  and aged rotation request for both of its offers (the front or landing
+  flit, and the flit behind its candidate) and for both views of its output
+  VC (without and with the candidate of that output). ``applies`` and the
+  candidate's VC then select one of the four results in one AND-OR before the
+  tier logic of the input arbiter. Only the VC of an input's own candidate can
+  offer the flit behind it.
+* **Output VC check with the candidate.** The check (free for a head, held by
+  its own input for a body) is registered with the candidate from the output
+  VC state that the setup cycle leaves, after its grants and the claims of
+  passing heads. The releases of passing tails and unused grants come from
+  the link late in the cycle, so a head is checked without them and a body
+  fails its check on any release of its VC. A release only frees an output
+  VC, so the registered check can be false where the state is free but never
+  the reverse. The checker of the build asserts this and covers the false case.
+* **Urgency in the order bits.** ``order_q`` ranks by urgency and then by
+  injection time, and a flit without a time (a landing flit) ranks after the
+  flits of its urgency that have one. A landing offer therefore keeps its
+  order in the next cycle. Two VCs with order are ranked by ``order_q``
+  alone.
+* **Codes before the output pick.** The pick of an input always has the
+  highest code of that input, so the output stage compares the codes of every
+  two inputs before the picks and needs only the route of each pick after
+  them. Every arbiter moves its pointer on its requests, not on its grant.
+* **Injection time out of the buffer.** A buffer entry no longer holds the
+  time. A head carries it in its payload, and a body flit has the time of the
+  flit ahead of it in its VC, which ``front_q`` or ``next_q`` already holds.
+
+The build departs from the plan in one point. A pair of VCs of which either
+has no order is ranked by urgency first, and only then is the VC with order
+put first. The plan ranks a VC without order after every VC of its code with
+order, whatever its urgency. Built that way, ``router_aged_clear`` failed: a
+stream of single-flit packets of urgency 3 has no order in any cycle, so a
+waiting head of urgency 0 won after one lost cycle, where it must lose until
+it ages. The urgency of both offers of every VC is therefore compared from
+registers (the front or landing flit of every VC, and the flit behind the
+candidate of every input), 630 compares of two bits, and the late bits only
+select the result. The landing urgency comes from the registered decision,
+never from the link.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Zero load, (0,0) to (5,5)
+     - at most 8 cycles, 20 in the minimum build
+     - 8 cycles, minimum build not run
+     - ``make test-mesh`` (``zero_load_6x6``)
+   * - One VC streaming
+     - 1.000 flit per cycle
+     - 1.000, minimum build not run
+     - ``make test-mesh`` (``chain_stream``)
+   * - Uniform saturation throughput
+     - at least 0.35 flits per node per cycle
+     - not run
+     - ``make test-top HARNESS_SIZES=6x6``
+   * - Hotspot, worst deviation from the configured share
+     - at most 10%
+     - not run
+     - ``make test-top HARNESS_SIZES=6x6``
+   * - Isolation, 99th percentile over unloaded
+     - at most 16 cycles
+     - not run
+     - ``make test-top HARNESS_SIZES=6x6``
+   * - Router, worst slack as synthesized and sized
+     - no negative slack
+     - -196 ps, -161 ps
+     - ``make synth-router``
+   * - Allocation (flop to flop), as synthesized and sized
+     - no negative slack
+     - -86 ps, -57 ps
+     - ``make synth-router``
+   * - Setup request output, as synthesized and sized
+     - no negative slack
+     - -196 ps, -161 ps
+     - ``make synth-router``
+   * - Flit launch and feedthrough, sized
+     - no negative slack
+     - -57 ps and -1 ps
+     - ``make synth-router``
+   * - Router of the minimum build, as synthesized and sized
+     - no negative slack
+     - -131 ps, sizing not finished
+     - ``make synth-router_min``
+   * - Setup path across three and four links, as synthesized
+     - no negative slack
+     - -136 ps, -166 ps (launch 977 ps)
+     - ``make synth-bypass``
+   * - Four-link traversal with the link wires
+     - no negative slack
+     - +157 ps, as synthesized
+     - ``make synth-bypass``
+
+``make synth-bypass`` ran on the synthesized router with a pitch of 354.5 um,
+from the router area (19,722 um2) and the compute node area of the synthesis
+document (43,131 um2), because the node blocks were not synthesized again.
+
+Every router case passes in both builds (``make test-router``). Of the 51
+mesh cases of the default build (``make test-mesh``), 47 passed in the run,
+and four (``mesh_2x2_random`` and three starvation cases of the 1x4 row at hop
+limit 1) reached the time-out of 300 s while the machine ran at a load of
+about 40. Each of them passed when it was run again alone on the same
+binaries, in 13 to 18 s. ``pipe_withheld_head_pass`` of the 1x6 row at hop
+limit 3 fails at seed 5 as on the first build, because its stimulus never
+forms the scenario, and no router check fires. The mesh run was made before the last three changes (codes before
+the output pick, pointers moved on the requests, and the releases left out of
+the output VC check), and the router cases were run again after them. The
+mesh cases of the minimum build and the 2x2 top-level cases of both builds
+were not run on this build. The 6x6 harness of ``make test-top
+HARNESS_SIZES=6x6`` did not build, because its compile of three groups at once
+was stopped at the 5 GB memory limit of the job, so the uniform, hotspot and
+isolation figures were not measured on this build.
+
+The worst path of each stage after sizing:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Worst path
+     - Slack, sized
+   * - Allocation
+     - Credit counter of the candidate's VC, ``applies``, the select of the
+       variants, input tiers and round robin, output tiers and round robin,
+       winner select of the output VC check
+     - -57 ps
+   * - Setup request
+     - Credit return at 378 ps, the credit select of the candidate's VC,
+       qualification, the buffer of the qualified bit and the gate of every
+       request field
+     - -161 ps
+   * - Flit launch
+     - Grant register, buffer read, crossbar, link driver
+     - -57 ps
+   * - Feedthrough
+     - Passing flit through the bypass multiplexer and link driver
+     - -1 ps
+   * - Setup across four links
+     - Request wire, distance ranking, claim of the output VC, output VC
+       check of the candidate
+     - -166 ps, as synthesized
+
+After sizing, allocation reaches the input arbiter at about 1,080 ps
+against 690 ps in the budget and the output pick at about 2,000 ps against
+1,623 ps, and the output VC check of the next candidate closes 57 ps late. The buffer trees of the late selects, which drive four variants
+in every input VC and the urgency selects of every pair, take about 150 ps of
+it. The setup request still gates every field with the qualified bit, where
+only ``valid`` and ``hops`` need the return of the cycle. The four-link setup
+path ends at the registered output VC check, which the claims of passing heads
+now reach.
+
+Cells per unit (``make synth-router``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Router as built
+     - First build
+     - Second build
+   * - Input units of the four mesh ports
+     - 55,070
+     - 58,013
+     - 57,548
+   * - Input unit of the local port
+     - 14,023
+     - 15,221
+     - 14,746
+   * - Allocator with its arbiters
+     - 19,729
+     - 30,643
+     - 37,243
+   * - Setup
+     - 3,557
+     - 2,952
+     - 2,926
+   * - Bypass control
+     - 2,746
+     - 2,729
+     - 2,750
+   * - Credits and landing tokens
+     - 882
+     - 990
+     - 990
+   * - Crossbar with link buffers, write buffers
+     - 6,727
+     - 6,727
+     - 6,727
+   * - Router
+     - 102,735
+     - 117,276
+     - 122,931
+   * - Router of the minimum build
+     - 94,659
+     - 106,752
+     - 109,697
+
+The buffer entries lost 1,280 flops, and the input units gained the time
+select of the flit two places behind the front. The allocator grew by the
+four variants of every request and the urgency compares and selects of every
+pair. The router stays about twice the 60,000 cells of the architecture.
+
+The checker of that build counts, for every router, the setup cycles lost to candidates
+that are not sent (not the front flit, without resource or output VC) and the
+input arbitrations decided among offers without order, and prints them at the
+end of a run with ``+router_probe``. In ``router_random`` (``make test-router``) 1,305 of the 5,635
+input arbitrations with more than one top request had an offer without order,
+and 1,882 candidates were not sent, 275 of them because they were no longer
+the front flit. The probe was not run on the 6x6 uniform case, so which of
+the lost cycles costs uniform throughput is still not separated.
+
 RTL changes
 ~~~~~~~~~~~
 
@@ -1619,15 +1842,21 @@ Open points
 ~~~~~~~~~~~
 
 * Every budget table is a level count with measured median delays. The
-  first build misses them (First build), and a second build must form the
-  requests for both values of ``applies`` before the budgets can be checked
-  against a netlist.
+  second build forms the requests for both values of ``applies`` and still
+  reaches the input arbiter about 390 ps after the budget (Second build).
+  The buffer trees of the late selects are not in the budget.
+* The setup request misses its output budget by 161 ps after sizing, on the
+  path from a return through the credit select and the gate of every request
+  field by the qualified bit.
 * The four-link setup path keeps no margin beyond the wire share, and only
   while the returns arrive by 378 ps. A later return moves it one for one.
-* Uniform throughput misses by 0.002 on the first build. Which of the lost
-  cycles (unsent candidates, offers without order) costs it was not
-  separated.
-* The cell estimate does not reach 60,000.
+  In the second build it ends at the registered output VC check.
+* Uniform throughput missed by 0.002 on the first build and was not
+  measured on the second. The probe of the checker separates the unsent
+  candidates from the decisions among offers without order, and must be run
+  on the 6x6 uniform case.
+* The cell estimate does not reach 60,000, and the second build is 122,931
+  cells.
 
 Timing
 ------
@@ -1687,6 +1916,8 @@ allocation only at the fill copy, which is a register.
 
 The block figures below come from ``make synth-router`` at the ASAP7 slow
 corner and 2,222 ps, as synthesized and after gate sizing without placement.
+They were measured on the router as built, and the figures of the pipeline
+builds are in Pipeline for the network clock (First build, Second build).
 The front condition of the candidate's effects and the stop for passing heads
 cost 57 ps as synthesized and 76 ps after sizing, on the same worst path.
 
