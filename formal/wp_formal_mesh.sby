@@ -17,8 +17,8 @@ bypass_row1x4_hop3 bypass row1x4 hop3 prove yices
 bypass_mesh2x2_hop3 bypass mesh2x2 hop3 prove yices
 hol_row1x4_hop1 hol row1x4 hop1 prove yices
 hol_mesh2x2_hop1 hol mesh2x2 hop1 prove yices
-hol_row1x4_hop3 hol row1x4 hop3 prove yices
-hol_mesh2x2_hop3 hol mesh2x2 hop3 prove yices
+hol_row1x4_hop3 hol row1x4 hop3 prove yices proved
+hol_mesh2x2_hop3 hol mesh2x2 hop3 prove yices proved
 holbmc_row1x4_hop3 hol row1x4 hop3 long holbmc abcbmc bound
 holbmc_mesh2x2_hop3 hol mesh2x2 hop3 long holbmc abcbmc bound
 claim_row1x4_hop1 claim row1x4 hop1 long abcbmc bound
@@ -83,6 +83,7 @@ bypass: -D WP_CHECK_BYPASS
 hol: -D WP_CHECK_HOL
 claim: -D WP_CHECK_CLAIM
 bound: -D WP_BOUND_ONLY
+proved: -D WP_ASSUME_DELIVERY
 
 [file sources.f]
 rtl/wp_pkg.sv

@@ -243,6 +243,10 @@ module wp_formal_order_inv
       assert (watch_buffer_ok);
       assert (grants_on_route && packets_open_single && routes_legal);
 `endif
+`ifdef WP_ASSUME_DELIVERY
+      // Take the routes and open packets as given, the order tasks prove them
+      assume (grants_on_route && packets_open_single && routes_legal);
+`endif
     end
   end
 `else

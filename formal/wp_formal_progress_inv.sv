@@ -70,6 +70,9 @@ module wp_formal_progress_inv
   logic [NUM_REQ-1:0] tap_rotation_pick_q;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] tap_grant_q;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] tap_select_q;
+  logic tap_rotation_keep_q;
+  rtr_cand_t [NUM_PORTS-1:0] tap_cand_q;
+  rtr_pos_t [NUM_PORTS-1:0][NUM_VCS-1:0] tap_pop_count_q;
 
   assign tap_credit_count_q = u_credit.credit_count_q;
   assign tap_output_held_q = u_setup.output_held_q;
@@ -80,6 +83,14 @@ module wp_formal_progress_inv
   assign tap_rotation_pick_q = u_alloc.rotation_turn;
   assign tap_grant_q = u_credit.alloc_input_grant_q;
   assign tap_select_q = u_xbar.alloc_xbar_select_q;
+  assign tap_rotation_keep_q = u_alloc.rotation_keep_q;
+  assign tap_cand_q = u_setup.alloc_setup_cand;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_tap_port
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_tap_vc
+      assign tap_pop_count_q[p][v] = gen_input[p].u_input.gen_vc[v].pop_count_q;
+    end
+  end
 
   // Eligibility of the front flit of every VC in its setup cycle
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] front_eligible;
@@ -159,6 +170,16 @@ module wp_formal_progress_inv
     end
   end
 
+  // An aged VC holds its front flit in the head register until its grant
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] aged_front;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_aged_port
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_aged_vc
+      assign aged_front[p][v] = !BYPASS || !tap_aged_q[p][v] ||
+          (gen_input[p].u_input.gen_vc[v].head_valid_q && !tap_grant_q[p][v]);
+    end
+  end
+
   // Rotation state: pointer and pick are one-hot, and an aged flit that keeps losing is
   // the registered pick or draws the pointer one step nearer with every loss
   logic rotation_onehot;
@@ -180,6 +201,138 @@ module wp_formal_progress_inv
             (distance + 32'(aged_loss_count_q[p][v]) <= NUM_REQ - 1);
       end
     end
+  end
+
+  // Rotation ranking one cycle ahead: an aged VC that keeps losing has at most
+  // ROTATION_LOSSES - 1 aged losses in all. Its remaining losses are none while it is an
+  // aged candidate at the front. Otherwise they are at most three for the pick in use, three
+  // for every VC of an existing input from the pointer up to it, and three for its own pick,
+  // or two and one where the pick in use is kept or no pick is in use. A pick lasts three
+  // cycles where it is passed over twice, because a credit returned while none is due and a
+  // credit taken by another candidate leave it without a held credit in allocation. These
+  // sizes have at most three inputs per router, and the slack of the bound covers the third
+  // cycle only there.
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] rotation_ranked;
+  logic [NUM_REQ-1:0] request_exists;
+
+  always_comb begin
+    for (int unsigned index = 0; index < NUM_REQ; index++) begin
+      request_exists[index] = port_exists(MESH_X, MESH_Y, router_x, router_y, index / NUM_VCS);
+    end
+  end
+
+  always_comb begin
+    req_index_t pointer;
+    logic turn_none;
+    pointer = onehot_index(tap_rotation_pointer_q);
+    turn_none = (tap_rotation_pick_q == '0);
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      for (int unsigned v = 0; v < NUM_VCS; v++) begin
+        int unsigned index;
+        int unsigned distance;
+        int unsigned remaining;
+        logic aged_candidate;
+        index = p * NUM_VCS + v;
+        distance = 0;
+        for (int unsigned step = 0; step < NUM_REQ; step++) begin
+          if ((step < ((index >= 32'(pointer)) ? index - 32'(pointer) :
+                       index + NUM_REQ - 32'(pointer))) &&
+              request_exists[(32'(pointer) + step) % NUM_REQ]) begin
+            distance++;
+          end
+        end
+        aged_candidate = 1'b0;
+        for (int unsigned out = 0; out < NUM_PORTS; out++) begin
+          if (tap_cand_q[out].valid && tap_cand_q[out].port[p] &&
+              (tap_cand_q[out].vc == vc_t'(v)) && tap_cand_q[out].aged &&
+              (tap_cand_q[out].pos == tap_pop_count_q[p][v] + rtr_pos_t'(tap_grant_q[p][v]))) begin
+            aged_candidate = 1'b1;
+          end
+        end
+        if (aged_candidate) begin
+          remaining = 0;
+        end else if (tap_rotation_pick_q[index]) begin
+          remaining = tap_rotation_keep_q ? 2 : 3;
+        end else begin
+          remaining = (turn_none ? 1 : tap_rotation_keep_q ? 2 : 3) + 3 * distance + 3;
+        end
+        rotation_ranked[p][v] = !BYPASS || !tap_aged_q[p][v] ||
+            (32'(aged_loss_count_q[p][v]) + remaining <= ROTATION_LOSSES - 1);
+      end
+    end
+  end
+
+  // Allocation one cycle ahead: the copies of fill and read position beside the
+  // allocator follow the buffers, the rotation registers are one-hot, and every input
+  // with a registered candidate notes its VC and position
+  logic pipeline_consistent;
+
+  if (BYPASS) begin : g_ahead
+    logic [NUM_PORTS-1:0] own_matches;
+    logic [NUM_PORTS-1:0][NUM_VCS-1:0] copy_matches;
+
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_copy_port
+      for (genvar v = 0; v < NUM_VCS; v++) begin : g_copy_vc
+        assign copy_matches[p][v] =
+            (32'(u_alloc.gen_ahead.fill_q[p][v]) ==
+             32'(gen_input[p].u_input.gen_vc[v].head_valid_q) +
+             32'(gen_input[p].u_input.gen_vc[v].slot_count_q)) &&
+            (u_alloc.gen_ahead.read_pos_q[p][v] == tap_pop_count_q[p][v]);
+      end
+    end
+
+    always_comb begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        logic named;
+        logic agrees;
+        named = 1'b0;
+        agrees = 1'b1;
+        for (int unsigned out = 0; out < NUM_PORTS; out++) begin
+          if (tap_cand_q[out].valid && tap_cand_q[out].port[p]) begin
+            named = 1'b1;
+            agrees = agrees &&
+                (u_alloc.gen_ahead.own_vc_q[p] == (NUM_VCS'(1) << tap_cand_q[out].vc)) &&
+                (u_alloc.gen_ahead.own_pos_q[p] == tap_cand_q[out].pos);
+          end
+        end
+        own_matches[p] = agrees && (named || (u_alloc.gen_ahead.own_vc_q[p] == '0));
+      end
+    end
+
+    // Every registered candidate names the front flit of its VC, or the flit behind it where
+    // allocation ran behind its own candidate, and only a front flit carries the aged bit. A
+    // VC that aged in the last cycle may still have its unaged candidate, but no aged loss.
+    logic [NUM_PORTS-1:0] cand_placed;
+
+    always_comb begin
+      for (int unsigned out = 0; out < NUM_PORTS; out++) begin
+        logic ok;
+        ok = 1'b1;
+        for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+          if (tap_cand_q[out].valid && tap_cand_q[out].port[p]) begin
+            logic behind;
+            int unsigned v;
+            behind = u_alloc.gen_ahead.pick_behind_q[p];
+            v = 32'(tap_cand_q[out].vc);
+            ok = ok && (tap_cand_q[out].pos == tap_pop_count_q[p][v] + rtr_pos_t'(behind));
+            if (behind) begin
+              ok = ok && !tap_cand_q[out].aged &&
+                  ((tap_grant_q[p] == '0) || tap_grant_q[p][v]);
+            end else begin
+              ok = ok && !tap_grant_q[p][v] && (!tap_cand_q[out].aged || tap_aged_q[p][v]) &&
+                  (tap_cand_q[out].aged || !tap_aged_q[p][v] || (aged_loss_count_q[p][v] == '0));
+            end
+          end
+        end
+        cand_placed[out] = ok;
+      end
+    end
+
+    assign pipeline_consistent = (&own_matches) && (&copy_matches) && (&cand_placed) &&
+        ($countones(u_alloc.rotation_base_q) == 1) &&
+        ($countones(u_alloc.rotation_offer_q) <= 1) && ($countones(u_alloc.rotation_held_q) <= 1);
+  end else begin : g_now
+    assign pipeline_consistent = 1'b1;
   end
 
   // Routes: every buffered flit and open packet routes on a path XY routing can take from
@@ -237,14 +390,17 @@ module wp_formal_progress_inv
   logic progress_state_ok;
 
   assign progress_state_ok = rotation_onehot && (&aging_consistent) && (&rotation_approaches) &&
-      (BYPASS || ((&routes_legal) && (&grant_on_route)));
+      (&rotation_ranked) && (&aged_front) && pipeline_consistent && (BYPASS || ((&routes_legal) && (&grant_on_route)));
 
 `ifdef FORMAL
   always_comb begin
     if (rst_noc_n) begin
 `ifdef WP_CHECK_HOL
 `ifndef WP_BOUND_ONLY
-      assert (progress_state_ok);
+      assert (rotation_onehot && (&aging_consistent) && (&rotation_approaches) &&
+              (BYPASS || ((&routes_legal) && (&grant_on_route))));
+      assert (&rotation_ranked);
+      assert (pipeline_consistent && (&aged_front));
 `endif
       assert (&loss_within_bound);
 `endif

@@ -1131,6 +1131,11 @@ module wp_formal_router_checker
 `ifdef WP_CHECK_CLAIM
       assert (claim_bound);
 `endif
+`ifdef WP_ASSUME_DELIVERY
+      // Take the packet chains and stored times as given, the delivery tasks prove them
+      assume (packet_state_ok);
+      assume (&times_zero);
+`endif
     end
   end
 `else
