@@ -324,6 +324,35 @@ has lent.
        that XY routing can take from its input, every buffered head routes
        toward its own destination, and a registered grant sends its flit to the
        output its route names.
+   * - ``progress_state``
+     - hol, hop limit 3
+     - the copies of fill and read position beside the allocator equal the
+       occupancy and the count of flits read of every input VC. The rotation
+       base is one-hot, and the offered and kept picks have at most one bit
+       set. Every input with a registered candidate notes its VC and position,
+       and the candidate names the front flit of its VC, or the flit behind it
+       where allocation ran behind its own candidate (``pick_behind_q``). Only
+       a front candidate carries the aged bit, and an aged VC whose front
+       candidate is not aged has no aged loss yet. An aged VC holds its front
+       flit in the head register and has no grant registered.
+   * - ``progress_state``
+     - hol, hop limit 3
+     - the ranking of an aged VC with ``k`` aged losses: ``k + r`` is at most
+       ``2 · (P · V + 1) = 42``. The remaining losses ``r`` are 0 while the VC
+       has an aged candidate at its front. They are 3 while the VC is the
+       rotation pick in use, or 2 where the pick is kept. Otherwise they are
+       3 (2 with a kept pick, 1 with no pick in use) plus 3 for every VC of an
+       existing input from the rotation pointer up to the VC, plus 3 for its
+       own pick. Three cycles per pick rather than two allow a pick that is
+       passed over twice (Not proved). With at most three inputs per router,
+       as in both meshes here, ``r`` is at most 39.
+
+The hol tasks with a hop limit of 3 assume ``router_packet_state``,
+``stored_times_zero`` and ``order_route_state`` rather than assert them
+(``WP_ASSUME_DELIVERY``). The delivery and order tasks prove these invariants
+on the same wrapper, and a candidate of a body flit qualifies only where its
+input owns the output VC, which the ranking needs. The hol tasks with a hop
+limit of 1 assume nothing.
 
 Results
 -------
@@ -370,7 +399,8 @@ eight-core machine at a load of 8 to 25, where a task got a quarter to half of
 a core. Every row is one clean run of its task.
 
 The rows name one of four routers. The router as it stands is the RTL of
-commit b76cdf9. The router before the link drivers differs from it only in the
+commit b76cdf9, and the router RTL of commit 6b32ae1 is the same. The router
+before the link drivers differs from it only in the
 link drivers (``wp_link_buf``), which buffer every mesh output and the write
 fan-out of every mesh input, and in the place of the bypass multiplexer, which
 moved from the crossbar to the output link driver. That move was checked
@@ -409,10 +439,6 @@ These rows have not been run on the router as it stands:
        ``order_mesh2x2_hop1``, ``hol_mesh2x2_hop1``
      - register-array router
      - yes, by the equivalence argument above
-   * - ``hol_row1x4_hop3``, ``hol_mesh2x2_hop3``
-     - router before the front condition
-     - not known, and their induction step has no invariants for allocation
-       one cycle ahead (Not proved)
    * - ``claim_mesh2x2_hop1``
      - never run
      - not known
@@ -558,20 +584,22 @@ These rows have not been run on the router as it stands:
      - 3
      - k-induction
      - 1
-     - fails on the router before the front condition, where the bound does
-       not hold (Router design, Head-of-line bound). The base case passes and
-       the induction step fails on ``vc_loss_bound``. Not rerun since, because
-       the invariants it needs are not written (Not proved).
-     - 895 s (model 690 s, induction 205 s)
+     - fails on the router of commit 6b32ae1, with the ranking of three cycles
+       per pick. The base case passes and the induction step fails on the
+       ranking of ``progress_state`` (Not proved). With two cycles per pick it
+       failed on the ranking and on ``vc_loss_bound`` in 3,292 s (model
+       1,489 s).
+     - 1,842 s (model 795 s)
    * - ``hol_mesh2x2_hop3``
      - 2x2
      - 3
      - k-induction
      - 1
-     - no verdict, the base case passes and the induction step fails on
-       ``router_state`` and ``progress_state``. The run predates the front
-       condition and has not been repeated.
-     - 954 s (model 765 s, induction 189 s)
+     - no verdict on the router of commit 6b32ae1, with the ranking of two
+       cycles per pick. The base case passes, and the induction step had no
+       answer after 28 minutes, when the task limit stopped it. Fails. Not
+       rerun with the ranking of three cycles per pick.
+     - 3,601 s (model 1,648 s)
    * - ``holbmc_row1x4_hop3``
      - 1x4
      - 3
@@ -711,23 +739,53 @@ directed case ``hol_pending_candidate``. The bounded form
 had no answer after 16 minutes, against a required depth of 49. On the 2x2 mesh
 ``holbmc_mesh2x2_hop3`` passes frames 0 to 13.
 
-An induction proof at a hop limit of 3 needs a ranking invariant like the one
-of ``progress_state`` at a hop limit of 1: an aged VC that keeps losing is the
-rotation pick or lies within a distance of the rotation pointer that shrinks
-with its lost cycles, here by one request for every two cycles and with the
-pick made one cycle ahead. It must also cover the candidate register, the kept
-rotation pick, the front condition and the qualification of every candidate. It
-is not written, and neither hop-3 hol task has been rerun on the router as it
-stands. In their last runs, before the front condition, the induction step of
-``hol_row1x4_hop3`` failed on ``vc_loss_bound``. Note that the Router design
-page lists two cases that the bound assumes but does not show (a pick whose
-return arrives when none is due, and candidates of different inputs that take
-the pick's last credit and lose their link in turn). Such an invariant holds
-only if those cases cannot break the bound. On the 2x2 mesh the induction step
-failed on a credit balance of ``router_state``, which the hol group asserts
-without the buffer properties, and on a lost-cycle counter that wraps, because
-nothing bounds it with a hop limit of 3. The watched-flit form of the bound is
-checked only in simulation.
+The ranking invariant of ``progress_state`` at a hop limit of 3 is written
+(Induction invariants), together with the candidate and allocator state that
+it needs, and the hol tasks at a hop limit of 3 were run with it on the router
+of commit 6b32ae1. Neither is proved. The induction counterexamples went as
+follows, and each missing invariant they showed was added:
+
+#. With two cycles per pick and no assumed invariants, ``hol_row1x4_hop3``
+   failed on a body candidate whose output VC was held with no owner, so it
+   could not qualify. ``hol_mesh2x2_hop3`` failed on a candidate that named a
+   position its VC did not hold, which let its claim hide the output VC from
+   an aged head. Neither state is reachable. The first is excluded by
+   ``router_packet_state``, which the task now assumes, and the second by the
+   candidate placement of ``progress_state``.
+#. With those, ``hol_row1x4_hop3`` failed on the ranking itself. In the trace an
+   aged VC (east input of the west end router, VC 3, bound for the node) is the
+   kept rotation pick with 41 aged losses. It is eligible only through an
+   ejection credit returned in the setup cycle, while its credit count is zero
+   and no return is due, so allocation does not rank it as holding its credit
+   and passes it over a second time. It is taken up one cycle later and would
+   lose ``T(c) + 44`` consecutive cycles in all. A first pass-over of the same
+   kind follows where another input's candidate takes the last credit of the
+   output VC. This is the first case that the Router design page lists as
+   assumed but not shown. The trace starts from an induction state, so it does
+   not show that a run from reset reaches it with the rotation full.
+   ``hol_mesh2x2_hop3`` gave no verdict within its limit.
+#. The ranking now allows three cycles per pick and counts only the VCs of
+   existing inputs, which fits the bound where a router has at most three
+   inputs, as in both meshes here. The induction step of
+   ``hol_row1x4_hop3`` still fails on the ranking, and ``vc_loss_bound`` holds
+   in that step. In the trace the rotation pointer stands at an aged VC (local
+   input of the west end router, VC 1, 36 aged losses) whose front flit is
+   eligible only through a landing token that returns in the setup cycle.
+   Allocation reads the registered token, so the VC is left out of the
+   rotation, and the pick of that cycle moves the pointer past it. Three picks
+   then lie ahead of it again, and no invariant over the present state can
+   bound that. The bound at a hop limit of 3 needs allocation to count a
+   credit or token that returns while none is due, or a rotation pointer that
+   does not pass an aged eligible VC. Both are changes to the router and are
+   not made here. ``hol_mesh2x2_hop3`` was not rerun with this ranking.
+
+The second case of the Router design page (candidates of different inputs that
+take the pick's last credit and lose their link in turn) was not seen in a
+trace. An aged head can also be left out of the rotation in the cycle in which
+another input's head candidate claims its output VC, and a pick made then can
+move the pointer past it. The ranking has no term for either, so a full router
+(five inputs) is not covered by it even where it proves the two meshes. The
+watched-flit form of the bound is checked only in simulation.
 
 The following are not covered at all:
 
