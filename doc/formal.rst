@@ -750,17 +750,19 @@ follows, and each missing invariant they showed was added:
    could not qualify. ``hol_mesh2x2_hop3`` failed on a candidate that named a
    position its VC did not hold, which let its claim hide the output VC from
    an aged head. Neither state is reachable. The first is excluded by
-   ``router_packet_state``, which the task now assumes, and the second by the
-   candidate placement of ``progress_state``.
+   ``router_packet_state``, which the task now assumes. The second is
+   excluded by the candidate placement of ``progress_state``, which did not
+   fail in the later induction steps. That shows no more than that the steps
+   found another failure first, so it is not proved either.
 #. With those, ``hol_row1x4_hop3`` failed on the ranking itself. In the trace an
    aged VC (east input of the west end router, VC 3, bound for the node) is the
    kept rotation pick with 41 aged losses. It is eligible only through an
    ejection credit returned in the setup cycle, while its credit count is zero
    and no return is due, so allocation does not rank it as holding its credit
    and passes it over a second time. It is taken up one cycle later and would
-   lose ``T(c) + 44`` consecutive cycles in all. A first pass-over of the same
-   kind follows where another input's candidate takes the last credit of the
-   output VC. This is the first case that the Router design page lists as
+   lose ``T(c) + 44`` consecutive cycles in all. The trace starts with the
+   pick already kept once, which can follow where another input's candidate
+   takes the last credit of the output VC. This is the first case that the Router design page lists as
    assumed but not shown. The trace starts from an induction state, so it does
    not show that a run from reset reaches it with the rotation full.
    ``hol_mesh2x2_hop3`` gave no verdict within its limit.
