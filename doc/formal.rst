@@ -683,7 +683,8 @@ Each run also counts the flits that pass a router in bypass and fails when
 none does with a hop limit above 1 on the row. A 2x2 mesh has no straight path
 past a router, so there every setup request stops at the next router and the
 bypass checks see only that. The last run, at seed 1, gave these results. It
-was ``make formal-sva`` on the RTL of commit b76cdf9. The wrapper is built with
+was ``make formal-sva`` on commit 6b32ae1 with the invariants of this page, and
+it took 2,381 s beside other jobs. The wrapper is built with
 limited unrolling and no inlining, as the mesh tests are. That build orders the
 random initial values differently, so the counts differ from those of the
 earlier build (196, 192, 195 and 199 of 200) on the same RTL.
