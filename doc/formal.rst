@@ -430,8 +430,7 @@ These rows have not been run on the router as it stands:
    * - Tasks
      - Last run on
      - Holds for the router as it stands
-   * - ``buffer_mesh2x2_hop1``, ``buffer_mesh2x2_hop3``,
-       ``delivery_mesh2x2_hop3``, ``hol_row1x4_hop1``
+   * - ``buffer_mesh2x2_hop3``, ``delivery_mesh2x2_hop3``
      - router before the link drivers
      - yes, by the equivalence of the link drivers
    * - ``buffer_row1x4_hop1``, ``delivery_row1x4_hop1``,
@@ -467,8 +466,10 @@ These rows have not been run on the router as it stands:
      - 1
      - proved, with the crossbar select invariant. Proved again on the
        router before the link drivers, once with 720 s of processor time
-       (1,099 s wall-clock time) and last in 244 s in the ``make formal-ci``
-       part of a per-landing run on the RTL of commit 7da7ef3
+       (1,099 s wall-clock time) and in 244 s in the ``make formal-ci``
+       part of a per-landing run on the RTL of commit 7da7ef3. Proved last on
+       commit 6b32ae1 with the invariants of this page, in 669 s (model 464 s)
+       beside ``hol_row1x4_hop1`` at a load of 10 to 14
      - 523 s
    * - ``buffer_row1x4_hop3``
      - 1x4
@@ -565,9 +566,11 @@ These rows have not been run on the router as it stands:
      - 1
      - k-induction
      - 1
-     - proved on the router before the link drivers, last in the
+     - proved on the router before the link drivers in the
        ``make formal-ci`` part of a per-landing run on the RTL of commit
-       7da7ef3
+       7da7ef3. Proved last on commit 6b32ae1 with the invariants of this
+       page, in 901 s (model 426 s) beside ``buffer_mesh2x2_hop1`` at a load
+       of 10 to 14
      - 381 s (914 s in an earlier run)
    * - ``hol_mesh2x2_hop1``
      - 2x2
