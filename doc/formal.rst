@@ -467,8 +467,8 @@ These rows have not been run on the router as it stands:
      - proved, with the crossbar select invariant. Proved again on the
        router before the link drivers, once with 720 s of processor time
        (1,099 s wall-clock time) and in 244 s in the ``make formal-ci``
-       part of a per-landing run on the RTL of commit 7da7ef3. Proved last on
-       commit 6b32ae1 with the invariants of this page, in 669 s (model 464 s)
+       part of a per-landing run on the RTL of commit 7da7ef3. Proved last on the
+       router of commit 6b32ae1 with the invariants of this page, in 669 s (model 464 s)
        beside ``hol_row1x4_hop1`` at a load of 10 to 14
      - 523 s
    * - ``buffer_row1x4_hop3``
@@ -568,7 +568,7 @@ These rows have not been run on the router as it stands:
      - 1
      - proved on the router before the link drivers in the
        ``make formal-ci`` part of a per-landing run on the RTL of commit
-       7da7ef3. Proved last on commit 6b32ae1 with the invariants of this
+       7da7ef3. Proved last on the router of commit 6b32ae1 with the invariants of this
        page, in 901 s (model 426 s) beside ``buffer_mesh2x2_hop1`` at a load
        of 10 to 14
      - 381 s (914 s in an earlier run)
@@ -686,7 +686,7 @@ Each run also counts the flits that pass a router in bypass and fails when
 none does with a hop limit above 1 on the row. A 2x2 mesh has no straight path
 past a router, so there every setup request stops at the next router and the
 bypass checks see only that. The last run, at seed 1, gave these results. It
-was ``make formal-sva`` on commit 6b32ae1 with the invariants of this page, and
+was ``make formal-sva`` on the router of commit 6b32ae1 with the invariants of this page, and
 it took 2,381 s beside other jobs. The wrapper is built with
 limited unrolling and no inlining, as the mesh tests are. That build orders the
 random initial values differently, so the counts differ from those of the
