@@ -2181,6 +2181,446 @@ module tb_router;
     final_checks();
   endtask
 
+  // Queue one packet whose head carries the given urgency and injection time
+  function automatic int unsigned stamped_packet(int unsigned in_port, int unsigned vc,
+                                                 int unsigned dst, int unsigned length,
+                                                 int unsigned urgency, int stamp);
+    flit_rec_t record;
+    head_t head;
+    int unsigned first = serial_count;
+    int unsigned position;
+    make_packet(in_port, vc, dst, length, urgency);
+    position = pending_q[in_port][vc].size() - length;
+    record = pending_q[in_port][vc][position];
+    head = payload_to_head(record.flit.payload);
+    head.inject_time = TIME_W'(stamp);
+    record.flit.payload[HEAD_USED_W-1:0] = head;
+    pending_q[in_port][vc][position] = record;
+    return first;
+  endfunction
+
+  // Queue one single-flit packet from a router farther upstream, with its urgency and time
+  function automatic int unsigned script_stamped(int unsigned in_port, int unsigned vc,
+                                                 int unsigned dst, int unsigned distance,
+                                                 int unsigned urgency, int stamp);
+    scripted_t script;
+    int unsigned serial = stamped_packet(in_port, vc, dst, 1, urgency, stamp);
+    script.port = in_port;
+    script.distance = distance;
+    script.drop = 1'b0;
+    script.record = pending_q[in_port][vc].pop_back();
+    script_q.push_back(script);
+    return serial;
+  endfunction
+
+  // Wait until one flit has left the router
+  task automatic wait_left(int unsigned serial, int unsigned limit, string what);
+    int unsigned start = cycle;
+    while (!leave_cycle.exists(serial) && cycle < start + limit) tick();
+    if (!leave_cycle.exists(serial)) begin
+      fail($sformatf("%s: flit %0d did not leave within %0d cycles", what, serial, limit));
+    end
+  endtask
+
+  // Cycle in which a flit was written, from the flit after it has left
+  function automatic int unsigned write_cycle(int unsigned serial);
+    return leave_cycle[serial] - leave_delay[serial];
+  endfunction
+
+  // Fail unless both flits left and the first left before the second
+  function automatic bit check_left_before(int unsigned first, int unsigned second, string what);
+    if (!leave_cycle.exists(first) || !leave_cycle.exists(second)) begin
+      fail($sformatf("%s: flit %0d or %0d did not leave", what, first, second));
+      return 1'b0;
+    end
+    if (leave_cycle[first] >= leave_cycle[second]) begin
+      fail($sformatf("%s: flit %0d left in cycle %0d, not before flit %0d in cycle %0d", what,
+                     first, leave_cycle[first], second, leave_cycle[second]));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Take every east or north credit of one VC with single flits from the node and hold the returns
+  task automatic exhaust_credits(int unsigned out_port, int unsigned vc, string what);
+    int unsigned credits = advertised_out(out_port);
+    int unsigned base = received[out_port][vc];
+    hold_credit[out_port][vc] = 1'b1;
+    hold_allowance[out_port][vc] = 0;
+    for (int unsigned index = 0; index < credits; index++) begin
+      make_packet(PORT_LOCAL, vc, dst_next_stop(PORT_LOCAL, out_port), 1);
+    end
+    wait_received(out_port, vc, base + credits, 100, what);
+  endtask
+
+  // A head from the node waits for the east VC of a two-flit packet from the west, whose tail
+  // comes late. The tail's grant releases the VC in the cycle the head becomes the candidate, so
+  // the head must be granted in the next setup cycle and leave one cycle after the tail.
+  task automatic owner_release_trial(int unsigned vc, inout int unsigned seen);
+    string trial = $sformatf("vc%0d tail granted", vc);
+    int unsigned holder = serial_count;
+    int unsigned waiting;
+    flit_rec_t tail;
+
+    // Send the packet's head and keep its tail back
+    make_packet(PORT_WEST, vc, dst_next_stop(PORT_WEST, PORT_EAST), 2);
+    tail = pending_q[PORT_WEST][vc].pop_back();
+    wait_left(holder, 20, trial);
+
+    // Queue the waiting head, then the tail
+    waiting = serial_count;
+    make_packet(PORT_LOCAL, vc, dst_next_stop(PORT_LOCAL, PORT_EAST), 1);
+    repeat (8) tick();
+    pending_q[PORT_WEST][vc].push_back(tail);
+    drain(trial);
+    repeat (4) tick();
+    if (!check_left_before(tail.serial, waiting, trial)) return;
+    $display("router_owner_same_cycle: %s: waiting head left %0d cycle(s) after the tail", trial,
+             leave_cycle[waiting] - leave_cycle[tail.serial]);
+    if (leave_cycle[waiting] != leave_cycle[tail.serial] + 1) begin
+      fail($sformatf("%s: head not granted in the setup cycle after the tail's grant", trial));
+    end else begin
+      seen++;
+    end
+  endtask
+
+  // The tail of a packet from the west has no east credit and only a return due, which the
+  // testbench holds back, so the tail is not granted. A head from the node that allocation took as
+  // the next candidate gets a credit in its setup cycle but must not claim the VC that the packet
+  // still holds.
+  task automatic owner_held_trial(int unsigned vc, inout int unsigned seen);
+    string trial = $sformatf("vc%0d tail not granted", vc);
+    int unsigned credits = advertised_out(PORT_EAST);
+    int unsigned base = received[PORT_EAST][vc];
+    int unsigned holder = serial_count;
+    int unsigned tail = holder + credits;
+    int unsigned waiting;
+    int unsigned start = cycle;
+    hold_credit[PORT_EAST][vc] = 1'b1;
+    hold_allowance[PORT_EAST][vc] = 0;
+
+    // Write the packet and the head in one cycle, the head one cycle later at hop limit one
+    make_packet(PORT_WEST, vc, dst_next_stop(PORT_WEST, PORT_EAST), credits + 1);
+    if (!BYPASS) tick();
+    waiting = serial_count;
+    make_packet(PORT_LOCAL, vc, dst_next_stop(PORT_LOCAL, PORT_EAST), 1);
+
+    // In the tail's first setup cycle return one credit for the cycle after
+    while (received[PORT_EAST][vc] < base + credits - 1 && cycle < start + 40) tick();
+    hold_allowance[PORT_EAST][vc] = 1;
+    repeat (12) tick();
+    hold_credit[PORT_EAST][vc] = 1'b0;
+    drain(trial);
+    repeat (4) tick();
+    if (!check_left_before(tail, waiting, trial)) return;
+    $display("router_owner_same_cycle: %s: tail left %0d cycles after the flit before it, waiting head %0d after the tail",
+             trial, leave_cycle[tail] - leave_cycle[tail-1], leave_cycle[waiting] - leave_cycle[tail]);
+    if (leave_cycle[tail] > leave_cycle[tail-1] + 1) seen++;
+  endtask
+
+  // A head from the node is offered for a free east VC while a two-flit packet from upstream
+  // passes the router and claims that VC in the same cycle. The head must not be sent until the
+  // passing tail has gone.
+  task automatic owner_claim_pass_trial(int unsigned vc, int unsigned distance,
+                                        inout int unsigned seen);
+    string trial = $sformatf("vc%0d passing head from distance %0d", vc, distance);
+    int unsigned waiting = serial_count;
+    int unsigned passing;
+    int unsigned start = cycle;
+    make_packet(PORT_LOCAL, vc, dst_next_stop(PORT_LOCAL, PORT_EAST), 1);
+    passing = stream_packet(PORT_WEST, vc, dst_next_stop(PORT_WEST, PORT_EAST), 2, 0);
+    pass_idle = 0;
+
+    // Request the passing head in the head's allocation cycle
+    repeat (3) tick();
+    while ((stream_total() != 0 || outstanding.size() != 0) && cycle < start + 100) begin
+      void'(pass_stream_cycle(vc, distance));
+      tick();
+    end
+    stream_ssr = '0;
+    drain(trial);
+    repeat (4) tick();
+    if (!check_left_before(passing + 1, waiting, trial)) return;
+    $display("router_owner_same_cycle: %s: passing head left %0d cycles after the waiting head's write, waiting head %0d after the passing tail",
+             trial, leave_cycle[passing] - write_cycle(waiting),
+             leave_cycle[waiting] - leave_cycle[passing+1]);
+    if (leave_delay[passing] == 0 && leave_cycle[passing] == write_cycle(waiting) + 2) seen++;
+  endtask
+
+  // A two-flit packet from the node waits for an east credit with none due, so its candidate does
+  // not count in the view. It is sent on a return of its setup cycle and claims the VC, while a
+  // head of higher urgency that landed from the west is taken as the next candidate and gets a
+  // credit in its own setup cycle. That head must not be sent until the packet's tail has gone.
+  task automatic owner_claim_return_trial(int unsigned vc, inout int unsigned seen);
+    string trial = $sformatf("vc%0d head sent on a return", vc);
+    int unsigned holder;
+    int unsigned waiting;
+    exhaust_credits(PORT_EAST, vc, trial);
+    holder = serial_count;
+    make_packet(PORT_LOCAL, vc, dst_next_stop(PORT_LOCAL, PORT_EAST), 2, 0);
+    repeat (10) tick();
+
+    // Land the head in cycle t, and return credits in t and t + 1
+    waiting = script_stamped(PORT_WEST, vc, dst_next_stop(PORT_WEST, PORT_EAST), 1, 3, cycle);
+    tick();
+    hold_allowance[PORT_EAST][vc] = 2;
+    repeat (10) tick();
+    hold_credit[PORT_EAST][vc] = 1'b0;
+    drain(trial);
+    repeat (4) tick();
+    if (!check_left_before(holder + 1, waiting, trial)) return;
+    $display("router_owner_same_cycle: %s: packet head left %0d cycle(s) after the landing, landed head %0d after the tail",
+             trial, leave_cycle[holder] - write_cycle(waiting),
+             leave_cycle[waiting] - leave_cycle[holder+1]);
+    if (leave_cycle[holder] == write_cycle(waiting) + 1) seen++;
+  endtask
+
+  // Case: an output VC released or claimed in the cycle a candidate for it is registered
+  task automatic run_router_owner_same_cycle();
+    int unsigned released = 0;
+    int unsigned held = 0;
+    int unsigned passed = 0;
+    int unsigned returned = 0;
+    int unsigned pass_trials = 0;
+    regs_rtr_cfg.aging_threshold[CLASS_LATENCY] = NEVER_AGED;
+    regs_rtr_cfg.aging_threshold[CLASS_BULK] = NEVER_AGED;
+    for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+      owner_release_trial(vc, released);
+      owner_held_trial(vc, held);
+      if (BYPASS) begin
+        for (int unsigned distance = 1; distance <= stream_distances(); distance++) begin
+          owner_claim_pass_trial(vc, distance, passed);
+          pass_trials++;
+        end
+        owner_claim_return_trial(vc, returned);
+      end
+    end
+    final_checks();
+    $display("router_owner_same_cycle: head granted right after a tail in %0d of %0d, tail held back in %0d of %0d",
+             released, NUM_VCS, held, NUM_VCS);
+    if (released != NUM_VCS) fail("a head was not granted right after the tail's grant");
+    if (BYPASS) begin
+      $display("router_owner_same_cycle: passing claim in the head's allocation cycle in %0d of %0d, claim on a return of the setup cycle in %0d of %0d",
+               passed, pass_trials, returned, NUM_VCS);
+      if (held != NUM_VCS || passed != pass_trials || returned != NUM_VCS) begin
+        fail("a trial did not reach its scenario");
+      end
+    end
+  endtask
+
+  // Case: two heads of one class land together from two mesh inputs with different urgency, so
+  // neither has a known order and the higher urgency must leave first
+  task automatic run_router_land_urgency();
+    int unsigned pair_in[4][2] = '{
+        '{PORT_SOUTH, PORT_WEST},
+        '{PORT_EAST, PORT_WEST},
+        '{PORT_NORTH, PORT_EAST},
+        '{PORT_NORTH, PORT_SOUTH}
+    };
+    int unsigned pair_out[4] = '{PORT_NORTH, PORT_NORTH, PORT_SOUTH, PORT_LOCAL};
+    int unsigned levels[4][2] = '{'{0, 3}, '{1, 2}, '{2, 3}, '{0, 1}};
+    int unsigned serials[2];
+    int unsigned urgency[2];
+    int unsigned vcs[2];
+    int unsigned distance;
+    int unsigned high;
+    int unsigned trials = 0;
+    int unsigned wins = 0;
+    string trial;
+    regs_rtr_cfg.aging_threshold[CLASS_LATENCY] = NEVER_AGED;
+    regs_rtr_cfg.aging_threshold[CLASS_BULK] = NEVER_AGED;
+    for (int unsigned pair = 0; pair < 4; pair++) begin
+      for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+        for (int unsigned level = 0; level < 4; level++) begin
+          for (int unsigned swap = 0; swap < 2; swap++) begin
+            high = swap;
+            urgency[high] = levels[level][1];
+            urgency[1-high] = levels[level][0];
+            vcs[0] = vc;
+            vcs[1] = (level % 2 == 0) ? vc : vc ^ 1;
+
+            // Both scripted flits leave the upstream in one cycle, in port order
+            for (int unsigned index = 0; index < 2; index++) begin
+              distance = BYPASS ? $urandom_range(2, 1) : 1;
+              serials[index] = script_stamped(pair_in[pair][index], vcs[index],
+                                              dst_toward(pair_in[pair][index], pair_out[pair]),
+                                              distance, urgency[index], cycle);
+            end
+            trial = $sformatf("%s vc%0d urgency %0d and %s vc%0d urgency %0d to %s",
+                              port_name(pair_in[pair][0]), vcs[0], urgency[0],
+                              port_name(pair_in[pair][1]), vcs[1], urgency[1],
+                              port_name(pair_out[pair]));
+            drain(trial);
+            repeat (4) tick();
+            trials++;
+            if (leave_cycle.exists(serials[0]) && leave_cycle.exists(serials[1]) &&
+                write_cycle(serials[0]) != write_cycle(serials[1])) begin
+              fail($sformatf("%s: the heads were written in different cycles", trial));
+            end else if (check_left_before(serials[high], serials[1-high], trial)) begin
+              wins++;
+            end
+          end
+        end
+      end
+    end
+    final_checks();
+    $display("router_land_urgency: the higher urgency left first in %0d of %0d pairs that landed together",
+             wins, trials);
+  endtask
+
+  // Case: a VC whose packet changes between the allocation that ordered it and the next one
+  // ranks after every VC of its tier whose order is known, whatever its injection time. A packet
+  // of higher urgency is granted first, then the packet behind it in the same VC, although injected
+  // earlier, loses to a packet of another input whose order is known. A head that lands with an
+  // earlier time likewise loses to a waiting head.
+  task automatic run_router_order_changed();
+    int unsigned rivals[3] = '{PORT_SOUTH, PORT_EAST, PORT_LOCAL};
+    int unsigned credits = advertised_out(PORT_NORTH);
+    int unsigned first;
+    int unsigned behind;
+    int unsigned rival;
+    int unsigned base;
+    int unsigned trials = 0;
+    int unsigned ordered = 0;
+    string trial;
+    regs_rtr_cfg.aging_threshold[CLASS_LATENCY] = NEVER_AGED;
+    regs_rtr_cfg.aging_threshold[CLASS_BULK] = NEVER_AGED;
+    for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+      foreach (rivals[index]) begin
+        trial = $sformatf("vc%0d west packet change against %s", vc, port_name(rivals[index]));
+
+        // Three heads wait for north credits, the rival injected last
+        exhaust_credits(PORT_NORTH, vc, trial);
+        base = received[PORT_NORTH][vc];
+        first = stamped_packet(PORT_WEST, vc, dst_next_stop(PORT_WEST, PORT_NORTH), 1, 1,
+                               cycle - 300);
+        behind = stamped_packet(PORT_WEST, vc, dst_next_stop(PORT_WEST, PORT_NORTH), 1, 0,
+                                cycle - 200);
+        rival = stamped_packet(rivals[index], vc, dst_next_stop(rivals[index], PORT_NORTH), 1, 0,
+                               cycle - 100);
+        repeat (12) tick();
+
+        // Return the credits one per cycle
+        hold_allowance[PORT_NORTH][vc] = credits;
+        wait_received(PORT_NORTH, vc, base + 3, 40, trial);
+        hold_credit[PORT_NORTH][vc] = 1'b0;
+        drain(trial);
+        repeat (4) tick();
+        trials++;
+        if (check_left_before(first, rival, trial) && check_left_before(rival, behind, trial)) begin
+          ordered++;
+        end
+      end
+      if (!BYPASS) continue;
+      foreach (rivals[index]) begin
+        trial = $sformatf("vc%0d landing head against %s", vc, port_name(rivals[index]));
+
+        // A head waits for a north credit, and an earlier one lands in cycle t
+        exhaust_credits(PORT_NORTH, vc, trial);
+        rival = stamped_packet(rivals[index], vc, dst_next_stop(rivals[index], PORT_NORTH), 1, 0,
+                               cycle - 100);
+        repeat (10) tick();
+        behind = script_stamped(PORT_WEST, vc, dst_next_stop(PORT_WEST, PORT_NORTH), 1, 0,
+                                cycle - 200);
+
+        // Return one credit in t + 1
+        repeat (2) tick();
+        hold_allowance[PORT_NORTH][vc] = 1;
+        repeat (8) tick();
+        hold_credit[PORT_NORTH][vc] = 1'b0;
+        drain(trial);
+        repeat (4) tick();
+        trials++;
+        if (check_left_before(rival, behind, trial)) ordered++;
+      end
+    end
+    final_checks();
+    $display("router_order_changed: the VC of known order went first in %0d of %0d trials",
+             ordered, trials);
+  endtask
+
+  // Run a head from the node toward the east output VC while two-flit packets from the west
+  // neighbour pass the router on that VC. The east credits of the VC come back one at a time every
+  // period cycles, and a stream flit is requested only in a cycle in which one comes back. Returns
+  // whether the head was aged.
+  task automatic aged_pass_trial(int unsigned vc, int unsigned distance, int unsigned period,
+                                 int unsigned phase, output bit aged);
+    localparam int unsigned STREAM_PACKETS = 30;
+    localparam int unsigned TRIAL_LIMIT = 1500;
+    int unsigned base = received[PORT_EAST][vc];
+    int unsigned start = cycle;
+    int unsigned sent = 0;
+    int unsigned head;
+    string trial = $sformatf("two-flit stream from distance %0d, return every %0d cycles, phase %0d",
+                             distance, period, phase);
+
+    // Let the first stream flits take every east credit of the VC
+    hold_credit[PORT_EAST][vc] = 1'b1;
+    hold_allowance[PORT_EAST][vc] = 0;
+    for (int unsigned packet = 0; packet < STREAM_PACKETS; packet++) begin
+      void'(stream_packet(PORT_WEST, vc, dst_next_stop(PORT_WEST, PORT_EAST), 2, 3));
+    end
+    pass_idle = 0;
+    while (sent < advertised_out(PORT_EAST) && cycle < start + 100) begin
+      if (pass_stream_cycle(vc, distance)) sent++;
+      tick();
+    end
+    stream_ssr = '0;
+    while (received[PORT_EAST][vc] < base + advertised_out(PORT_EAST) && cycle < start + 100) begin
+      tick();
+    end
+
+    // Write a single-flit head of the lowest urgency and return the credits one at a time
+    while (cycle % period != 0) tick();
+    head = serial_count;
+    make_packet(PORT_LOCAL, vc, dst_next_stop(PORT_LOCAL, PORT_EAST), 1, 0);
+    watch_claims(head, vc, distance, 0);
+    while (!wait_at_grant.exists(head) && cycle < start + TRIAL_LIMIT) begin
+      if ((cycle + phase) % period == 0) hold_allowance[PORT_EAST][vc] = 1;
+      void'(pass_stream_cycle(vc, distance, 1'b1));
+      tick();
+    end
+
+    // Let the rest of the stream through
+    hold_credit[PORT_EAST][vc] = 1'b0;
+    while ((stream_total() != 0 || outstanding.size() != 0) && cycle < start + TRIAL_LIMIT + 500)
+    begin
+      void'(pass_stream_cycle(vc, distance));
+      tick();
+    end
+    stream_ssr = '0;
+    repeat (10) tick();
+    aged = check_claims(trial, head);
+  endtask
+
+  // Case: an aged head from the node against two-flit packets that pass the router on its output
+  // VC while the credits of that VC return one at a time. No passing head may take the VC after
+  // the head aged, and the head keeps the head-of-line bound and the claim limit. In at least one
+  // phase per VC and distance the head must age.
+  task automatic run_router_aged_pass_returns();
+    int unsigned vcs[2] = '{VC_LAT_REQ, VC_BULK_REQ};
+    bit aged;
+    bit aged_any;
+    regs_rtr_cfg.aging_threshold[CLASS_LATENCY] = AGING_W'(2);
+    regs_rtr_cfg.aging_threshold[CLASS_BULK] = AGING_W'(3);
+    for (int unsigned distance = 1; distance <= stream_distances(); distance++) begin
+      foreach (vcs[index]) begin
+        aged_any = 1'b0;
+        for (int unsigned period = 2; period <= 3; period++) begin
+          for (int unsigned phase = 0; phase < period; phase++) begin
+            aged_pass_trial(vcs[index], distance, period, phase, aged);
+            aged_any |= aged;
+          end
+        end
+        if (!aged_any) begin
+          fail($sformatf("local vc%0d head was never aged at distance %0d, so the case was not exercised",
+                         vcs[index], distance));
+        end
+      end
+    end
+    final_checks();
+  endtask
+
   initial begin
     if (!$value$plusargs("case=%s", case_name)) case_name = "router_random";
     $display("%s: hop limit %0d, router %0d at (%0d,%0d)", case_name, HOP_LIMIT, NODE_ID, MY_X,
@@ -2205,6 +2645,10 @@ module tb_router;
       "router_single_flit_pass": run_router_single_flit_pass();
       "router_aged_saturate": run_router_aged_saturate();
       "router_time_wrap": run_router_time_wrap();
+      "router_owner_same_cycle": run_router_owner_same_cycle();
+      "router_land_urgency": run_router_land_urgency();
+      "router_order_changed": run_router_order_changed();
+      "router_aged_pass_returns": run_router_aged_pass_returns();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
     if (error_count == 0) begin

@@ -5,7 +5,8 @@ TEST_TARGETS += test-router
 ROUTER_BUILD := $(BUILD_DIR)/router
 ROUTER_CASES := router_random router_last_credit router_reset router_urgency router_landing \
   router_head_bound router_stream router_aged_clear router_claim_stream \
-  router_single_flit_pass router_aged_saturate router_time_wrap
+  router_single_flit_pass router_aged_saturate router_time_wrap \
+  router_owner_same_cycle router_land_urgency router_order_changed router_aged_pass_returns
 ROUTER_PARAMS := $(addprefix -G,$(filter HOP_LIMIT=%,$(TOP_PARAMS)))
 ROUTER_VFLAGS := --unroll-count 4 --unroll-stmts 100 -fno-inline
 ROUTER_SOURCES := rtl/wp_pkg.sv rtl/common/wp_fifo.sv rtl/common/wp_rr_arbiter.sv \
