@@ -888,6 +888,51 @@ and random destination bits with a body flit.
        within 6 cycles of the release and each next one within 3 cycles of
        the one before, and none is aged (bulk threshold 40). The case runs on
        VC 2 and VC 3 with every rotation of the times.
+   * - ``router_owner_same_cycle``
+     - one router
+     - A head from the node waits for the east VC held by a packet from the
+       west input, on every VC. When the tail is granted, the head is
+       granted in the next setup cycle and leaves one cycle after the tail.
+       When the tail has no credit and only a due return, which the
+       testbench holds back, the head gets a credit in the cycle after and
+       must not be sent. With a hop limit above one, a two-flit packet from
+       every distance that can pass the router claims the VC in the head's
+       allocation cycle. A two-flit packet from the node that waits with no
+       credit due is sent on a return of its setup cycle and claims the VC,
+       while a head of higher urgency lands from the west and gets a credit
+       in its own setup cycle. No waiting head may leave before the tail of
+       the packet that holds the VC. The case fails when a trial misses its
+       scenario.
+   * - ``router_land_urgency``
+     - one router
+     - Two heads of one class land in the same cycle from two mesh inputs
+       (south and west, east and west, north and east, north and south), on
+       one VC or on the two VCs of the class, with urgencies 0 and 3, 1 and
+       2, 2 and 3 or 0 and 1, each way round. Neither has a known order, and
+       the head of higher urgency leaves first in every one of the 128
+       pairs.
+   * - ``router_order_changed``
+     - one router
+     - Three single-flit heads wait for the north credits of one VC: P with
+       urgency 1 and Q behind it on the west input, and K on the south, east
+       or local input. Q and K have urgency 0, and Q was injected 100 cycles
+       before K. The credits then return one per cycle. P leaves first, and
+       K leaves before Q, because in the cycle after P's grant the west VC
+       offers another packet and ranks after every VC whose order is known.
+       With a hop limit above one, K also leaves before a head with an
+       earlier time that lands in the cycle before the first credit returns.
+       The case runs on every VC. The router before the pipeline for the
+       network clock compares injection times in allocation, sends Q before
+       K and fails the case.
+   * - ``router_aged_pass_returns``
+     - one router
+     - The set-up of ``router_claim_stream``, with the east credits of the VC
+       returned one at a time every 2 or 3 cycles, in every phase, and each
+       stream flit requested only in a cycle in which a credit returns. It
+       runs on VC 0 and VC 2 from every distance that can pass. No stream
+       head passes while the head from the node is aged, the head keeps the
+       head-of-line bound and the claim limit, and it ages in at least one
+       trial per VC and distance.
    * - ``row_random``, ``mesh_2x2_random``, ``mesh_6x6_random``
      - 1x4, 1x6 at hop limit 3, 2x2, 6x6
      - Random traffic with random ejection backpressure. All checks above.
