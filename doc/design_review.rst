@@ -778,7 +778,13 @@ packet boundary held as planned. The hotspot argument held as well, because the
 heads in front of the port wait about six cycles per credit (one 128-byte read
 every six network cycles at the port data rate), so they carry order bits when
 it returns. The budget rows add up as written, and the credit loop keeps one
-flit per cycle on three credits.
+flit per cycle on three credits. The router testbench runs the aged head
+against passing two-flit packets as ``router_aged_pass_returns``, and the parts
+of the packet boundary that one router shows as ``router_order_changed`` (a VC
+that offers a new packet ranks after every VC of known order) and
+``router_owner_same_cycle`` (no head takes an output VC that a tail still
+holds, also when the VC is claimed or released in the cycle the head becomes
+a candidate). All three pass in both builds (make test-router).
 
 The plan was then fixed for every finding and built once (Router design, First
 build), and the Murphi bypass model follows the fixed plan (Murphi models
