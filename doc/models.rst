@@ -95,7 +95,7 @@ holds these tables:
    * - Registered east and local candidate (input, VC, head and tail bits,
        planned stop, ``stored``, ``behind``, ``again`` and the output of the
        candidate ahead), and for the east candidate its resource tier in
-       allocation and whether it won as an aged pick
+       allocation, whether it won as an aged pick and its output VC check
      - every router
    * - Position of the flit that each candidate names, and whether that flit
        has left (the model's own record, which the checks read)
@@ -175,9 +175,8 @@ allocation cycle of a candidate, and ``t + 1`` its setup cycle.
    stop of the VC for a body flit. A flit written from the west input at the
    end of a cycle is in the VC's offer in the next cycle.
 #. A VC's own candidate is the candidate that names the VC and passes the
-   front condition (rule 6). It applies when it finds the registered owner as
-   qualification requires (free for a head, held by its own input for a body
-   flit) and holds its credit or token in the registered counters, or a
+   front condition (rule 6). It applies when its output VC check (rule 7)
+   holds and it holds its credit or token in the registered counters, or a
    return is due in ``t``: a spend at the end of ``t - 3`` that was not handed
    back, or a token taken at the end of ``t - 1``. Allocation sees the output
    VC owner, the credit counter and the landing token as registered, changed
@@ -197,10 +196,21 @@ allocation cycle of a candidate, and ``t + 1`` its setup cycle.
    the returns that arrive in ``t + 1``. A candidate that stops at the next
    router needs a credit. A candidate that plans to pass it is sent with its
    planned stop when the token is registered or arrives, and otherwise with a
-   stop at the next router on a credit. It must also find its output VC as in
-   rule 5. A sent request that is the top request of its link is granted, and
-   a candidate that is not sent leaves its link to the passing requests. A
-   local-output candidate qualifies on the front condition alone.
+   stop at the next router on a credit. It must also pass its output VC
+   check, a bit registered with the candidate in ``t``. The check finds the
+   output VC free for a head, or held by its own input for a body flit, in
+   the owner registered at the start of ``t`` as the grants registered at the
+   end of ``t`` change it: a local head claims, a local tail releases and a
+   passing head claims for the west input. The releases of the traversal in
+   ``t`` (a passing tail that arrives, a claim handed back for a flit that did
+   not come) are left out, because a head is offered in ``t`` only where the
+   view shows its output VC free, which those VCs never are. The bit then
+   equals the check on the registered owner in ``t + 1`` that the router
+   design states, and the model asserts that it does, so the model covers a
+   router that takes the check out of the setup cycle. A sent request
+   that is the top request of its link is granted, and a candidate that is
+   not sent leaves its link to the passing requests. A local-output candidate
+   qualifies on the front condition alone.
 #. Allocation ranks an offer above the pending offers of its input when it
    holds its resource in the view, when its output VC spent a credit or token
    at the end of ``t - 2`` that was not handed back, or when the candidate
@@ -278,6 +288,8 @@ A message that a state does not expect stops the run with an error:
   and tail bits (routers disagree),
 * a candidate passes the front condition but does not name the front flit of
   its VC, so that its grant would take another flit,
+* the output VC check of a candidate that passes the front condition and
+  names the front flit of its VC differs from the registered owner,
 * a candidate names the front flit of its VC, finds its output VC and holds
   its credit or token in the registered counters, and is not sent, or an aged
   request is not granted by its own router,
@@ -560,7 +572,9 @@ its own candidate sets up, and dropped when that candidate was granted, a
 candidate not sent for want of a credit, of the landing token and of its
 output VC, which a passing head took, an offer with no order picked as aged
 over a known order, and a straight-back token for a stopped request absorbed
-by a sender that holds its token. The runs of ``model/bypass_previous.m``
+by a sender that holds its token. Two more show an output VC check that
+takes a claim, and one that takes a release, registered at the end of the
+candidate's allocation cycle. The runs of ``model/bypass_previous.m``
 keep the cover points of that model (``make model-bypass-previous`` and
 ``make model-bypass-qualify-at-setup``).
 

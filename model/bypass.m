@@ -88,6 +88,7 @@ type
     stop: router_t;
     pending: boolean;
     aged_pick: boolean;
+    owner_ok: boolean;
   end;
 
   -- Offer of an input VC as allocation sees it
@@ -104,6 +105,8 @@ type
   end;
 
   offers_t: array [router_t] of array [port_t] of array [vc_t] of view_t;
+
+  owners_t: array [sender_t] of array [vc_t] of owner_t;
 
   -- Registered east-link decision of one router
   grant_t: record
@@ -139,7 +142,7 @@ var
   credit_back: array [sender_t] of array [vc_t] of boolean;
   token_back: array [sender_t] of array [vc_t] of boolean;
   reserve_used: array [receiver_t] of array [vc_t] of boolean;
-  owner: array [sender_t] of array [vc_t] of owner_t;
+  owner: owners_t;
   held_route: array [receiver_t] of array [vc_t] of route_t;
   held_stop: array [receiver_t] of array [vc_t] of router_t;
   grant: array [sender_t] of grant_t;
@@ -284,7 +287,7 @@ begin
     return false;
   end;
   c := east_candidate[k];
-  if !front_condition(k, c) | !finds_owner(k, c) then
+  if !front_condition(k, c) | !c.owner_ok then
     return false;
   end;
   if credit[k][c.vc] > 0 | (c.stop > k + 1 & token[k][c.vc]) then
@@ -583,9 +586,9 @@ begin
     return no_request();
   end;
 
-  -- Check the output VC
+  -- Check the output VC from the bit registered with the candidate
   r.head := c.head;
-  if !vc_ok(k, r, c.port) then
+  if !c.owner_ok then
     return no_request();
   end;
   r.valid := true;
@@ -877,6 +880,8 @@ var eject_vc: array [receiver_t] of vc_t;
 var popped: array [router_t] of array [port_t] of array [vc_t] of boolean;
 var landed: array [router_t] of array [vc_t] of boolean;
 var offers: offers_t;
+var owner_start: owners_t;
+var owner_granted: owners_t;
 var carry_valid: boolean;
 var carry: flit_t;
 var carry_source: router_t;
@@ -887,7 +892,8 @@ var f: flit_t;
 var vc: vc_t;
 var needed: boolean;
 begin
-  -- Keep this cycle's offers for the order bits
+  -- Keep this cycle's offers for the order bits, and the output VC owners for the next checks
+  owner_start := owner;
   for k: router_t do
     for port: port_t do
       for v: vc_t do
@@ -904,6 +910,13 @@ begin
       requests[k].aged := aged[k];
       if !names_front(k, c) then
         error "candidate passes the front condition but does not name the front flit of its VC";
+      end;
+    end;
+
+    -- Check the registered output VC check against the registered owner
+    if front_condition(k, c) & names_front(k, c) then
+      if c.owner_ok != finds_owner(k, c) then
+        error "registered output VC check disagrees with the registered owner";
       end;
     end;
 
@@ -1218,6 +1231,25 @@ begin
     end;
   end;
 
+  -- Correct the owners at the start of the cycle by this cycle's grants, local and passing. A
+  -- passing tail frees its output VC only in its traversal cycle, and a head offered in that
+  -- cycle never finds that VC free in the view, so the check leaves those releases out.
+  owner_granted := owner_start;
+  for k: sender_t do
+    if decide[k] != GRANT_NONE then
+      r := granted[k];
+      if r.head & !r.tail then
+        if decide[k] = GRANT_LOCAL then
+          owner_granted[k][r.vc] := owner_of(east_candidate[k].port);
+        else
+          owner_granted[k][r.vc] := OWNER_WEST;
+        end;
+      elsif r.tail & !r.head & decide[k] = GRANT_LOCAL then
+        owner_granted[k][r.vc] := OWNER_FREE;
+      end;
+    end;
+  end;
+
   -- A straight-back token for a request that the sender did not grant must find the token held,
   -- or coincide with its refill on the one token wire, and it is absorbed
   for k: sender_t do
@@ -1272,6 +1304,17 @@ begin
         end;
         if !c.behind & !c.again then
           undefine c.ahead;
+        end;
+
+        -- Register the output VC check of an east candidate
+        if output = OUT_EAST & k < ROUTERS - 1 then
+          if c.head then
+            c.owner_ok := owner_granted[k][c.vc] = OWNER_FREE;
+            cover "output VC check takes a claim of the same cycle" owner_start[k][c.vc] = OWNER_FREE & !c.owner_ok;
+            cover "output VC check takes a release of the same cycle" owner_start[k][c.vc] != OWNER_FREE & c.owner_ok;
+          else
+            c.owner_ok := owner_granted[k][c.vc] = owner_of(c.port);
+          end;
         end;
       end;
       if output = OUT_EAST then
