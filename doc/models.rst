@@ -549,6 +549,17 @@ packets and choose the aged bit only where it can change a ranking. Deadlock
 detection is limited to states with no enabled rule, because a drained row
 repeats its own state. Liveness still fails a row that stops moving.
 
+The registered output VC check of rule 7 leaves every state count unchanged,
+because the bit follows from the rest of the state. With it, ``bypass`` found
+no error in 106,815 states and its check took 263 s, and ``bypass_reset``
+passed in 29 s with 8,965 states (``make model-bypass-reset``). Both ran at a
+load of 20 to 48 on eight cores. At that load Rumur alone took 26 minutes to
+generate ``bypass``, so that run was generated, compiled and checked by hand
+with the options of ``make model-bypass``. A ``make model-bypass`` of the
+model before the change, at a load near 28, reached the five-minute limit in
+its liveness proof. ``bypass_three_slots`` and ``bypass_row_of_five`` passed
+on the model before the change (224 s and 68 s) and were not run again.
+
 Three reads in three entries never fill the read table, so one reorder run
 has two entries. Its slots cannot run out, so it drops the cover point of a
 walk that takes the last free slot. The orphaned response is only reached in
