@@ -709,8 +709,11 @@ of the ninth design review planted in this model, P1 and P2 on the
 The B faults were first planted in the model of the previous plan. Those
 marked with a number of states were applied again to this model on the
 ``bypass`` run. The rest were not run on it, so their earlier
-result holds for ``model/bypass_previous.m`` only. O1 to O8 were run on the
-reorder model described here, O7 with one tile reset.
+result holds for ``model/bypass_previous.m`` only. V1 and V2 break the output
+VC check of rule 7 and were run on the ``bypass`` run with the check that
+compares it with the registered owner also removed, so that the protocol
+checks alone must catch them. O1 to O8 were run on the reorder model described
+here, O7 with one tile reset.
 
 .. list-table::
    :header-rows: 1
@@ -816,6 +819,14 @@ reorder model described here, O7 with one tile reset.
        condition but does not apply
      - not run on this model. Previous plan: allocation shows an eligible
        front flit without its credit or token
+   * - V1
+     - The output VC check leaves out the claim of a head that passes in the
+       candidate's allocation cycle
+     - request sent without its credit, token or output VC (33,322 states)
+   * - V2
+     - The output VC check leaves out the local grant of the candidate's
+       allocation cycle, both the claim of a head and the release of a tail
+     - eligible candidate at the front of its VC not sent (1,980 states)
    * - O1
      - Start a new read while the chunk queue of its class holds chunks
      - a class holds slots for the unsent chunks of one read at most. With
