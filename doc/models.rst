@@ -205,9 +205,14 @@ allocation cycle of a candidate, and ``t + 1`` its setup cycle.
    ``t`` (a passing tail that arrives, a claim handed back for a flit that did
    not come) are left out, because a head is offered in ``t`` only where the
    view shows its output VC free, which those VCs never are. The bit then
-   equals the check on the registered owner in ``t + 1`` that the router
-   design states, and the model asserts that it does, so the model covers a
-   router that takes the check out of the setup cycle. A sent request
+   equals the check on the registered owner in ``t + 1``, and the model
+   asserts that it does for every candidate that passes the front condition
+   at the front of its VC. The second build of the router (Router design,
+   Second build) fails the check of a body flit on any release of its VC.
+   The model checks the body flit without the release, and since the
+   assertion holds, no release of its own VC ever meets a body flit at the
+   front in the model, so both rules give the same outcome there. A sent
+   request
    that is the top request of its link is granted, and a candidate that is
    not sent leaves its link to the passing requests. A local-output candidate
    qualifies on the front condition alone.
