@@ -69,7 +69,8 @@ proc leaf_driver {pin} {
 }
 
 # Write one row per timed unit pin of one block netlist: block, pin, direction, latest
-# arrival, worst slack, netlist, driver and whether the driver lies outside the unit
+# arrival, worst slack, netlist, driver, whether the driver lies outside the unit, and the
+# unit instance
 proc measure {} {
   global block_instances
   set design $::env(BUDGET_DESIGN)
@@ -113,8 +114,9 @@ proc measure {} {
       set direction [get_property $pin direction]
       set feedthrough [expr {$direction eq "output" && \
         [string first $prefix [get_full_name $driver]] != 0}]
-      puts $table [format "%s %s %s %.2f %.2f %s %s %d" $block [get_name $pin] $direction \
-        [tcl::mathfunc::max {*}$arrivals] $slack $design [get_full_name $driver] $feedthrough]
+      puts $table [format "%s %s %s %.2f %.2f %s %s %d %s" $block [get_name $pin] $direction \
+        [tcl::mathfunc::max {*}$arrivals] $slack $design [get_full_name $driver] $feedthrough \
+        [get_full_name $cell]]
       incr measured
     }
     puts "budget: $design $block [get_full_name $cell] $measured pins"
@@ -188,23 +190,70 @@ proc write_fragments {} {
       $slack [scale_factor $slack]]
   }
 
-  # Keep per port the latest input budget and the earliest output budget over all instances
-  set budgets [dict create]
-  set sources [dict create]
+  # Scale the budgets of every unit instance on its own
+  set instance_budgets [dict create]
   set feedthroughs [dict create]
   foreach line $rows {
-    lassign $line block port direction arrival slack design driver feedthrough
+    lassign $line block port direction arrival slack design driver feedthrough instance
     set budget [expr {min(max($arrival, 0.0) * [scale_factor [dict get $worst_slack $design]], \
       $network_period)}]
-    set key [list $block $direction $port]
-    if {![dict exists $budgets $key] || \
-      ($direction eq "input") == ($budget > [lindex [dict get $budgets $key] 0])} {
-      dict set budgets $key [list $budget $arrival $slack]
-    }
+    dict set instance_budgets $block [list $design $instance] [list $direction $port] \
+      [list $budget $arrival $slack]
     if {$feedthrough} {
       dict set feedthroughs $block $port 1
     }
-    dict set sources $block $design 1
+  }
+
+  # Take every budget of a unit from one instance in one netlist, the one that leaves the unit
+  # least time on average over the ports that all its instances time. Budgets merged port by
+  # port would let a path through the unit start at the latest input of one node kind and end
+  # at the earliest output of another, and leave it less than either gives it. A port that
+  # instance does not time takes the next instance in that order that does.
+  set budgets [dict create]
+  set chosen [dict create]
+  dict for {block instances} $instance_budgets {
+    set common {}
+    set first 1
+    dict for {source ports} $instances {
+      if {$first} {
+        set common [dict keys $ports]
+        set first 0
+      } else {
+        set common [lmap key $common {
+          if {![dict exists $ports $key]} {
+            continue
+          }
+          set key
+        }]
+      }
+    }
+    set ranking {}
+    dict for {source ports} $instances {
+      set keys [expr {$common eq {} ? [dict keys $ports] : $common}]
+      set total 0.0
+      foreach key $keys {
+        set budget [lindex [dict get $ports $key] 0]
+        set total [expr {$total + ([lindex $key 0] eq "input" ? $network_period - $budget : $budget)}]
+      }
+      lappend ranking [list [expr {$total / [llength $keys]}] $source]
+    }
+    set ranking [lsort -real -index 0 [lsort -index 1 $ranking]]
+    set filled [dict create]
+    foreach entry $ranking {
+      set source [lindex $entry 1]
+      dict for {key entry} [dict get $instances $source] {
+        lassign $key direction port
+        if {![dict exists $budgets [list $block $direction $port]]} {
+          dict set budgets [list $block $direction $port] $entry
+          if {$source ne [lindex $ranking 0 1]} {
+            dict incr filled [join $source]
+          }
+        }
+      }
+    }
+    dict set chosen $block [list [lindex $ranking 0] $filled [llength $ranking]]
+    puts [format "budget: %s takes %s of %s, %.1f ps per port, from %d instances" $block \
+      [lindex $ranking 0 1 1] [lindex $ranking 0 1 0] [lindex $ranking 0 0] [llength $ranking]]
   }
 
   file mkdir $::env(BUDGET_DIR)
@@ -228,11 +277,12 @@ proc write_fragments {} {
       }
     }
     set designs {}
-    if {[dict exists $sources $block]} {
-      set designs [lsort [dict keys [dict get $sources $block]]]
+    if {[dict exists $instance_budgets $block]} {
+      set designs [lsort -unique [lmap source [dict keys [dict get $instance_budgets $block]] \
+        {lindex $source 0}]]
     }
 
-    # Count the ports whose merged delay leaves a unit less than its delay in some netlist
+    # Count the ports whose delay leaves a unit less than its delay in some instance
     set short 0
     set shortest 0.0
     foreach line $rows {
@@ -261,11 +311,21 @@ proc write_fragments {} {
       puts $output [format "# %s: worst slack through a unit port %.1f ps, arrivals scaled by %.3f" \
         $design [dict get $worst_slack $design] [scale_factor [dict get $worst_slack $design]]]
     }
+    if {[dict exists $chosen $block]} {
+      lassign [dict get $chosen $block] choice filled count
+      lassign $choice average source
+      puts $output [format "# Budgets of %s in %s, which of %d instances leaves the unit" \
+        [lindex $source 1] [lindex $source 0] $count]
+      puts $output [format "# least time (%.1f ps per port)" $average]
+      dict for {other ports} $filled {
+        puts $output "# $ports ports that it does not time from [lindex $other 1] in [lindex $other 0]"
+      }
+    }
     if {$worst ne ""} {
       puts $output [format "# Worst slack through a port of this unit: %.1f ps" $worst]
     }
     if {$short > 0} {
-      puts $output [format "# Ports whose delay leaves less than the netlist took: %d, worst %.1f ps" \
+      puts $output [format "# Ports whose delay leaves less than an instance took: %d, worst %.1f ps" \
         $short $shortest]
     }
     if {[dict exists $feedthroughs $block]} {
@@ -286,7 +346,7 @@ proc write_fragments {} {
     }
     puts $output "\}"
     close $output
-    puts [format "budget: %s %d groups written to %s, %d ports short of their netlist delay\
+    puts [format "budget: %s %d groups written to %s, %d ports short of an instance delay\
       (worst %.1f ps)" $block [dict size $groups] $path $short $shortest]
     if {$designs eq ""} {
       puts "budget: error no netlist has an instance of $block"

@@ -6,6 +6,8 @@
 # (name[first:last] for a range).
 # wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# Budgets of g_ini_wide.g_cdc.u_cdc in wp_node_compute, which of 2 instances leaves the unit
+# least time (974.4 ps per port)
 # Worst slack through a port of this unit: 1328.9 ps
 set unit_budgets {
   input 130 { sub_rsp[269:278] }

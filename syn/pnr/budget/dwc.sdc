@@ -5,6 +5,8 @@
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
 # wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# Budgets of g_dwc.u_dwc in wp_node_periph, which of 1 instances leaves the unit
+# least time (1278.0 ps per port)
 # Worst slack through a port of this unit: 792.0 ps
 set unit_budgets {
   input 120 { ni_dwc_ini_rsp[269:278] ni_dwc_tgt_req[1:13] ni_dwc_tgt_req[18] ni_dwc_tgt_req[21]

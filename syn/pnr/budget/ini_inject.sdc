@@ -7,11 +7,12 @@
 # wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
-# Worst slack through a port of this unit: 344.9 ps
-# Ports whose delay leaves less than the netlist took: 2, worst -13.1 ps
+# Budgets of g_init.u_ni_init/g_inject[1].inject_i in wp_node_compute, which of 6 instances leaves the unit
+# least time (1366.5 ps per port)
+# Worst slack through a port of this unit: 316.8 ps
 set unit_budgets {
   input 110 { reg_urgency[0:1] }
-  input 130 { err_ready rd_fw_logged[1] }
+  input 130 { err_ready rd_fw_logged[1] rd_fw_logged[5] }
   input 140 { rd_fw_logged[0] rd_fw_logged[2] rd_fw_logged[4] rd_fw_logged[6] rd_fw_logged[8]
     rd_fw_logged[10] rd_fw_logged[12] rd_fw_logged[14] rd_fw_logged[16] rd_fw_logged[18]
     rd_fw_logged[20] rd_fw_logged[22] rd_fw_logged[24] rd_fw_logged[26] rd_fw_logged[28]
@@ -21,15 +22,15 @@ set unit_budgets {
     rd_fw_logged[60] rd_fw_logged[62] wr_fw_failed[0] wr_fw_failed[3] wr_fw_failed[5]
     wr_fw_failed[7:8] wr_fw_failed[10:14] wr_fw_failed[16] wr_fw_failed[19] wr_fw_failed[21]
     wr_fw_failed[23:24] wr_fw_failed[27:28] wr_fw_failed[30] }
-  input 150 { rd_fw_logged[3] rd_fw_logged[5] rd_fw_logged[7] rd_fw_logged[9] rd_fw_logged[11]
-    rd_fw_logged[13] rd_fw_logged[15] rd_fw_logged[17] rd_fw_logged[19] rd_fw_logged[21]
-    rd_fw_logged[23] rd_fw_logged[25] rd_fw_logged[27] rd_fw_logged[29] rd_fw_logged[31]
-    rd_fw_logged[33] rd_fw_logged[35] rd_fw_logged[37] rd_fw_logged[39] rd_fw_logged[41]
-    rd_fw_logged[43] rd_fw_logged[45] rd_fw_logged[47] rd_fw_logged[49] rd_fw_logged[51]
-    rd_fw_logged[53] rd_fw_logged[55] rd_fw_logged[57] rd_fw_logged[59] rd_fw_logged[61]
-    rd_fw_logged[63] wr_fw_failed[1:2] wr_fw_failed[4] wr_fw_failed[6] wr_fw_failed[9]
-    wr_fw_failed[15] wr_fw_failed[17:18] wr_fw_failed[20] wr_fw_failed[22] wr_fw_failed[25:26]
-    wr_fw_failed[29] wr_fw_failed[31] }
+  input 150 { rd_fw_logged[3] rd_fw_logged[7] rd_fw_logged[9] rd_fw_logged[11] rd_fw_logged[13]
+    rd_fw_logged[15] rd_fw_logged[17] rd_fw_logged[19] rd_fw_logged[21] rd_fw_logged[23]
+    rd_fw_logged[25] rd_fw_logged[27] rd_fw_logged[29] rd_fw_logged[31] rd_fw_logged[33]
+    rd_fw_logged[35] rd_fw_logged[37] rd_fw_logged[39] rd_fw_logged[41] rd_fw_logged[43]
+    rd_fw_logged[45] rd_fw_logged[47] rd_fw_logged[49] rd_fw_logged[51] rd_fw_logged[53]
+    rd_fw_logged[55] rd_fw_logged[57] rd_fw_logged[59] rd_fw_logged[61] rd_fw_logged[63]
+    wr_fw_failed[1:2] wr_fw_failed[4] wr_fw_failed[6] wr_fw_failed[9] wr_fw_failed[15]
+    wr_fw_failed[17:18] wr_fw_failed[20] wr_fw_failed[22] wr_fw_failed[25:26] wr_fw_failed[29]
+    wr_fw_failed[31] }
   input 160 { time_now[11:12] }
   input 170 { time_now[10] time_now[15] }
   input 180 { reg_pass }
@@ -41,21 +42,22 @@ set unit_budgets {
   input 240 { time_now[0] }
   input 260 { wr_data[0:255] }
   input 290 { rd_chunk[0:16] rd_chunk[19:21] rd_chunk[76] rd_chunk[78:81] rd_chunk[83] }
-  input 300 { rd_chunk[18] rd_chunk[24] rd_chunk[28:36] rd_chunk[84] rd_chunk[86] rd_chunk[88:95] }
-  input 310 { rd_chunk[23] rd_chunk[25:27] }
-  input 320 { rd_chunk[17] rd_chunk[22] rd_chunk[82] rd_chunk[85] }
-  input 330 { rd_chunk[37:39] rd_chunk[87] wr_chunk[3:16] wr_chunk[19] }
-  input 340 { rd_chunk[40:41] rd_chunk[44:46] wr_chunk[0:2] wr_chunk[18] wr_chunk[20:21]
-    wr_chunk[28:39] wr_strb[11] wr_strb[39] wr_strb[43] }
-  input 350 { rd_chunk[42:43] rd_chunk[77] wr_chunk[24] wr_chunk[40:41] wr_chunk[44:47]
-    wr_chunk[49:50] wr_strb[3] wr_strb[7] wr_strb[35] }
+  input 300 { rd_chunk[18] rd_chunk[24] rd_chunk[27:36] rd_chunk[84] rd_chunk[86] rd_chunk[88:95] }
+  input 310 { rd_chunk[17] rd_chunk[23] rd_chunk[25:26] wr_chunk[3:16] }
+  input 320 { rd_chunk[22] rd_chunk[82] rd_chunk[85] wr_chunk[1:2] wr_chunk[19:21]
+    wr_chunk[28:39] }
+  input 330 { rd_chunk[37:39] rd_chunk[87] wr_chunk[18] wr_chunk[24] wr_chunk[40:41]
+    wr_chunk[44:47] wr_chunk[49:50] }
+  input 340 { rd_chunk[40:41] rd_chunk[44:46] wr_chunk[0] wr_chunk[22] wr_chunk[26:27] wr_strb[3]
+    wr_strb[7] wr_strb[11] wr_strb[35] wr_strb[39] wr_strb[43] }
+  input 350 { rd_chunk[42:43] rd_chunk[77] wr_chunk[25] wr_chunk[48] }
   input 360 { rd_chunk[47] rd_chunk[49:52] rd_chunk[55:56] rd_chunk[58:59] rd_chunk[62:63]
-    rd_chunk[68:75] wr_chunk[22] wr_chunk[26:27] wr_strb[0] }
-  input 370 { rd_chunk[48] rd_chunk[54] rd_chunk[61] rd_chunk[64] rd_chunk[66:67] wr_chunk[25]
-    wr_chunk[48] wr_chunk[76:81] wr_chunk[83] }
-  input 380 { rd_chunk[53] rd_chunk[57] rd_chunk[60] rd_chunk[65] wr_chunk[17] wr_chunk[23]
-    wr_chunk[42:43] wr_chunk[68:75] wr_chunk[88] wr_strb[1:2] wr_strb[4] wr_strb[6] wr_strb[9:10]
-    wr_strb[13] wr_strb[15] wr_strb[23] wr_strb[27] wr_strb[31] }
+    rd_chunk[68:75] wr_chunk[17] wr_chunk[23] wr_chunk[42:43] wr_strb[0] }
+  input 370 { rd_chunk[48] rd_chunk[54] rd_chunk[61] rd_chunk[64] rd_chunk[66:67] wr_chunk[76:81]
+    wr_chunk[83] }
+  input 380 { rd_chunk[53] rd_chunk[57] rd_chunk[60] rd_chunk[65] wr_chunk[68:75] wr_chunk[88]
+    wr_strb[1:2] wr_strb[4] wr_strb[6] wr_strb[9:10] wr_strb[13] wr_strb[15] wr_strb[23]
+    wr_strb[27] wr_strb[31] wr_strb[127] }
   input 390 { wr_chunk[51:52] wr_chunk[55:56] wr_chunk[58:59] wr_chunk[62:63] wr_strb[5]
     wr_strb[8] wr_strb[12] wr_strb[14] wr_strb[16:22] wr_strb[24:26] wr_strb[28:30]
     wr_strb[32:34] wr_strb[36:38] wr_strb[40:42] wr_strb[44:57] }
@@ -63,43 +65,42 @@ set unit_budgets {
   input 410 { wr_chunk[64] }
   input 420 { wr_chunk[54] wr_chunk[65] wr_valid }
   input 430 { wr_chunk[53] wr_chunk[60] wr_chunk[85] }
-  input 440 { wr_chunk[57] wr_chunk[86:87] }
-  input 450 { halt }
-  input 470 { wr_strb[127] }
+  input 440 { halt wr_chunk[57] wr_chunk[86:87] }
   input 520 { wr_strb[118:126] }
-  input 780 { out_ready }
-  output 830 { reg_spend wr_offer_valid }
+  input 760 { out_ready }
+  output 790 { reg_spend }
+  output 830 { wr_offer_valid }
   output 910 { rd_sent_valid }
   output 920 { err_valid }
   output 930 { rd_local_valid }
-  output 960 { wr_ready }
-  output 980 { rd_fw_log_valid rd_offer_valid rd_ready }
+  output 960 { rd_offer_valid wr_ready }
+  output 970 { rd_fw_log_valid }
+  output 980 { rd_ready }
   output 1000 { wr_drop_valid }
   output 1050 { wr_fail_valid }
-  output 1270 { reg_hold }
-  output 1320 { wr_data_flit[0] }
-  output 1330 { wr_data_flit[1] }
-  output 1350 { reg_bytes[7] }
-  output 1360 { reg_bytes[0:1] reg_bytes[3] }
-  output 1390 { err_event[3:50] reg_bytes[2] reg_bytes[4] reg_bytes[6] }
-  output 1400 { reg_bytes[5] }
-  output 1410 { err_event[52:53] }
-  output 1450 { err_event[51] }
+  output 1250 { reg_hold }
+  output 1290 { reg_bytes[7] }
+  output 1300 { reg_bytes[0:1] reg_bytes[3:4] reg_bytes[6] }
+  output 1320 { err_event[48] wr_data_flit[0] }
+  output 1330 { err_event[3:47] err_event[49:50] err_event[52] reg_bytes[2] wr_data_flit[1] }
+  output 1340 { reg_bytes[5] }
+  output 1350 { err_event[53] }
+  output 1370 { err_event[51] }
   output 1680 { err_event[0:2] }
-  output 1720 { reg_wait }
-  output 1790 { wr_drop_entry[2:3] wr_offer_entry[2:3] }
-  output 1800 { wr_drop_entry[1] wr_offer_entry[1] }
-  output 1810 { wr_data_read }
-  output 1840 { rd_fw_log_entry[3] rd_sent_entry[3] wr_drop_entry[0] wr_drop_resp[0]
-    wr_offer_entry[0] }
-  output 1850 { rd_fw_log_entry[1] rd_sent_entry[1] wr_drop_entry[4] wr_offer_entry[4] }
+  output 1720 { reg_wait wr_drop_entry[2:3] wr_offer_entry[2:3] }
+  output 1740 { wr_drop_entry[1] wr_offer_entry[1] }
+  output 1760 { wr_data_read }
+  output 1780 { wr_drop_resp[0] }
+  output 1790 { wr_drop_entry[0] wr_drop_entry[4] wr_offer_entry[0] wr_offer_entry[4] }
+  output 1840 { rd_fw_log_entry[3] rd_sent_entry[3] }
+  output 1850 { rd_fw_log_entry[1] rd_sent_entry[1] }
   output 1870 { rd_local_resp[0] }
-  output 1880 { rd_fw_log_entry[4] rd_local_slot[0:1] rd_sent_entry[4] }
-  output 1890 { rd_fw_log_entry[0] rd_fw_log_entry[2] rd_fw_log_entry[5] rd_local_slot[3]
-    rd_offer_slot[1:5] rd_sent_entry[5] }
-  output 1900 { rd_local_slot[2] rd_local_slot[4:5] rd_offer_slot[0] rd_sent_entry[0]
-    rd_sent_entry[2] }
-  output 1950 { busy }
+  output 1880 { rd_fw_log_entry[0] rd_fw_log_entry[4:5] rd_local_slot[0:2] rd_offer_slot[3]
+    rd_offer_slot[5] rd_sent_entry[4] }
+  output 1890 { rd_fw_log_entry[2] rd_local_slot[3:5] rd_offer_slot[1:2] rd_offer_slot[4]
+    rd_sent_entry[5] }
+  output 1900 { rd_offer_slot[0] rd_sent_entry[0] rd_sent_entry[2] }
+  output 1920 { busy }
   output 2080 { out_valid }
   output 2110 { out_flit[0:257] }
 }

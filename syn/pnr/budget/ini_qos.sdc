@@ -7,6 +7,8 @@
 # wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# Budgets of g_init.u_ni_init/g_regulator.qos_reg_i in wp_node_compute, which of 3 instances leaves the unit
+# least time (1021.4 ps per port)
 # Worst slack through a port of this unit: 316.8 ps
 set unit_budgets {
   input 510 { ni_reg_wait[1] }

@@ -7,15 +7,16 @@
 # wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# Budgets of g_init.u_ni_init/rd_chunk_i in wp_node_periph, which of 3 instances leaves the unit
+# least time (825.9 ps per port)
 # Worst slack through a port of this unit: 408.4 ps
 set unit_budgets {
   input 380 { req[12:51] }
-  input 390 { req[8:10] req[63:65] }
-  input 400 { req[52:56] req[71] req[80] }
-  input 410 { req[62] req[70] req[73:76] req[79] }
-  input 420 { req[61] req[66:67] req[69] req[77:78] }
-  input 430 { req[68] }
-  input 440 { req[57] req[59:60] req[72] }
+  input 390 { req[8:10] req[63:65] req[74:76] }
+  input 400 { req[52:56] req[69] req[71] req[73] req[77] req[80] }
+  input 410 { req[57] req[62] req[70] req[79] }
+  input 420 { req[61] req[66:68] req[78] }
+  input 440 { req[59:60] req[72] }
   input 450 { halt req[58] }
   input 470 { alloc_slot[4] }
   input 490 { alloc_slot[5] }
@@ -28,11 +29,10 @@ set unit_budgets {
   input 680 { alloc_slot[0] }
   input 690 { req[3] req[6] }
   input 710 { req_entry[4] }
-  input 730 { req[4] }
-  input 740 { req[2] }
-  input 750 { req_entry[0:2] }
+  input 730 { req[4] req[11] req_entry[1] }
+  input 740 { req[2] req_entry[0] }
+  input 750 { req_entry[2] }
   input 760 { req_entry[3] }
-  input 790 { req[11] }
   input 1030 { req[7] }
   input 1260 { chunk_ready[0:1] }
   input 1550 { req_valid }
@@ -46,20 +46,22 @@ set unit_budgets {
   output 1080 { alloc_desc[13:14] }
   output 1090 { alloc_desc[7] alloc_desc[10] }
   output 1100 { alloc_desc[11] }
+  output 1110 { req_ready }
   output 1130 { alloc_desc[8:9] }
-  output 1220 { req_ready }
-  output 1320 { alloc_owner[1:2] }
-  output 1330 { alloc_owner[0] alloc_owner[3:4] }
-  output 1340 { alloc_owner[5] }
-  output 1350 { alloc_first_valid link_valid }
-  output 1370 { alloc_first_entry[0:4] }
-  output 1380 { alloc_first_entry[5] link_slot[1:2] }
-  output 1390 { link_slot[0] }
-  output 1400 { link_slot[3:5] }
-  output 1410 { alloc_desc[16] alloc_desc[33:34] alloc_valid }
-  output 1460 { alloc_desc[15] alloc_desc[29:32] }
-  output 1470 { alloc_desc[17:18] alloc_desc[35] }
-  output 1540 { alloc_first }
+  output 1320 { alloc_owner[1:3] }
+  output 1330 { alloc_owner[0] alloc_owner[4:5] }
+  output 1340 { alloc_first_valid }
+  output 1350 { link_valid }
+  output 1360 { alloc_first_entry[1:2] }
+  output 1370 { alloc_first_entry[0] alloc_first_entry[3:4] link_slot[1:2] }
+  output 1380 { alloc_first_entry[5] link_slot[0] }
+  output 1390 { link_slot[3:5] }
+  output 1400 { alloc_desc[16] alloc_desc[33:34] }
+  output 1410 { alloc_valid }
+  output 1450 { alloc_desc[15] alloc_desc[29:32] }
+  output 1460 { alloc_desc[17:18] }
+  output 1470 { alloc_desc[35] }
+  output 1530 { alloc_first }
   output 1850 { chunk[53] chunk[57] chunk[60] chunk[149] chunk[153] chunk[156] }
   output 1860 { chunk[48] chunk[54] chunk[64:65] chunk[144] chunk[150] chunk[160:161] }
   output 1870 { chunk[47] chunk[49:52] chunk[55:56] chunk[58:59] chunk[61:63] chunk[66:67]

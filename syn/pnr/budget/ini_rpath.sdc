@@ -7,6 +7,8 @@
 # wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# Budgets of g_init.u_ni_init/rpath_i in wp_node_periph, which of 3 instances leaves the unit
+# least time (1071.0 ps per port)
 # Worst slack through a port of this unit: 762.6 ps
 set unit_budgets {
   input 230 { stat_ready[0:1] }
@@ -22,16 +24,19 @@ set unit_budgets {
   input 810 { desc[19] desc[25] desc[34] }
   input 1320 { pick_entry[3] }
   input 1330 { pick_entry[4] }
+  input 1340 { pick_entry[0] }
   input 1350 { pick_entry[5] }
   input 1410 { pick_entry[1] }
   input 1430 { pick_entry[2] }
-  input 1440 { pick_entry[0] }
-  input 1600 { pick_class pick_id[0] pick_id[4] }
-  input 1610 { pick_id[2:3] pick_id[6:7] pick_slot[0] pick_slot[3:5] pick_time[1:2] pick_time[4]
-    pick_time[6:8] pick_time[10:11] pick_time[13:15] }
-  input 1620 { pick_id[1] pick_id[5] pick_slot[1:2] pick_time[0] pick_time[3] pick_time[5]
-    pick_time[9] pick_time[12] }
-  output 1340 { pick_take }
+  input 1580 { pick_id[2] pick_id[7] }
+  input 1590 { pick_id[5] }
+  input 1600 { pick_class pick_id[0:1] pick_id[3:4] pick_id[6] pick_slot[0:1] pick_slot[3]
+    pick_slot[5] pick_time[0] pick_time[2:3] pick_time[5] pick_time[10] pick_time[13]
+    pick_time[15] }
+  input 1610 { pick_slot[4] pick_time[1] pick_time[4] pick_time[6:9] pick_time[11:12]
+    pick_time[14] }
+  input 1620 { pick_slot[2] }
+  output 1300 { pick_take }
   output 1380 { ram_read }
   output 1440 { finish_valid }
   output 1470 { release_valid }

@@ -7,15 +7,18 @@
 # wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
-# Worst slack through a port of this unit: 906.2 ps
+# Budgets of g_init.u_ni_init/rsp_i in wp_node_compute, which of 3 instances leaves the unit
+# least time (1313.3 ps per port)
+# Worst slack through a port of this unit: 916.3 ps
 set unit_budgets {
   input 260 { rsp_valid[0:1] }
-  input 390 { rsp_flit[499] }
-  input 400 { rsp_flit[0:11] rsp_flit[14:19] rsp_flit[26:151] rsp_flit[260:271] rsp_flit[274:279]
-    rsp_flit[286:411] rsp_flit[501:515] rsp_flit[517] }
-  input 410 { rsp_flit[12:13] rsp_flit[20:25] rsp_flit[272:273] rsp_flit[280:285] rsp_flit[516] }
-  input 420 { rsp_flit[152:231] rsp_flit[239] rsp_flit[241:250] rsp_flit[412:491] }
-  input 430 { rsp_flit[232:238] rsp_flit[240] rsp_flit[251:257] rsp_flit[492:498] rsp_flit[500] }
+  input 390 { rsp_flit[239] rsp_flit[499] }
+  input 400 { rsp_flit[0:11] rsp_flit[14:19] rsp_flit[26:151] rsp_flit[241:256] rsp_flit[260:271]
+    rsp_flit[274:279] rsp_flit[286:411] rsp_flit[501:515] rsp_flit[517] }
+  input 410 { rsp_flit[12:13] rsp_flit[20:25] rsp_flit[257] rsp_flit[272:273] rsp_flit[280:285]
+    rsp_flit[516] }
+  input 420 { rsp_flit[152:231] rsp_flit[412:491] }
+  input 430 { rsp_flit[232:238] rsp_flit[240] rsp_flit[492:498] rsp_flit[500] }
   output 1580 { ram_addr[6] }
   output 1590 { fill_slot[2] fill_valid ram_addr[0:5] }
   output 1600 { fill_slot[3] }

@@ -7,6 +7,8 @@
 # wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# Budgets of g_init.u_ni_init/slots_i in wp_node_periph, which of 3 instances leaves the unit
+# least time (1356.6 ps per port)
 # Worst slack through a port of this unit: 372.9 ps
 set unit_budgets {
   input 130 { codes_slot[0:5] }
@@ -58,15 +60,16 @@ set unit_budgets {
   input 1500 { alloc_desc[6] }
   output 710 { first_filled_valid[0] }
   output 750 { first_filled_valid[1] }
-  output 1050 { first_filled_entry[13] first_filled_entry[15:16] }
-  output 1060 { first_filled_entry[17] }
-  output 1070 { first_filled_entry[12] }
-  output 1080 { first_filled_entry[14] first_filled_valid[2] }
+  output 1040 { first_filled_entry[13] first_filled_entry[15:17] }
+  output 1050 { first_filled_entry[12] }
+  output 1060 { first_filled_valid[2] }
+  output 1070 { first_filled_entry[14] }
   output 1390 { first_filled_entry[0] first_filled_entry[4:5] }
   output 1400 { first_filled_entry[3] first_filled_entry[10] }
   output 1410 { first_filled_entry[1] first_filled_entry[11] }
-  output 1420 { desc[19] desc[25] first_filled_entry[2] first_filled_entry[9] }
-  output 1430 { desc[0:18] desc[20:24] desc[26:35] first_filled_entry[6:7] }
+  output 1420 { desc[19] desc[25] first_filled_entry[2] first_filled_entry[6]
+    first_filled_entry[9] }
+  output 1430 { desc[0:18] desc[20:24] desc[26:35] first_filled_entry[7] }
   output 1440 { first_filled_entry[8] }
   output 1530 { codes[0:15] }
   output 1560 { alloc_slot[0] }

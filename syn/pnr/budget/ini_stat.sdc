@@ -7,6 +7,8 @@
 # wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# Budgets of g_init.u_ni_init/g_stat[1].stat_i in wp_node_periph, which of 6 instances leaves the unit
+# least time (1908.6 ps per port)
 # Worst slack through a port of this unit: 1328.8 ps
 set unit_budgets {
   input 130 { write_time[1:2] write_time[5] write_time[8:12] write_time[15] }

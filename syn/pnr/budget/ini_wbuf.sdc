@@ -7,8 +7,10 @@
 # wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# Budgets of g_init.u_ni_init/wbuf_i in wp_node_periph, which of 3 instances leaves the unit
+# least time (940.9 ps per port)
 # Worst slack through a port of this unit: 378.8 ps
-# Ports whose delay leaves less than the netlist took: 21, worst -98.2 ps
+# Ports whose delay leaves less than an instance took: 20, worst -98.2 ps
 set unit_budgets {
   input 320 { req[8:10] req[12:19] req[23] req[31:32] }
   input 330 { req[20:21] req[24:27] req[29] }
@@ -30,10 +32,9 @@ set unit_budgets {
   input 570 { req_entry[2] }
   input 580 { req[0] req[5] }
   input 590 { req[1:2] }
-  input 600 { req[4] req_entry[3] }
+  input 600 { data_read req[4] req_entry[3] }
   input 610 { req[6] }
   input 620 { req[3] req_entry[4] }
-  input 640 { data_read }
   input 650 { flush }
   input 740 { req_entry[1] }
   input 770 { req[11] req_entry[0] }
@@ -42,25 +43,25 @@ set unit_budgets {
   input 1170 { data_flit[1] }
   input 1190 { data_flit[0] }
   input 1330 { chunk_ready }
-  output 1670 { w_ready }
+  output 1660 { w_ready }
   output 1750 { chunk_strb[119:126] }
+  output 1760 { chunk_strb[127] }
   output 1840 { chunk[53] chunk[57] chunk[60] }
-  output 1850 { chunk[65] chunk[86:87] chunk_strb[127] }
-  output 1860 { chunk[54] chunk[64] chunk[85] }
-  output 1870 { chunk[17] chunk[23] chunk[42:43] chunk[61] chunk[66:67] }
-  output 1880 { chunk[25] chunk[48] chunk[51:52] chunk[55:56] chunk[58:59] chunk[62:63] chunk[82]
-    chunk[84] }
-  output 1890 { chunk[22] chunk[26:27] chunk[68:75] chunk_strb[6] chunk_strb[8:10]
-    chunk_strb[12:14] chunk_strb[16] chunk_strb[18:19] chunk_strb[24] chunk_strb[26:31]
-    chunk_strb[34] chunk_strb[40] chunk_strb[42] chunk_strb[44:46] chunk_strb[48]
-    chunk_strb[50:51] chunk_strb[56] chunk_strb[58] chunk_strb[60:118] }
-  output 1900 { chunk[24] chunk[40:41] chunk[44:47] chunk[49:50] chunk[76:81] chunk[83]
-    chunk_strb[3] chunk_strb[7] chunk_strb[15] chunk_strb[17] chunk_strb[20:23] chunk_strb[25]
-    chunk_strb[32:33] chunk_strb[35:39] chunk_strb[41] chunk_strb[43] chunk_strb[47]
-    chunk_strb[49] chunk_strb[52:54] }
-  output 1910 { chunk[1:2] chunk[18] chunk[20:21] chunk[28:39] chunk[88] chunk_strb[4:5]
-    chunk_strb[11] chunk_strb[55] chunk_strb[57] chunk_strb[59] chunk_valid }
-  output 1920 { chunk[3:16] chunk[19] chunk_strb[0:2] }
+  output 1850 { chunk[17] chunk[23] chunk[42:43] chunk[65] chunk[86:87] }
+  output 1860 { chunk[25] chunk[48] chunk[54] chunk[64] chunk[85] }
+  output 1870 { chunk[22] chunk[26] chunk[61] chunk[66:67] }
+  output 1880 { chunk[24] chunk[27] chunk[40:41] chunk[44:47] chunk[49:52] chunk[55:56]
+    chunk[58:59] chunk[62:63] chunk[82] chunk[84] }
+  output 1890 { chunk[1:2] chunk[18] chunk[20:21] chunk[28:39] chunk[68:75] chunk_strb[3]
+    chunk_strb[6:10] chunk_strb[12:14] chunk_strb[16] chunk_strb[18:19] chunk_strb[24]
+    chunk_strb[26:31] chunk_strb[34:35] chunk_strb[40] chunk_strb[42] chunk_strb[44:46]
+    chunk_strb[48] chunk_strb[50:51] chunk_strb[56] chunk_strb[58] chunk_strb[60:118] }
+  output 1900 { chunk[3:16] chunk[19] chunk[76:81] chunk[83] chunk_strb[15] chunk_strb[17]
+    chunk_strb[20:23] chunk_strb[25] chunk_strb[32:33] chunk_strb[36:39] chunk_strb[41]
+    chunk_strb[43] chunk_strb[47] chunk_strb[49] chunk_strb[52:54] }
+  output 1910 { chunk[88] chunk_strb[4:5] chunk_strb[11] chunk_strb[55] chunk_strb[57]
+    chunk_strb[59] chunk_valid }
+  output 1920 { chunk_strb[0:2] }
   output 1930 { req_ready }
   output 1950 { chunk[0] }
   output 1970 { data[0:255] }

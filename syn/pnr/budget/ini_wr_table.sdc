@@ -7,6 +7,8 @@
 # wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# Budgets of g_init.u_ni_init/wr_table_i in wp_node_periph, which of 3 instances leaves the unit
+# least time (836.1 ps per port)
 # Worst slack through a port of this unit: 413.1 ps
 set unit_budgets {
   input 100 { err_ready }

@@ -8,6 +8,9 @@
 # wp_node_hbm: worst slack through a unit port 721.0 ps, arrivals scaled by 1.480
 # wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
 # wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# Budgets of g_local.u_inject in wp_node_hbm, which of 4 instances leaves the unit
+# least time (1785.0 ps per port)
+# 520 ports that it does not time from g_local.u_inject in wp_node_compute
 # Worst slack through a port of this unit: 545.3 ps
 set unit_budgets {
   input 120 { init_node_req_flit[0:257] init_node_req_flit[260:517] }
@@ -18,6 +21,8 @@ set unit_budgets {
   input 420 { targ_node_rsp_flit[41:50] targ_node_rsp_flit[301:310] }
   input 460 { targ_node_rsp_flit[51:239] targ_node_rsp_flit[241] targ_node_rsp_flit[311:499]
     targ_node_rsp_flit[501] }
+  output 1280 { node_targ_rsp_ready[1] }
+  output 1300 { node_targ_rsp_ready[0] }
   output 1450 { node_init_req_ready[0] }
-  output 1470 { node_init_req_ready[1] node_targ_rsp_ready[0:1] }
+  output 1470 { node_init_req_ready[1] }
 }

@@ -5,8 +5,10 @@
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
 # wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.810
+# Budgets of u_alloc in wp_router, which of 1 instances leaves the unit
+# least time (1357.9 ps per port)
 # Worst slack through a port of this unit: -519.7 ps
-# Ports whose delay leaves less than the netlist took: 830, worst -453.8 ps
+# Ports whose delay leaves less than an instance took: 830, worst -453.8 ps
 set unit_budgets {
   input 80 { bypass_alloc_hint_q[1] bypass_alloc_hint_q[3] credit_alloc_due_q[12]
     credit_alloc_due_q[14:19] setup_alloc_grant_q[0] setup_alloc_grant_q[2] }

@@ -5,8 +5,10 @@
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
 # wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.810
+# Budgets of gen_bypass.u_bypass in wp_router, which of 1 instances leaves the unit
+# least time (901.5 ps per port)
 # Worst slack through a port of this unit: -338.5 ps
-# Ports whose delay leaves less than the netlist took: 292, worst -350.7 ps
+# Ports whose delay leaves less than an instance took: 292, worst -350.7 ps
 set unit_budgets {
   input 110 { alloc_bypass_straight_q[7] alloc_bypass_straight_q[11:12] }
   input 120 { alloc_bypass_straight_q[0:2] alloc_bypass_straight_q[4:6]

@@ -5,8 +5,10 @@
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
 # wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.810
+# Budgets of u_credit in wp_router, which of 1 instances leaves the unit
+# least time (698.5 ps per port)
 # Worst slack through a port of this unit: -477.9 ps
-# Ports whose delay leaves less than the netlist took: 152, worst -453.8 ps
+# Ports whose delay leaves less than an instance took: 152, worst -453.8 ps
 set unit_budgets {
   input 80 { alloc_input_grant_q[0] alloc_input_grant_q[2] }
   input 90 { alloc_input_grant_q[1] alloc_input_grant_q[4:6] alloc_input_grant_q[8:12]

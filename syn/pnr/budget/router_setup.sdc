@@ -5,8 +5,10 @@
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
 # wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.810
+# Budgets of u_setup in wp_router, which of 1 instances leaves the unit
+# least time (1740.3 ps per port)
 # Worst slack through a port of this unit: -477.9 ps
-# Ports whose delay leaves less than the netlist took: 468, worst -413.6 ps
+# Ports whose delay leaves less than an instance took: 468, worst -413.6 ps
 set unit_budgets {
   input 80 { alloc_setup_cand[0:8] alloc_setup_cand[16] alloc_setup_cand[19]
     alloc_setup_cand[29:37] alloc_setup_cand[45] alloc_setup_cand[47] alloc_setup_cand[58:66]

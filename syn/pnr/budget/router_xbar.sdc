@@ -5,6 +5,8 @@
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
 # wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.810
+# Budgets of u_xbar in wp_router, which of 1 instances leaves the unit
+# least time (1899.6 ps per port)
 # Worst slack through a port of this unit: -41.8 ps
 set unit_budgets {
   input 80 { alloc_xbar_select_q[0:24] }

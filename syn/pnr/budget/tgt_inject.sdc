@@ -5,6 +5,8 @@
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
 # wp_node_hbm: worst slack through a unit port 721.0 ps, arrivals scaled by 1.480
+# Budgets of g_targ.u_ni_targ/g_inject[0].u_inject in wp_node_hbm, which of 2 instances leaves the unit
+# least time (1972.1 ps per port)
 # Worst slack through a port of this unit: 806.0 ps
 set unit_budgets {
   input 150 { rd_info[0:19] rd_info[25] rd_info[54:73] rd_info[79] rd_info[108:127] rd_info[133]
@@ -106,14 +108,14 @@ set unit_budgets {
   input 330 { rd_data[0:255] }
   input 790 { rd_codes[0:63] }
   input 850 { ans_info[27] }
-  input 950 { node_ni_rsp_ready }
+  input 930 { node_ni_rsp_ready }
   input 960 { ans_push }
   input 1100 { ans_info[18:26] }
   input 1110 { ans_info[0:17] }
   input 1190 { buf_read_grant }
-  output 650 { rd_release_valid }
-  output 720 { buf_release_valid }
-  output 740 { wr_release_valid }
+  output 590 { rd_release_valid }
+  output 660 { buf_release_valid }
+  output 670 { wr_release_valid }
   output 1160 { buf_read_request }
   output 1770 { ni_node_rsp_flit[151:239] ni_node_rsp_flit[241] }
   output 1780 { ni_node_rsp_flit[51:150] }
@@ -121,12 +123,11 @@ set unit_budgets {
   output 1850 { ni_node_rsp_flit[0:40] ni_node_rsp_flit[240] ni_node_rsp_flit[242:257] }
   output 1940 { ans_ready }
   output 1960 { rd_flit[1] }
-  output 1980 { ni_node_rsp_valid rd_release_index[5] wr_release_index[4] }
-  output 2000 { rd_release_index[2] }
-  output 2020 { wr_release_index[0:3] }
-  output 2030 { rd_buf[0:4] rd_release_index[1] rd_release_index[3:4] }
-  output 2050 { rd_release_index[0] }
-  output 2070 { buf_release_index[0:1] buf_release_index[4] }
-  output 2080 { buf_release_index[2:3] }
+  output 1980 { ni_node_rsp_valid rd_release_index[2] rd_release_index[5] wr_release_index[4] }
+  output 2000 { rd_release_index[3:4] }
+  output 2010 { rd_buf[2] }
+  output 2020 { rd_buf[3] rd_release_index[0] wr_release_index[0:3] }
+  output 2030 { rd_buf[0:1] rd_buf[4] rd_release_index[1] }
+  output 2070 { buf_release_index[0:4] }
   output 2110 { rd_flit[0] }
 }

@@ -5,6 +5,8 @@
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
 # wp_node_hbm: worst slack through a unit port 721.0 ps, arrivals scaled by 1.480
+# Budgets of g_targ.u_ni_targ/u_rd_table in wp_node_hbm, which of 1 instances leaves the unit
+# least time (195.2 ps per port)
 # Worst slack through a port of this unit: 721.0 ps
 set unit_budgets {
   input 150 { fill_done_index[0:3] }
