@@ -74,16 +74,24 @@ export SDC_FILE = $(SYN_DIR)/pnr/constraint.sdc
 export SYNTH_HIERARCHICAL = 0
 
 # Give the small units room for their pins and the power grid. The router units carry whole
-# links and setup requests on their ports, so their size is set by the pins. The 6,136 pins of
-# tgt_inject need a die edge of about 300 um, which it reaches at 12 percent.
+# links and setup requests on their ports, so their size is set by the pins.
 PNR_UTILIZATION_router_credit = 20
 PNR_UTILIZATION_router_bypass = 15
 PNR_UTILIZATION_router_setup = 15
 PNR_UTILIZATION_router_xbar = 15
 PNR_UTILIZATION_ini_stat = 20
 PNR_UTILIZATION_rob_ram = 25
-PNR_UTILIZATION_tgt_inject = 12
+PNR_UTILIZATION_tgt_inject = 35
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_BLOCK)),50)
+
+# Place the 6,136 pins of tgt_inject on M4 and M6 at the sides and M5 and M7 at the top and
+# bottom. On M4 and M5 alone they need a perimeter of about 300 um, which the unit reaches only
+# at 12 percent, where its wires from pin to pin grow so long that buffering after placement
+# did not finish in 72 minutes.
+PNR_PIN_LAYERS_H_tgt_inject = M4 M6
+PNR_PIN_LAYERS_V_tgt_inject = M5 M7
+export IO_PLACER_H = $(or $(PNR_PIN_LAYERS_H_$(PNR_BLOCK)),M4)
+export IO_PLACER_V = $(or $(PNR_PIN_LAYERS_V_$(PNR_BLOCK)),M5)
 
 # Place pins one track apart, twice as dense as the default
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
