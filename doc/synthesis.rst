@@ -1126,10 +1126,14 @@ A few rules complete the budgets:
 * A pin whose net reaches a port of the router or node is on the block
   boundary and keeps the budgets of the block constraints. Clocks and resets
   keep their own rules.
-* Where a unit has several instances or appears in several node kinds, an
-  input takes the latest budget and an output the earliest. The target
-  interface units take only the HBM node, whose parameters they are laid out
-  with, and ``cdc`` only the wide initiator crossing.
+* Where a unit has several instances, in one netlist or in several node kinds,
+  every budget of the unit comes from one of them. It is the instance whose
+  budgets leave the unit least time, on average over the ports that every
+  instance times. A port that this instance does not time takes the next
+  instance in that order. The fragment names the instance and the ports taken
+  from another. The target interface units take only the HBM node, whose
+  parameters they are laid out with, and ``cdc`` only the wide initiator
+  crossing.
 * Delays are rounded up to 10 ps, which costs a path between two units at most
   20 ps.
 * A unit port with no timed path in any netlist, such as an output that the
@@ -1138,22 +1142,24 @@ A few rules complete the budgets:
   percent. The synthesis log of a layout (``1_synth.log``) counts the measured
   ports and names the buses that fell back to these defaults.
 
-The script counts the ports whose merged budget leaves a unit less time than it took in one of the
-netlists, and the fragment states that count. Within one netlist this cannot
-happen while *S* is positive, so it comes only from node kinds that disagree:
-``ini_wbuf`` has 21 such ports (worst -98.2 ps), ``ini_inject`` 2 (-13.1 ps)
-and ``ini_rd_table`` 1 (-26.4 ps), all from the peripheral node. The router
-misses timing as synthesized, so its factor is below one and every router unit
-except the crossbar is short by up to 486 ps. Its budgets cannot be met until
-the router meets timing.
+The instance is taken whole because budgets taken port by port let a path
+through a unit take its input budget from one node kind and its output budget
+from another. Taken port by port, the traffic class bit ``req[7]`` of
+``ini_rd_chunk`` had its input delay of 1,030 ps from the peripheral node and
+``req_ready`` its output delay of 1,220 ps from the compute and host nodes, so
+the 63 ps multiplexer between them got -28 ps before the allowance below and
+the layout missed by 83.2 ps. Both now come from the peripheral node, which
+gives ``req_ready`` 1,110 ps and the path 82 ps.
 
-The merged budgets are taken port by port, so a path from an input to an output
-of one unit can take its input budget from one node kind and its output budget
-from another. In ``ini_rd_chunk`` the traffic class bit ``req[7]`` takes its
-input delay of 1,030 ps from the peripheral node and ``req_ready`` its output
-delay of 1,220 ps from the compute and host nodes. The 63 ps multiplexer between
-them therefore gets -28 ps before the allowance below. The count of short ports
-does not show such a path, because each port alone has its time.
+The script counts the ports whose budget leaves a unit less time than it took
+in one of its instances, and the fragment states that count. Within one
+instance this cannot happen while *S* is positive, so it comes only from
+instances that disagree. ``ini_wbuf`` takes the peripheral node and has 10
+such outputs of the compute and host nodes (20 rows), which their units drive
+up to 98.2 ps later (``chunk_strb[118]``) on paths with 540 ps or more of slack.
+The router misses timing as synthesized, so its factor is below one and every
+router unit except the crossbar is short by up to 474 ps. Its budgets cannot be
+met until the router meets timing.
 
 Every unit port, measured or given a default, then loses a fixed allowance of
 50 ps from its input or output delay in ``syn/pnr/constraint.sdc``. The
@@ -1173,6 +1179,8 @@ target units) for the wires and buffers of the layout. The committed fragments
 were measured on netlists of the RTL as it stands. ``make pnr-budgets`` was
 run again on new netlists of ``make synth-router`` and the four
 ``make synth-node_<kind>`` targets, and every fragment came out unchanged.
+The tables were measured once more on the same netlists to add the unit
+instance, and their other columns came out unchanged.
 
 Results
 ~~~~~~~
