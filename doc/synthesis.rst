@@ -843,9 +843,14 @@ the reorder buffer). Each block is synthesized flat, because it is a single
 unit. The core utilization is 50 percent. The setup, bypass and crossbar units
 of the router carry whole links and setup requests on their ports, so their
 size is set by the pins, and they start at 15 percent (``router_credit`` at 20
-and ``rob_ram`` at 25). The 6,136 pins of ``tgt_inject`` need a die perimeter
-of 295 um, so it starts at 12 percent. Pins are placed one track apart, twice as dense as the
-flow default. The first layout of ``router_setup`` at 30 percent stopped in pin
+and ``rob_ram`` at 25). Pins are placed one track apart, twice as dense as the
+flow default, on M4 at the sides and M5 at the top and bottom. The 6,136 pins
+of ``tgt_inject`` would need a die perimeter of 295 um on those two layers,
+which the unit reaches only at 12 percent. Its layout at 12 percent was still
+buffering its long pin-to-pin wires after placement (``3_4_place_resized``)
+when it was stopped after 72 minutes, so ``tgt_inject`` places its pins on M4
+and M6 and on M5 and M7 (``IO_PLACER_H`` and ``IO_PLACER_V``) and starts at 35
+percent. The first layout of ``router_setup`` at 30 percent stopped in pin
 placement with 2,046 pins for 1,660 positions (``PPL-0024``).
 
 Two settings differ by block. The link drivers of ``router_xbar``
