@@ -1473,7 +1473,9 @@ The figures are from the router with its link drivers (``wp_link_buf``),
 which in the minimum build sit only on the four mesh outputs (4 x 261
 buffers). The times and memory of the table are from the first run, on the
 router without them (79,403 cells, 14,578 um2), which passed the same three
-seeds with the same transaction counts.
+seeds with the same transaction counts. A later run with the router synthesized
+again from the same RTL gave the same cell count and again passed seed 1 with
+1,156 transactions.
 
 The C++ of the netlist is a fifth of its size over the PDK sequential models
 (206 MB in 200 files), and the whole build took 4 min 27 s against 45 min 21 s.
