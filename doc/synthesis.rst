@@ -1195,11 +1195,17 @@ propagated clocks. Slack is given in ps as the worst setup and hold slack of
 ``clk_noc`` at the WC and BC corners. Run time is the sum of the flow steps on
 3 cores (``PNR_CORES=3``) of a machine shared with other jobs at a load average
 of 10 to 21 on 8 cores, so it is longer than on an idle machine. The first three
-rows were laid out with the measured budgets and the 50 ps allowance. The other
-three are from earlier runs, two with the measured budgets before the allowance
-and ``router_credit`` with half the cycle on each side of a unit port, and have
-not been laid out again. The allowance gives every unit port more time, so it
-cannot make those runs worse.
+rows were laid out with the measured budgets and the 50 ps allowance, with the
+budgets of ``ini_rd_chunk`` still merged port by port. The other three are from
+earlier runs, two with the measured budgets before the allowance and
+``router_credit`` with half the cycle on each side of a unit port. The
+allowance gives every unit port more time, so it cannot make those runs worse.
+Taking the budgets from one instance (Budgets of the unit ports) left the
+fragments of ``tgt_issue``, ``tgt_wr_table``, ``tgt_wgen`` and
+``router_credit`` unchanged. It changed those of ``ini_rd_chunk`` and
+``node_inject``, so their rows do not stand for the committed budgets, and both
+are laid out again. In ``node_inject`` the outputs ``node_targ_rsp_ready`` now
+take 1,280 and 1,300 ps of output delay from the HBM node instead of 1,470 ps.
 
 .. list-table::
    :header-rows: 1
@@ -1256,7 +1262,7 @@ cannot make those runs worse.
      - +43.6, +14.5
      - 0, 0
      - 32.5 min, 4.2 GB
-     - measured, allowance
+     - measured, allowance, merged port by port
      - ``pnr-ini_rd_chunk``
    * - ``router_credit``
      - 882, 1,409
@@ -1285,7 +1291,16 @@ and 4.0 ps at BC on the path from ``req[7]`` to ``req_ready``, which its
 budgets leave -28 ps before the allowance (Budgets of the unit ports). The path
 takes 156 ps after clock tree synthesis, 58 ps of it in the two port buffers.
 Its run before the allowance stood at -183 ps with 183 failing endpoints after
-global route and was stopped for memory in detailed route.
+global route and was stopped for memory in detailed route. With its budgets
+from the peripheral node, which give the path 82 ps before the allowance, its
+next layout met setup after clock tree synthesis (+1.6 ps after repair). After
+global route the path from ``req[7]`` was no longer the worst. The worst path
+at the WC corner ran from the read pointer of a class queue
+(``g_class[1].queue_i.read_ptr_q``) to ``chunk[108]`` at -8.6 ps on estimated
+wires. That flop is a reset flop with a clock-to-output delay of 103 ps, and it
+drives 40 loads through two buffers within the 332 ps that the output delay of
+``chunk`` leaves. Its detailed route had not finished when these results were
+taken.
 
 ``make gate-tgt_issue``, ``make gate-tgt_wr_table`` and
 ``make gate-ini_rd_chunk`` pass, and the check passed on ``router_credit``
@@ -1305,8 +1320,15 @@ The following blocks have no final figures.
    * - Block
      - State
    * - ``tgt_inject``
-     - Running at 12 percent when these results were taken. It failed pin
-       placement at 50 percent (``PPL-0024``).
+     - Queued with its pins on four layers at 35 percent. It failed pin
+       placement at 50 percent (``PPL-0024``), and at 12 percent it was
+       stopped in the buffering after placement.
+   * - ``regs``
+     - Queued again. Its layout at 50 percent (28,774 cells) met setup and hold
+       after global route and was ended in the first pass of detailed route
+       (30 percent done, 1,906 violations), after 63 minutes in that step, when
+       the machine ran out of memory and the kernel stopped the router at
+       7.5 GB. The 12 GB limit of the layout was not reached.
    * - ``tgt_rdata``
      - Not run again. Its detailed route at its full size was stopped for
        memory with the half-cycle budgets, after global route had left it at
@@ -1324,9 +1346,8 @@ The following blocks have no final figures.
        at 30 percent and was stopped in global placement at 15 percent.
    * - ``ini_rd_table``, ``ini_slots``, ``ini_wr_table``, ``ini_wbuf``,
        ``ini_inject``, ``ini_qos``, ``ini_rsp``, ``ini_rpath``, ``ini_stat``,
-       ``tgt_intake``, ``tgt_rd_table``, ``node_eject``, ``cdc``, ``dwc``,
-       ``regs``
-     - Not run.
+       ``tgt_intake``, ``tgt_rd_table``, ``node_eject``, ``cdc``, ``dwc``
+     - Not run, and queued.
 
 The earlier runs of ``rob_ram`` explain two settings. The first, at 40
 percent, stopped in the detailed placement of clock tree synthesis
