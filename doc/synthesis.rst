@@ -843,9 +843,14 @@ the reorder buffer). Each block is synthesized flat, because it is a single
 unit. The core utilization is 50 percent. The setup, bypass and crossbar units
 of the router carry whole links and setup requests on their ports, so their
 size is set by the pins, and they start at 15 percent (``router_credit`` at 20
-and ``rob_ram`` at 25). The 6,136 pins of ``tgt_inject`` need a die perimeter
-of 295 um, so it starts at 12 percent. Pins are placed one track apart, twice as dense as the
-flow default. The first layout of ``router_setup`` at 30 percent stopped in pin
+and ``rob_ram`` at 25). Pins are placed one track apart, twice as dense as the
+flow default, on M4 at the sides and M5 at the top and bottom. The 6,136 pins
+of ``tgt_inject`` would need a die perimeter of 295 um on those two layers,
+which the unit reaches only at 12 percent. Its layout at 12 percent was still
+buffering its long pin-to-pin wires after placement (``3_4_place_resized``)
+when it was stopped after 72 minutes, so ``tgt_inject`` places its pins on M4
+and M6 and on M5 and M7 (``IO_PLACER_H`` and ``IO_PLACER_V``) and starts at 35
+percent. The first layout of ``router_setup`` at 30 percent stopped in pin
 placement with 2,046 pins for 1,660 positions (``PPL-0024``).
 
 Two settings differ by block. The link drivers of ``router_xbar``
@@ -1126,10 +1131,14 @@ A few rules complete the budgets:
 * A pin whose net reaches a port of the router or node is on the block
   boundary and keeps the budgets of the block constraints. Clocks and resets
   keep their own rules.
-* Where a unit has several instances or appears in several node kinds, an
-  input takes the latest budget and an output the earliest. The target
-  interface units take only the HBM node, whose parameters they are laid out
-  with, and ``cdc`` only the wide initiator crossing.
+* Where a unit has several instances, in one netlist or in several node kinds,
+  every budget of the unit comes from one of them. It is the instance whose
+  budgets leave the unit least time, on average over the ports that every
+  instance times. A port that this instance does not time takes the next
+  instance in that order. The fragment names the instance and the ports taken
+  from another. The target interface units take only the HBM node, whose
+  parameters they are laid out with, and ``cdc`` only the wide initiator
+  crossing.
 * Delays are rounded up to 10 ps, which costs a path between two units at most
   20 ps.
 * A unit port with no timed path in any netlist, such as an output that the
@@ -1138,22 +1147,24 @@ A few rules complete the budgets:
   percent. The synthesis log of a layout (``1_synth.log``) counts the measured
   ports and names the buses that fell back to these defaults.
 
-The script counts the ports whose merged budget leaves a unit less time than it took in one of the
-netlists, and the fragment states that count. Within one netlist this cannot
-happen while *S* is positive, so it comes only from node kinds that disagree:
-``ini_wbuf`` has 21 such ports (worst -98.2 ps), ``ini_inject`` 2 (-13.1 ps)
-and ``ini_rd_table`` 1 (-26.4 ps), all from the peripheral node. The router
-misses timing as synthesized, so its factor is below one and every router unit
-except the crossbar is short by up to 486 ps. Its budgets cannot be met until
-the router meets timing.
+The instance is taken whole because budgets taken port by port let a path
+through a unit take its input budget from one node kind and its output budget
+from another. Taken port by port, the traffic class bit ``req[7]`` of
+``ini_rd_chunk`` had its input delay of 1,030 ps from the peripheral node and
+``req_ready`` its output delay of 1,220 ps from the compute and host nodes, so
+the 63 ps multiplexer between them got -28 ps before the allowance below and
+the layout missed by 83.2 ps. Both now come from the peripheral node, which
+gives ``req_ready`` 1,110 ps and the path 82 ps.
 
-The merged budgets are taken port by port, so a path from an input to an output
-of one unit can take its input budget from one node kind and its output budget
-from another. In ``ini_rd_chunk`` the traffic class bit ``req[7]`` takes its
-input delay of 1,030 ps from the peripheral node and ``req_ready`` its output
-delay of 1,220 ps from the compute and host nodes. The 63 ps multiplexer between
-them therefore gets -28 ps before the allowance below. The count of short ports
-does not show such a path, because each port alone has its time.
+The script counts the ports whose budget leaves a unit less time than it took
+in one of its instances, and the fragment states that count. Within one
+instance this cannot happen while *S* is positive, so it comes only from
+instances that disagree. ``ini_wbuf`` takes the peripheral node and has 10
+such outputs of the compute and host nodes (20 rows), which their units drive
+up to 98.2 ps later (``chunk_strb[118]``) on paths with 540 ps or more of slack.
+The router misses timing as synthesized, so its factor is below one and every
+router unit except the crossbar is short by up to 474 ps. Its budgets cannot be
+met until the router meets timing.
 
 Every unit port, measured or given a default, then loses a fixed allowance of
 50 ps from its input or output delay in ``syn/pnr/constraint.sdc``. The
@@ -1173,6 +1184,8 @@ target units) for the wires and buffers of the layout. The committed fragments
 were measured on netlists of the RTL as it stands. ``make pnr-budgets`` was
 run again on new netlists of ``make synth-router`` and the four
 ``make synth-node_<kind>`` targets, and every fragment came out unchanged.
+The tables were measured once more on the same netlists to add the unit
+instance, and their other columns came out unchanged.
 
 Results
 ~~~~~~~
@@ -1182,11 +1195,17 @@ propagated clocks. Slack is given in ps as the worst setup and hold slack of
 ``clk_noc`` at the WC and BC corners. Run time is the sum of the flow steps on
 3 cores (``PNR_CORES=3``) of a machine shared with other jobs at a load average
 of 10 to 21 on 8 cores, so it is longer than on an idle machine. The first three
-rows were laid out with the measured budgets and the 50 ps allowance. The other
-three are from earlier runs, two with the measured budgets before the allowance
-and ``router_credit`` with half the cycle on each side of a unit port, and have
-not been laid out again. The allowance gives every unit port more time, so it
-cannot make those runs worse.
+rows were laid out with the measured budgets and the 50 ps allowance, with the
+budgets of ``ini_rd_chunk`` still merged port by port. The other three are from
+earlier runs, two with the measured budgets before the allowance and
+``router_credit`` with half the cycle on each side of a unit port. The
+allowance gives every unit port more time, so it cannot make those runs worse.
+Taking the budgets from one instance (Budgets of the unit ports) left the
+fragments of ``tgt_issue``, ``tgt_wr_table``, ``tgt_wgen`` and
+``router_credit`` unchanged. It changed those of ``ini_rd_chunk`` and
+``node_inject``, so their rows do not stand for the committed budgets, and both
+are laid out again. In ``node_inject`` the outputs ``node_targ_rsp_ready`` now
+take 1,280 and 1,300 ps of output delay from the HBM node instead of 1,470 ps.
 
 .. list-table::
    :header-rows: 1
@@ -1243,7 +1262,7 @@ cannot make those runs worse.
      - +43.6, +14.5
      - 0, 0
      - 32.5 min, 4.2 GB
-     - measured, allowance
+     - measured, allowance, merged port by port
      - ``pnr-ini_rd_chunk``
    * - ``router_credit``
      - 882, 1,409
@@ -1272,7 +1291,16 @@ and 4.0 ps at BC on the path from ``req[7]`` to ``req_ready``, which its
 budgets leave -28 ps before the allowance (Budgets of the unit ports). The path
 takes 156 ps after clock tree synthesis, 58 ps of it in the two port buffers.
 Its run before the allowance stood at -183 ps with 183 failing endpoints after
-global route and was stopped for memory in detailed route.
+global route and was stopped for memory in detailed route. With its budgets
+from the peripheral node, which give the path 82 ps before the allowance, its
+next layout met setup after clock tree synthesis (+1.6 ps after repair). After
+global route the path from ``req[7]`` was no longer the worst. The worst path
+at the WC corner ran from the read pointer of a class queue
+(``g_class[1].queue_i.read_ptr_q``) to ``chunk[108]`` at -8.6 ps on estimated
+wires. That flop is a reset flop with a clock-to-output delay of 103 ps, and it
+drives 40 loads through two buffers within the 332 ps that the output delay of
+``chunk`` leaves. Its detailed route had not finished when these results were
+taken.
 
 ``make gate-tgt_issue``, ``make gate-tgt_wr_table`` and
 ``make gate-ini_rd_chunk`` pass, and the check passed on ``router_credit``
@@ -1292,8 +1320,15 @@ The following blocks have no final figures.
    * - Block
      - State
    * - ``tgt_inject``
-     - Running at 12 percent when these results were taken. It failed pin
-       placement at 50 percent (``PPL-0024``).
+     - Queued with its pins on four layers at 35 percent. It failed pin
+       placement at 50 percent (``PPL-0024``), and at 12 percent it was
+       stopped in the buffering after placement.
+   * - ``regs``
+     - Queued again. Its layout at 50 percent (28,774 cells) met setup and hold
+       after global route and was ended in the first pass of detailed route
+       (30 percent done, 1,906 violations), after 63 minutes in that step, when
+       the machine ran out of memory and the kernel stopped the router at
+       7.5 GB. The 12 GB limit of the layout was not reached.
    * - ``tgt_rdata``
      - Not run again. Its detailed route at its full size was stopped for
        memory with the half-cycle budgets, after global route had left it at
@@ -1311,9 +1346,8 @@ The following blocks have no final figures.
        at 30 percent and was stopped in global placement at 15 percent.
    * - ``ini_rd_table``, ``ini_slots``, ``ini_wr_table``, ``ini_wbuf``,
        ``ini_inject``, ``ini_qos``, ``ini_rsp``, ``ini_rpath``, ``ini_stat``,
-       ``tgt_intake``, ``tgt_rd_table``, ``node_eject``, ``cdc``, ``dwc``,
-       ``regs``
-     - Not run.
+       ``tgt_intake``, ``tgt_rd_table``, ``node_eject``, ``cdc``, ``dwc``
+     - Not run, and queued.
 
 The earlier runs of ``rob_ram`` explain two settings. The first, at 40
 percent, stopped in the detailed placement of clock tree synthesis
@@ -1460,7 +1494,9 @@ The figures are from the router with its link drivers (``wp_link_buf``),
 which in the minimum build sit only on the four mesh outputs (4 x 261
 buffers). The times and memory of the table are from the first run, on the
 router without them (79,403 cells, 14,578 um2), which passed the same three
-seeds with the same transaction counts.
+seeds with the same transaction counts. A later run with the router synthesized
+again from the same RTL gave the same cell count and again passed seed 1 with
+1,156 transactions.
 
 The C++ of the netlist is a fifth of its size over the PDK sequential models
 (206 MB in 200 files), and the whole build took 4 min 27 s against 45 min 21 s.
