@@ -106,6 +106,14 @@ draw() {
 }
 
 # Apply one row to a copy of the repository and run its test, then print its verdict
+# Report a failure of the copy's tests, leaving out the cases that fail on the unmutated
+# default build (dv/known_failures.txt), since they fail whatever the mutant does
+known_cases=$(grep -v '^#' dv/known_failures.txt | cut -d' ' -f1 | sed -n 's#^\(default/\)\{0,1\}\([^/]*\)$#\2#p')
+failed() {
+  grep -E '^FAIL ' "$1" | awk '{ print $2 }' | grep -vxF -e "${known_cases:-^}" | grep -q . ||
+    grep -qE 'Assertion failed|Verilog \$stop' "$1"
+}
+
 run_row() {
   local row=$1 kind unit location test old new
   IFS=$'\t' read -r _ kind unit location test old new < <(grep -P "^$row\t" "$table")
@@ -142,7 +150,7 @@ run_row() {
   # Stop the test at its first failure, since one failing case decides the row. The signal
   # goes to timeout, which passes it to its whole process group.
   while kill -0 "$pid" 2>/dev/null; do
-    if grep -qE '^FAIL |Assertion failed|Verilog \$stop' "$copy/run.log"; then
+    if failed "$copy/run.log"; then
       echo "first failure seen" >>"$copy/run.log"
       kill "$pid"
       break
@@ -157,7 +165,7 @@ run_row() {
   elif [ "$status" -eq 124 ]; then
     echo "mutant $row: wall-clock time-out, not a kill"
     echo "FAIL mutant_$row"
-  elif grep -qE '^FAIL |Assertion failed|Verilog \$stop|watchdog' "$copy/run.log"; then
+  elif failed "$copy/run.log" || grep -q 'watchdog' "$copy/run.log"; then
     echo "mutant $row: killed"
     echo "PASS mutant_$row"
   elif [ "$status" -eq 0 ] && grep -qE '^EQUIVALENT ' "$copy/run.log"; then
