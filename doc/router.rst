@@ -676,9 +676,9 @@ This section is the planned pipeline for 2,222 ps at the ASAP7 slow corner.
 Only its link drivers and the router constraints (step 2 of RTL changes) are
 in the RTL, which still works as the sections above describe. Steps 3 to 5
 were built twice, and neither build is in the RTL. The first missed the
-uniform figure and the clock (First build). The second met more of the clock
-but still missed it, and its 6x6 figures and part of its cases were not run
-when it was recorded (Second build). Both builds depart from the plan where
+uniform figure and the clock (First build). The second came closer to the clock
+but still missed it, missed the uniform figure by the same 0.002, and part of
+its cases were not run on its last commit (Second build). Both builds depart from the plan where
 each section says: eligibility counts the returns of the setup cycle, the
 front condition reads the grant of the candidate's own input, and the select
 copies of the grant register and the circular buffers are not built. The plan
@@ -1658,15 +1658,15 @@ never from the link.
      - ``make test-mesh`` (``chain_stream``)
    * - Uniform saturation throughput
      - at least 0.35 flits per node per cycle
-     - not run
+     - 0.348
      - ``make test-top HARNESS_SIZES=6x6``
    * - Hotspot, worst deviation from the configured share
      - at most 10%
-     - not run
+     - 5.7% (6.2% without escalation)
      - ``make test-top HARNESS_SIZES=6x6``
    * - Isolation, 99th percentile over unloaded
      - at most 16 cycles
-     - not run
+     - 10 cycles (10 regulated)
      - ``make test-top HARNESS_SIZES=6x6``
    * - Router, worst slack as synthesized and sized
      - no negative slack
@@ -1712,10 +1712,11 @@ forms the scenario, and no router check fires. The mesh run was made before the 
 the output pick, pointers moved on the requests, and the releases left out of
 the output VC check), and the router cases were run again after them. The
 mesh cases of the minimum build and the 2x2 top-level cases of both builds
-were not run on this build. The 6x6 harness of ``make test-top
-HARNESS_SIZES=6x6`` did not build, because its compile of three groups at once
-was stopped at the 5 GB memory limit of the job, so the uniform, hotspot and
-isolation figures were not measured on this build.
+were not run on this build. The 6x6 figures were measured with ``make test-top HARNESS_SIZES=6x6`` on the
+last commit of the build at seed 1, without coverage. Every case passed but
+``figure_uniform``, whose 0.348 misses its target as in the first build, and
+the slow-target case gave 689 cycles. The minimum build's 6x6 cases were not
+run.
 
 The worst path of each stage after sizing:
 
