@@ -1256,13 +1256,13 @@ take 1,280 and 1,300 ps of output delay from the HBM node instead of 1,470 ps.
      - measured
      - ``pnr-tgt_wgen``
    * - ``ini_rd_chunk``
-     - 11,659 and 4 macros, 12,033
-     - 2,048.3, 52.1%
-     - -83.2, -4.0
-     - +43.6, +14.5
+     - 11,659 and 4 macros, 11,934
+     - 2,041.2, 51.9%
+     - -6.1, +101.1
+     - +41.6, +11.7
      - 0, 0
-     - 32.5 min, 4.2 GB
-     - measured, allowance, merged port by port
+     - 78.5 min, 4.3 GB
+     - measured, allowance, one instance
      - ``pnr-ini_rd_chunk``
    * - ``router_credit``
      - 882, 1,409
@@ -1299,8 +1299,11 @@ at the WC corner ran from the read pointer of a class queue
 (``g_class[1].queue_i.read_ptr_q``) to ``chunk[108]`` at -8.6 ps on estimated
 wires. That flop is a reset flop with a clock-to-output delay of 103 ps, and it
 drives 40 loads through two buffers within the 332 ps that the output delay of
-``chunk`` leaves. Its detailed route had not finished when these results were
-taken.
+``chunk`` leaves. Routed, the block misses by 6.1 ps at WC on the same path to
+``chunk[109]``, with no DRC violation and no unrouted net (the table above).
+The fix is a copy of the read pointer for the ``chunk`` outputs in the unit's
+RTL, which has not been made. The first run missed by 83.2 ps on the path from
+``req[7]``.
 
 ``make gate-tgt_issue``, ``make gate-tgt_wr_table`` and
 ``make gate-ini_rd_chunk`` pass, and the check passed on ``router_credit``
