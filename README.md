@@ -218,7 +218,7 @@ Each line is a failing test, a missed target or a feature not built yet.
 - Formal (`make formal`): no flit at a full buffer, exactly-once delivery (counted per VC) and the order of a watched packet are proved by k-induction on the 1x4 row and the 2x2 mesh at hop limits 1 and 3, bypass agreement on both at hop limit 3, and the head-of-line bound at hop limit 1. At hop limit 3 `buffer_row1x4_hop3`, `delivery_row1x4_hop3`, `bypass_row1x4_hop3`, `bypass_mesh2x2_hop3`, `order_row1x4_hop3` and `order_mesh2x2_hop3` are proved on the router as it stands, and the other proved rows ran on earlier routers that differ from it only in logic proved equivalent or left out at their hop limit (formal document, Results). The head-of-line bound at hop limit 3 is not proved, and the claim and bounded head-of-line checks stop far short of their depth.
 - With a hop limit above 1 the head-of-line bound (T(c) + 43 lost cycles, router document) is argued and checked in simulation (`hol_pending_candidate` of `make formal-ci` and the random runs), not proved. The hol tasks at hop limit 3 now carry invariants for allocation one cycle ahead and a ranking of an aged VC against the rotation pointer (formal document, Not proved), and their induction step still fails on the router as it stands: `hol_row1x4_hop3` fails the ranking in 1,842 s, and `hol_mesh2x2_hop3` gave no verdict within its limit of 3,600 s with an earlier form of the ranking. The last counterexample is a weakness of the allocator, shown from an induction state and not from reset: an aged VC that is eligible only through a landing token returning in the setup cycle is left out of the rotation, because allocation reads the registered token, and the rotation pointer moves past it. The ranking also has no term for a cycle in which a head of another input claims the aged head's output VC, so it would not cover a router with five inputs. The bounded form `holbmc_row1x4_hop3` (abc bmc3, required depth 49) passes frames 0 to 14, and frame 15 had no answer after 16 minutes. On the 2x2 mesh it passes frames 0 to 13. Before allocation applied only the effects of candidates at the front of their VC, that directed case broke the bound.
 - An aged head loses no output VC claim to passing packets (router document, Lost claims). The limit of four claims that it can lose to the heads of other inputs of its own router is tested in the router and mesh cases at every hop limit, not proved. The claim tasks of `make formal` run BMC with abc bmc3 on the claim property alone. On the 1x4 row at hop limits 1 and 3 and on the 2x2 mesh at hop limit 3 they pass frames 0 to 15 of the 48 they need, and frame 16 had no answer after 5 to 22 minutes. `claim_mesh2x2_hop1` has not run (formal document, Not proved).
-- The Murphi bypass model injects at most four flits per run and now follows the planned pipeline, which is not in the RTL (`make model-bypass`); the router as built is modelled by `make model-bypass-qualify-at-setup`. It models the order of offered flits only at the input stage of allocation, as a free choice among known orders with the unknown-order rule kept, and counts no cycles, so the head-of-line bound itself rests on `hol_pending_candidate` and the random runs (models document). Its reset run is cut down to two packets of three flits. The planted faults B1, B1c, B2, B5, B7, B8, B9, B13, B18 and B19 were not rerun on it. `make model-bypass` passed in 150 s with no other model job running and reached its five-minute limit once beside two other model runs. The registered front bit of the allocator is compared with the allocator's own front check only by a simulation run outside the testbench (design review, sixth review).
+- The Murphi bypass model injects at most four flits per run and follows the planned pipeline with the output VC check registered with the candidate, as in its second build, which is not in the RTL (`make model-bypass`, 106,815 states, run by hand with its options because generation took 26 minutes on the loaded machine); the router as built is modelled by `make model-bypass-qualify-at-setup`. It models the order of offered flits only at the input stage of allocation, as a free choice among known orders with the unknown-order rule kept, and counts no cycles, so the head-of-line bound itself rests on `hol_pending_candidate` and the random runs (models document). Its reset run is cut down to two packets of three flits. The planted faults B1, B1c, B2, B5, B7, B8, B9, B13, B18 and B19 were not rerun on it. `make model-bypass` passed in 150 s with no other model job running and reached its five-minute limit once beside two other model runs. The registered front bit of the allocator is compared with the allocator's own front check only by a simulation run outside the testbench (design review, sixth review).
 - The slow-target limit (the other tenant's unloaded worst plus 4 x stall limit + 256 cycles) does not follow from the specification. The bound that does, which `slow_target` prints, is the unloaded worst plus 176,484 cycles, because the intake count of the target fence falls in every cycle in which the subordinate moves, and a waiting head of the other tenant can lose up to T(c) + 6 claims at the shared router before it is aged (test plan, Slow-target bound). The specification has no rule that limits the moving cycles of one wait. The case measures 687 cycles against the limit of 1,555 and checks the limit (`make test`, test-top).
 - `router_order_changed` (`make test-router`) fails on the router as built in both builds (8 of 24 trials at hop limits 4 and 3, 12 of 12 at hop limit 1), and is listed in `dv/known_failures.txt`. The mutant rows leave the listed failures out of their verdict, so that the router rows are still decided by the other cases. It checks the rule of the planned pipeline that a VC whose offered packet changed ranks after every VC of known order, where the router as built compares injection times in allocation and does not offer a candidate again in the cycle after it was not sent. It passes on both builds of the planned pipeline.
 - `pipe_withheld_head_pass` on the 1x6 row at hop limit 3 fails at seed 5 (`make test-mesh SEED=5`) on both builds of the planned pipeline, because its stimulus never forms the scenario it checks. No router check fires, seed 1 passes, and seed 5 was not run on the router as built.
