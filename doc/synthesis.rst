@@ -1203,8 +1203,8 @@ allowance gives every unit port more time, so it cannot make those runs worse.
 Taking the budgets from one instance (Budgets of the unit ports) left the
 fragments of ``tgt_issue``, ``tgt_wr_table``, ``tgt_wgen`` and
 ``router_credit`` unchanged. It changed those of ``ini_rd_chunk`` and
-``node_inject``, so their rows do not stand for the committed budgets, and both
-are laid out again. In ``node_inject`` the outputs ``node_targ_rsp_ready`` now
+``node_inject``, and the rows of both are from their layouts with the
+committed budgets. In ``node_inject`` the outputs ``node_targ_rsp_ready`` now
 take 1,280 and 1,300 ps of output delay from the HBM node instead of 1,470 ps.
 
 .. list-table::
@@ -1238,13 +1238,13 @@ take 1,280 and 1,300 ps of output delay from the HBM node instead of 1,470 ps.
      - measured, allowance
      - ``pnr-tgt_wr_table``
    * - ``node_inject``
-     - 1,935, 3,065
-     - 359.6, 65.9%
-     - +76.1, +250.3
-     - +24.7, +20.4
+     - 1,935, 3,066
+     - 359.2, 65.9%
+     - +112.5, +285.2
+     - +21.9, +18.5
      - 0, 0
-     - 13.3 min, 1.5 GB
-     - measured
+     - 12.3 min, 2.6 GB
+     - measured, allowance, one instance
      - ``pnr-node_inject``
    * - ``tgt_wgen``
      - 2,515, 3,318
