@@ -171,40 +171,44 @@ These work and are tested in `make test`:
 | Whole 6x6 mesh, sum of the blocks | | 13,070,194 cells (17.8 million before node storage moved into RAM macros) | | `make synth-router`, `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph`, `make synth-regs` |
 | RTL line and branch coverage of every test of both builds except the 6x6 harness and mesh runs, with the exclusions of `cov/exclusions.tsv` | 90% | 99.6% lines (94.8% without exclusions), 99.6% branch arms (94.8% without), 38 of 38 cover points, on commit 00d6572 | | `make coverage` |
 | Per-landing `.ci/run` on 8 cores, clean clone | about 30 minutes | 31 minutes (1,842 s), the CI run of the landed commit 6b32ae1 on an otherwise idle 8-core machine | | `.ci/run` |
-| Per-landing `.ci/run` on 2 cores, clean clone | under 90 minutes | missed: 104 minutes (6,260 s, 12,021 s of processor time) on commit 00d6572, 270 passed, 0 failed, every step passing | | `.ci/run` under `taskset -c 6,7` |
+| Per-landing `.ci/run` on 2 cores, clean clone | under 90 minutes | missed: 104 minutes (6,260 s, 12,021 s of processor time) on commit 00d6572, and 112 minutes (6,722 s, 12,201 s of processor time) on commit 88ebf97 beside a heavily loaded machine, both with every step passing | | `.ci/run` under `taskset -c 6,7` |
 
-The two-core time was measured with `.ci/run` on a clean clone of commit
-00d6572 under `taskset -c 6,7`, with an empty HOME, on a shared 8-core machine
-whose other six cores ran layouts, builds and a second CI run. Lint and
-elaboration of both builds were clean, `make test` passed 270 cases with no
-known failure, coverage passed, and the two proofs of `formal-ci` took 501 s
-(`hol_row1x4_hop1`) and 336 s (`buffer_mesh2x2_hop1`) after the tests. The
-processor time of each test run, which the test summary now prints:
+The two-core times were measured with `.ci/run` on a clean clone under
+`taskset -c 6,7` with an empty HOME, on a shared 8-core machine whose other six
+cores ran layouts, syntheses, proofs and builds. In both runs lint and
+elaboration of both builds were clean, `make test` passed every case with no
+known failure (270 cases on 00d6572, 265 on 88ebf97, whose tree no longer built
+the default build's hop-limit-1 row), coverage passed at 94.8% of lines and
+94.8% and 94.9% of branch arms without exclusions with all 38 cover points, and both proofs of
+`formal-ci` passed after the tests. Commit 88ebf97 adds the cuts below to the
+tree of 00d6572, and the other six cores ran at a load of 15 to 45 during its
+run, against less during the first, so its processor times grew where the work
+did not (the default build's top-level run took 3,695 s against 3,212 s).
 
-| Make job | Processor time | Wall time |
-|---|---|---|
-| test-top, default build | 3,212 s | 3,458 s |
-| test-mesh, default build | 2,105 s | 3,598 s |
-| test-mutants | 2,045 s | 1,329 s |
-| test-top, minimum build | 720 s | 1,287 s |
-| test-mesh, minimum build | 587 s | 1,149 s |
-| The ten unit target runs, added | 533 s | |
-| All test runs | 9,202 s | |
+| Make job | Processor time, 00d6572 | Processor time, 88ebf97 | Wall time, 88ebf97 |
+|---|---|---|---|
+| test-top, default build | 3,212 s | 3,695 s | 4,586 s |
+| test-mesh, default build | 2,105 s | 1,998 s | 3,663 s |
+| test-mutants | 2,045 s | 1,890 s | 1,271 s |
+| test-top, minimum build | 720 s | 204 s | 330 s |
+| test-mesh, minimum build | 587 s | 688 s | 1,644 s |
+| The ten unit target runs, added | 533 s | 654 s | |
+| All test runs | 9,202 s | 9,129 s | |
+| Whole run | 12,021 s (6,260 s wall) | 12,201 s | 6,722 s |
 
-The rest of the 12,021 s went to lint, elaboration, the `formal-sva` builds,
-coverage and the proofs. Against the earlier two-core runs, the 6x6 harness and
-mesh builds are no longer instrumented for coverage, the minimum build runs no
-6x6 harness case, and the wall-clock limits of single cases allow for a loaded
-two-core machine (3,600 s for a top-level case, 900 s for a unit or mesh case,
-1,800 s for a mutant row). Two later commits take processor time out of that
-run. The stopped-target case (`target_stall_no_fence`, 2^20 cycles on the fence
-counters that both builds share) runs on the default build only, and the
-minimum build's top-level run then took 151 s instead of 720 s in a second
-two-core run of the final tree (`taskset -c 4,5`, stopped before its end). The
-hop-limit-1 starvation cases run once, on the minimum build's 1x4 row, which is
-the same mesh at the same parameters as the default build's former hop-limit-1
-row, saving one mesh build of about 300 s (estimated). The whole run is
-therefore estimated, not measured, at about 97 minutes on two cores.
+The rest of each run went to lint, elaboration, the `formal-sva` builds,
+coverage and the proofs. The cuts against 00d6572: the stopped-target case
+(`target_stall_no_fence`, 2^20 cycles on the fence counters that both builds
+share) runs on the default build only, the hop-limit-1 starvation cases run
+once, on the minimum build's 1x4 row, the Verilator lint runs without statement
+reordering (379 s to 258 s of processor time on the 6x6 default build, with the
+same warnings), and the mesh testbenches compile in two groups rather than one
+file per class (147 s to 120 s for one 1x4 row build). Mutant copies built
+without coverage took longer, because the first row of each unit then misses
+the compiler cache, so they stay instrumented. The 6x6 model holds one class per
+router unit and node kind, so no per-instance copies are left to remove. The
+wall-clock limits of single cases allow for a loaded two-core machine (3,600 s
+for a top-level case, 900 s for a unit or mesh case, 1,800 s for a mutant row).
 
 ## Known issues
 
@@ -229,6 +233,6 @@ Each line is a failing test, a missed target or a feature not built yet.
 - The cover points of review findings T1 and T2 rest on their unit and top-level cases alone, without a cover property, because the issue order of same-ID requests and the wait of a request at the intake are internal to the target interface's command queues.
 - The flat latch, loop and net check of `make elab` runs on the 2x2 mesh, which holds every module and node kind. On the 6x6 mesh Yosys reads and elaborates the whole design, but the flat check did not finish within 20 minutes.
 - The head-of-line proof on the 2x2 mesh at hop limit 1 (`hol_mesh2x2_hop1`, 936 s in its last proved run, and one later run stopped at 1,500 s without a verdict) left the per-landing CI to save time and runs in `make formal` only. In its place `make formal-ci` proves no flit at a full buffer on the 2x2 mesh (`buffer_mesh2x2_hop1`, proved on the router as it stands with 720 s of processor time), beside the head-of-line proof on the 1x4 row (`hol_row1x4_hop1`, 914 s). Per landing, the head-of-line bound on the 2x2 mesh is therefore checked only in simulation.
-- The per-landing CI on 2 cores misses its aim of 90 minutes, and on 8 cores it has not been measured on this tree (measured results). The last clean-clone two-core run passed in 104 minutes (6,260 s) on commit 00d6572, and the final tree is estimated at about 97 minutes, under CI's limit of 120 but with little margin. Most of the processor time goes to the default build's top-level run (3,212 s: the 6x6 build of 851 s, the 6x6 figure runs and the 2^20-cycle stopped-target case on the coverage-instrumented 2x2 build), the mesh builds (2,105 s in the default build) and the mutant rows (2,045 s, whose copies are built with coverage so that they reuse the compiler cache of the tests). None of the figure runs was shortened. The per-landing proofs stop at the limits of the SymbiYosys file (1,800 s for `buffer_mesh2x2_hop1`, 3,600 s for `hol_row1x4_hop1`), and on fewer than four cores they start after the tests.
+- The per-landing CI on 2 cores misses its aim of 90 minutes. Its best whole run took 104 minutes (6,260 s) on commit 00d6572, and a run of commit 88ebf97 with the cuts of the measured results took 112 minutes (6,722 s, 12,201 s of processor time) while the other six cores of the machine ran at a load of 15 to 45, both under CI's limit of 120 minutes but with little margin. On 8 cores the CI run of commit 6b32ae1 took 31 minutes. Most of the processor time goes to the default build's top-level run (the 6x6 build, the 6x6 figure runs and the 2^20-cycle stopped-target case on the coverage-instrumented 2x2 build), the mesh builds and the mutant rows, whose copies are built with coverage so that they reuse the compiler cache of the tests. None of the figure runs was shortened. The 6x6 harness and mesh builds at other C++ optimization levels were not measured, because the machine was too loaded to compare them. The per-landing proofs stop at the limits of the SymbiYosys file (1,800 s for `buffer_mesh2x2_hop1`, 3,600 s for `hol_row1x4_hop1`), and on fewer than four cores they start after the tests.
 - The 6x6 harness cases of the minimum build (`figure_uniform`, `figure_aggressor`, `slow_target`, `same_id_reverse_hbm`) are left out of `make test` to save CI time, because their figure targets apply to the default build, which runs the same cases. `make test-top-6x6-min` runs them. The minimum build's zero-load figure (20 cycles) is still measured by test-mesh. `make coverage` leaves out the 6x6 harness and mesh runs, which are built without coverage (`COV_6X6=1` puts them back); the other runs keep 94.8% of lines and branch arms without exclusions and hit all 38 cover points.
 - At peripheral nodes the width converter keeps at most four reads and four writes outstanding per direction, and a FIXED read wider than 8 bytes waits until no other read is outstanding.
