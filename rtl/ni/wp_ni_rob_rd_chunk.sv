@@ -175,13 +175,15 @@ module wp_ni_rob_rd_chunk
       queue_push[c].data_flits = next_chunk[c].data_flits;
     end
 
-    // Chunk queue toward injection
+    // Chunk queue toward injection. Its head is registered, because the injector leaves the
+    // chunk outputs too little time for the read multiplexer and its select fanout.
     logic queue_push_ready;
     logic [QUEUE_COUNT_W-1:0] queue_count;
 
     wp_fifo #(
-        .data_t(rd_chunk_t),
-        .DEPTH (QUEUE_DEPTH)
+        .data_t         (rd_chunk_t),
+        .DEPTH          (QUEUE_DEPTH),
+        .REGISTERED_HEAD(1'b1)
     ) queue_i (
         .clk       (clk_noc),
         .rst_n     (rst_noc_n),
