@@ -68,6 +68,8 @@ module wp_ni_targ_inject
   source_e sel_source_q;
   logic [RD_IDX_W-1:0] sel_rd_index_q;
   logic [WR_IDX_W-1:0] sel_wr_index_q;
+  logic [RD_ENTRIES-1:0] sel_rd_mask_q;
+  logic [WR_ENTRIES-1:0] sel_wr_mask_q;
   rsp_info_t sel_info_q;
   logic [BIDX_W-1:0] sel_buf_q;
   logic sel_error_q;
@@ -95,7 +97,10 @@ module wp_ni_targ_inject
   logic [2:0] source_request;
   logic [2:0] source_grant;
   logic out_space;
+  logic out_room;
   logic read_needed;
+  logic read_now;
+  logic read_on_pop;
   logic send;
   logic send_last;
   logic pick;
@@ -128,22 +133,25 @@ module wp_ni_targ_inject
   // Send one flit per cycle while the queue has room for it after the fetch ahead of it. A
   // data flit of a read also needs the buffer read port.
   assign out_pop = out_valid && node_ni_rsp_ready;
-  assign out_space = ((OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(fetch_valid_q) <
-                      (OUT_COUNT_W + 1)'(OUT_DEPTH)) || out_pop;
+  assign out_room = ((OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(fetch_valid_q) <
+                     (OUT_COUNT_W + 1)'(OUT_DEPTH));
+  assign out_space = out_room || out_pop;
   assign read_needed = (sel_source_q == SOURCE_READ) && !sel_error_q && (flit_count_q != '0);
-  assign buf_read_request = sel_valid_q && out_space && read_needed;
+
+  // Apply the ready last, because it arrives late and the buffer read request leaves at once
+  assign read_now = sel_valid_q && read_needed && out_room;
+  assign read_on_pop = sel_valid_q && read_needed && out_valid;
+  assign buf_read_request = read_now || (read_on_pop && node_ni_rsp_ready);
   assign send = sel_valid_q && out_space && (!read_needed || buf_read_grant);
   assign send_last = send && (flit_count_q == sel_info_q.data_flits);
   assign pick = !sel_valid_q || send_last;
 
   // Candidates, leaving out the packet whose last flit goes now
   always_comb begin
-    rd_request = rd_pending;
-    wr_request = wr_pending;
-    if (sel_valid_q && sel_source_q == SOURCE_READ) rd_request[sel_rd_index_q] = 1'b0;
-    if (sel_valid_q && sel_source_q == SOURCE_WRITE) wr_request[sel_wr_index_q] = 1'b0;
-    source_request[SOURCE_READ]   = (rd_request != '0);
-    source_request[SOURCE_WRITE]  = (wr_request != '0);
+    rd_request = rd_pending & ~sel_rd_mask_q;
+    wr_request = wr_pending & ~sel_wr_mask_q;
+    source_request[SOURCE_READ] = (rd_request != '0);
+    source_request[SOURCE_WRITE] = (wr_request != '0);
     source_request[SOURCE_ANSWER] = ans_valid && !(sel_valid_q && sel_source_q == SOURCE_ANSWER);
   end
 
@@ -201,18 +209,23 @@ module wp_ni_targ_inject
     end
   end
 
-  // Register the picked packet
+  // Register the picked packet. The grant is also kept one-hot to mask the entry being sent,
+  // so the index registers drive only the release ports, which the table samples early.
   always_ff @(posedge clk_noc or negedge rst_noc_n) begin
     if (!rst_noc_n) begin
       sel_valid_q <= 1'b0;
       sel_source_q <= SOURCE_READ;
       sel_rd_index_q <= '0;
       sel_wr_index_q <= '0;
+      sel_rd_mask_q <= '0;
+      sel_wr_mask_q <= '0;
       flit_count_q <= '0;
     end else begin
       if (pick) begin
-        sel_valid_q  <= (source_grant != '0);
-        flit_count_q <= '0;
+        sel_valid_q   <= (source_grant != '0);
+        sel_rd_mask_q <= source_grant[SOURCE_READ] ? rd_grant : '0;
+        sel_wr_mask_q <= source_grant[SOURCE_WRITE] ? wr_grant : '0;
+        flit_count_q  <= '0;
         if (source_grant[SOURCE_READ]) begin
           sel_source_q   <= SOURCE_READ;
           sel_rd_index_q <= rd_grant_index;
