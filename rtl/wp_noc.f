@@ -2,6 +2,7 @@ rtl/wp_pkg.sv
 rtl/wp_axi_pkg.sv
 rtl/ni/wp_ni_init_pkg.sv
 rtl/common/wp_fifo.sv
+rtl/common/wp_fifo_head.sv
 rtl/common/wp_rr_arbiter.sv
 rtl/common/wp_sync.sv
 rtl/common/wp_rst_sync.sv

@@ -30,6 +30,7 @@ module wp_axi_dwc_tracker #(
   logic [DEPTH-1:0][DEPTH-1:0] older_q;
   logic [DEPTH-1:0] free_slot;
   logic [DEPTH-1:0] alloc_slot;
+  logic [DEPTH-1:0] id_head;
   logic [DEPTH-1:0] match;
   logic [DEPTH-1:0] head;
   logic alloc;
@@ -41,18 +42,24 @@ module wp_axi_dwc_tracker #(
   assign alloc = alloc_valid && alloc_ready;
   assign empty = (valid_q == '0);
 
-  // Find the oldest live entry of the ID; same-ID bursts complete in order
+  // Mark the oldest live entry of every ID from the stored IDs alone. The lookup ID arrives
+  // late in the cycle, so it only selects among these heads; same-ID bursts complete in order.
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      id_head[i] = 1'b1;
+      for (int unsigned k = 0; k < DEPTH; k++) begin
+        if (valid_q[k] && older_q[k][i] && (id_q[k] == id_q[i])) begin
+          id_head[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Find the oldest live entry of the looked-up ID
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
       match[i] = valid_q[i] && (id_q[i] == lookup_id);
-    end
-    for (int unsigned i = 0; i < DEPTH; i++) begin
-      head[i] = match[i];
-      for (int unsigned k = 0; k < DEPTH; k++) begin
-        if (match[k] && older_q[k][i]) begin
-          head[i] = 1'b0;
-        end
-      end
+      head[i]  = match[i] && id_head[i];
     end
   end
 
