@@ -1,9 +1,10 @@
 // Asynchronous Gray-pointer FIFO
 
 module wp_async_fifo #(
-    parameter type         data_t      = logic,
-    parameter int unsigned DEPTH       = 8,
-    parameter int unsigned SYNC_STAGES = 2
+    parameter type         data_t       = logic,
+    parameter int unsigned DEPTH        = 8,
+    parameter int unsigned SYNC_STAGES  = 2,
+    parameter int unsigned READ_SLICE_W = 16
 ) (
     input  logic  push_clk,
     input  logic  push_rst_n,
@@ -23,14 +24,18 @@ module wp_async_fifo #(
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned PTR_W = ADDR_W + 1;
   localparam logic [PTR_W-1:0] FULL_MASK = {2'b11, {(PTR_W - 2) {1'b0}}};
+  localparam int unsigned DATA_W = $bits(data_t);
+  localparam int unsigned READ_SLICES = (DATA_W + READ_SLICE_W - 1) / READ_SLICE_W;
 
   typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [DATA_W-1:0] bits_t;
 
   if (DEPTH < 2 || DEPTH != (1 << ADDR_W)) begin : g_depth_check
     $error("wp_async_fifo: DEPTH must be a power of two of at least 2");
   end
 
-  data_t storage_q[DEPTH];
+  bits_t storage_q[DEPTH];
   logic [1:0] push_phase;
   logic [1:0] pop_phase;
   logic push_clear;
@@ -43,6 +48,8 @@ module wp_async_fifo #(
   ptr_t pop_ptr_bin_d;
   ptr_t pop_ptr_gray_q;
   ptr_t push_ptr_gray_pop;
+  addr_t pop_addr_q[READ_SLICES];
+  bits_t pop_bits;
   logic push_full;
   logic push_fire;
   logic pop_empty;
@@ -120,7 +127,6 @@ module wp_async_fifo #(
   assign pop_valid = pop_running && !pop_empty;
   assign pop_fire = pop_valid && pop_ready;
   assign pop_ptr_bin_d = pop_ptr_bin_q + 1'b1;
-  assign pop_data = storage_q[pop_ptr_bin_q[ADDR_W-1:0]];
 
   always_ff @(posedge pop_clk) begin
     if (pop_clear) begin
@@ -131,5 +137,24 @@ module wp_async_fifo #(
       pop_ptr_gray_q <= pop_ptr_bin_d ^ (pop_ptr_bin_d >> 1);
     end
   end
+
+  // Read each slice of the data through its own copy of the read address, so no single flop
+  // drives the whole read multiplexer. Each copy counts on its own, so synthesis cannot merge them.
+  for (genvar slice = 0; slice < READ_SLICES; slice++) begin : g_read_slice
+    localparam int unsigned LSB = slice * READ_SLICE_W;
+    localparam int unsigned WIDTH = (DATA_W - LSB < READ_SLICE_W) ? DATA_W - LSB : READ_SLICE_W;
+
+    always_ff @(posedge pop_clk) begin
+      if (pop_clear) begin
+        pop_addr_q[slice] <= '0;
+      end else if (pop_fire) begin
+        pop_addr_q[slice] <= pop_addr_q[slice] + 1'b1;
+      end
+    end
+
+    assign pop_bits[LSB+:WIDTH] = storage_q[pop_addr_q[slice]][LSB+:WIDTH];
+  end
+
+  assign pop_data = data_t'(pop_bits);
 
 endmodule
