@@ -69,6 +69,16 @@ module wp_ni_rob_rd_table
   logic [RD_ENTRIES-1:0] first_filled_q;
   logic [RD_ENTRIES-1:0] active_q;
   logic [RD_ENTRIES-1:0] fw_logged_q;
+  logic [RD_ENTRIES-1:0] valid_next;
+  logic [RD_ENTRIES-1:0] tail_next;
+  logic [RD_ENTRIES-1:0] wait_next;
+  logic [RD_ENTRIES-1:0] succ_valid_next;
+  logic [RD_ENTRIES-1:0] sent_next;
+  logic [RD_ENTRIES-1:0] first_filled_next;
+  logic [RD_ENTRIES-1:0] active_next;
+  logic [RD_ENTRIES-1:0] fw_logged_next;
+  logic [RD_ENTRIES-1:0] eligible_next;
+  logic pick_valid_q;
   logic [INI_ID_W-1:0] id_q[RD_ENTRIES];
   traffic_class_e class_q[RD_ENTRIES];
   logic [TIME_W-1:0] time_q[RD_ENTRIES];
@@ -84,9 +94,8 @@ module wp_ni_rob_rd_table
 
   assign ar_push_data = '{ax: ar, time_stamp: time_now};
 
-  wp_fifo #(
-      .data_t(ar_entry_t),
-      .DEPTH (2)
+  wp_head_fifo #(
+      .data_t(ar_entry_t)
   ) ar_fifo_i (
       .clk       (clk_noc),
       .rst_n     (rst_noc_n),
@@ -183,7 +192,7 @@ module wp_ni_rob_rd_table
       .grant  (pick_grant)
   );
 
-  assign pick_valid = |eligible;
+  assign pick_valid = pick_valid_q;
   assign pick_entry = onehot_index(64'(pick_grant));
   assign pick_slot = head_slot_q[pick_entry];
   assign pick_id = id_q[pick_entry];
@@ -191,6 +200,70 @@ module wp_ni_rob_rd_table
   assign pick_time = time_q[pick_entry];
 
   assign fw_logged = fw_logged_q;
+
+  // Next entry flags
+  always_comb begin
+    valid_next = valid_q;
+    tail_next = tail_q;
+    wait_next = wait_q;
+    succ_valid_next = succ_valid_q;
+    sent_next = sent_q;
+    first_filled_next = first_filled_q;
+    active_next = active_q;
+    fw_logged_next = fw_logged_q;
+    if (flush) begin
+      valid_next = '0;
+      tail_next = '0;
+      wait_next = '0;
+      succ_valid_next = '0;
+      active_next = '0;
+    end else begin
+      if (finish_valid) begin
+        valid_next[finish_entry]  = 1'b0;
+        tail_next[finish_entry]   = 1'b0;
+        active_next[finish_entry] = 1'b0;
+        if (succ_valid_q[finish_entry]) begin
+          wait_next[succ_q[finish_entry]] = 1'b0;
+        end
+      end
+      if (accept) begin
+        valid_next[new_entry] = 1'b1;
+        tail_next[new_entry] = 1'b1;
+        wait_next[new_entry] = pred_found && !pred_finishing;
+        succ_valid_next[new_entry] = 1'b0;
+        sent_next[new_entry] = 1'b0;
+        first_filled_next[new_entry] = 1'b0;
+        active_next[new_entry] = 1'b0;
+        fw_logged_next[new_entry] = 1'b0;
+        if (pred_found) begin
+          tail_next[pred_entry] = 1'b0;
+          succ_valid_next[pred_entry] = 1'b1;
+        end
+      end
+      for (int i = 0; i < NUM_CLASSES; i++) begin
+        if (sent_valid[i]) begin
+          sent_next[sent_entry[i]] = 1'b1;
+        end
+      end
+      for (int i = 0; i < 3; i++) begin
+        if (first_filled_valid[i]) begin
+          first_filled_next[first_filled_entry[i]] = 1'b1;
+        end
+      end
+      if (pick_take) begin
+        active_next[pick_entry] = 1'b1;
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (fw_log_set_valid[i]) begin
+          fw_logged_next[fw_log_set_entry[i]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Keep pick_valid in its own register, because the OR over the table merged into the
+  // arbiter's search left it 850 ps deep where the R path needs it early in the cycle
+  assign eligible_next = valid_next & sent_next & first_filled_next & ~wait_next & ~active_next;
 
   // Update entry flags
   always_ff @(posedge clk_noc or negedge rst_noc_n) begin
@@ -203,53 +276,17 @@ module wp_ni_rob_rd_table
       first_filled_q <= '0;
       active_q <= '0;
       fw_logged_q <= '0;
-    end else if (flush) begin
-      valid_q <= '0;
-      tail_q <= '0;
-      wait_q <= '0;
-      succ_valid_q <= '0;
-      active_q <= '0;
+      pick_valid_q <= 1'b0;
     end else begin
-      if (finish_valid) begin
-        valid_q[finish_entry]  <= 1'b0;
-        tail_q[finish_entry]   <= 1'b0;
-        active_q[finish_entry] <= 1'b0;
-        if (succ_valid_q[finish_entry]) begin
-          wait_q[succ_q[finish_entry]] <= 1'b0;
-        end
-      end
-      if (accept) begin
-        valid_q[new_entry] <= 1'b1;
-        tail_q[new_entry] <= 1'b1;
-        wait_q[new_entry] <= pred_found && !pred_finishing;
-        succ_valid_q[new_entry] <= 1'b0;
-        sent_q[new_entry] <= 1'b0;
-        first_filled_q[new_entry] <= 1'b0;
-        active_q[new_entry] <= 1'b0;
-        fw_logged_q[new_entry] <= 1'b0;
-        if (pred_found) begin
-          tail_q[pred_entry] <= 1'b0;
-          succ_valid_q[pred_entry] <= 1'b1;
-        end
-      end
-      for (int i = 0; i < NUM_CLASSES; i++) begin
-        if (sent_valid[i]) begin
-          sent_q[sent_entry[i]] <= 1'b1;
-        end
-      end
-      for (int i = 0; i < 3; i++) begin
-        if (first_filled_valid[i]) begin
-          first_filled_q[first_filled_entry[i]] <= 1'b1;
-        end
-      end
-      if (pick_take) begin
-        active_q[pick_entry] <= 1'b1;
-      end
-      for (int i = 0; i < 2; i++) begin
-        if (fw_log_set_valid[i]) begin
-          fw_logged_q[fw_log_set_entry[i]] <= 1'b1;
-        end
-      end
+      valid_q <= valid_next;
+      tail_q <= tail_next;
+      wait_q <= wait_next;
+      succ_valid_q <= succ_valid_next;
+      sent_q <= sent_next;
+      first_filled_q <= first_filled_next;
+      active_q <= active_next;
+      fw_logged_q <= fw_logged_next;
+      pick_valid_q <= |eligible_next;
     end
   end
 
