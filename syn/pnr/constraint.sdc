@@ -63,6 +63,12 @@ set unit_fraction(*_q,input) 0.05
 set unit_fraction(*,input) 0.50
 set unit_fraction(*,output) 0.50
 
+# Settings that a node passes from its register block inputs to a unit unchanged get the register
+# block budget of the node constraints, 20 percent of the cycle. The budget measurement leaves out
+# every net that reaches a node port, so without this row they would get the default half cycle.
+set register_inputs {class_threshold fw_cfg tenant}
+set register_fraction 0.20
+
 # Take 50 ps off the delay of every unit port, measured or default. The unit netlists that the
 # budgets come from have no port buffers and ideal clocks, while a unit layout puts a buffer on
 # every port (about 30 ps at WC) and clocks its flops some 20 ps apart from the reference
@@ -97,7 +103,7 @@ proc clock_period {clock_name} {
 # Sort ports into the rows of a budget table by the name of their bus. A unit port takes its
 # measured delay in ps, or else the fraction of its row.
 proc sort_ports {ports budgets direction} {
-  global measured_budgets unit_fraction unit_counts unit_defaults
+  global measured_budgets unit_fraction unit_counts unit_defaults register_inputs register_fraction
   set groups [dict create]
   foreach port $ports {
     set port_name [get_name $port]
@@ -112,6 +118,8 @@ proc sort_ports {ports budgets direction} {
         dict lappend groups [list $clock_name ps [dict get $measured_budgets $direction $port_name]] \
           $port
         dict incr unit_counts measured
+      } elseif {$direction eq "input" && [lsearch -exact $register_inputs $name] >= 0} {
+        dict lappend groups [list $clock_name fraction $register_fraction] $port
       } else {
         dict lappend groups [list $clock_name unit $unit_fraction($pattern,$direction)] $port
         dict incr unit_counts default
