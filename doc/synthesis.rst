@@ -1050,7 +1050,11 @@ the link ports of the router units, which still take the earlier fractions
 (flits by 35 percent, credits and tokens by 15 and setup requests by 45, with
 no distance and no link load) and the earlier feedthrough budget of 10
 percent. A port between two units takes the measured budget of its block
-(below). Every minimum delay is 20 ps.
+(below). A unit input that the node feeds straight from its register block
+inputs (``class_threshold``, ``fw_cfg``, ``tenant``) has no measured budget,
+because the measurement leaves out nets that reach a node port, and takes the
+register block budget of the node constraints, 20 percent of the cycle.
+Every minimum delay is 20 ps.
 
 The delays of every port are taken against the clock pin of one register of
 the block. After clock tree synthesis the unit on the other side of a port is
