@@ -68,11 +68,16 @@ module wp_ni_rob_slots
   slot_desc_t desc_q[SLOTS];
   logic [CODES_W-1:0] codes_q[SLOTS];
 
-  // Lowest free slot
-  logic [6:0] free_find;
-  assign free_find   = first_set(64'(free_q));
-  assign alloc_ready = free_find[6];
-  assign alloc_slot  = free_find[SLOT_W-1:0];
+  // Lowest free slot, searched in the cycle before and held in registers, because the search
+  // over every slot left too little of the cycle for the allocator behind the port
+  logic [SLOTS-1:0] free_next;
+  logic [6:0] free_find_next;
+  logic alloc_ready_q;
+  slot_t alloc_slot_q;
+
+  assign free_find_next = first_set(64'(free_next));
+  assign alloc_ready = alloc_ready_q;
+  assign alloc_slot = alloc_slot_q;
 
   // Next state of the in-flight set, also used by the drain mark
   logic [SLOTS-1:0] in_flight_set;
@@ -89,26 +94,61 @@ module wp_ni_rob_slots
     in_flight_next = (in_flight_q | in_flight_set) & ~in_flight_clear;
   end
 
-  // Update slot flags
+  // Next free set
+  always_comb begin
+    free_next = free_q;
+    if (flush) begin
+      free_next = free_q | ~in_flight_next;
+    end else begin
+      if (alloc_valid) begin
+        free_next[alloc_slot] = 1'b0;
+      end
+      if (release_valid) begin
+        free_next[release_slot] = 1'b1;
+      end
+      if (rsp_fill_valid && orphan_q[rsp_fill_slot]) begin
+        free_next[rsp_fill_slot] = 1'b1;
+      end
+    end
+  end
+
+  // Next drain set
+  logic [SLOTS-1:0] drain_next;
+  logic drain_busy_q;
+
+  assign drain_next = fw_mark ? in_flight_next : (drain_q & in_flight_next);
+
   always_ff @(posedge clk_noc or negedge rst_noc_n) begin
     if (!rst_noc_n) begin
       free_q <= '1;
+      alloc_ready_q <= 1'b1;
+      alloc_slot_q <= '0;
+      drain_q <= '0;
+      drain_busy_q <= 1'b0;
+    end else begin
+      free_q <= free_next;
+      alloc_ready_q <= free_find_next[6];
+      alloc_slot_q <= free_find_next[SLOT_W-1:0];
+      drain_q <= drain_next;
+      drain_busy_q <= |drain_next;
+    end
+  end
+
+  // Update slot flags
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
       filled_q <= '0;
       local_q <= '0;
       in_flight_q <= '0;
       orphan_q <= '0;
-      drain_q <= '0;
       first_q <= '0;
     end else begin
       in_flight_q <= in_flight_next;
-      drain_q <= fw_mark ? in_flight_next : (drain_q & in_flight_next);
       if (flush) begin
-        free_q   <= free_q | ~in_flight_next;
         orphan_q <= in_flight_next;
         filled_q <= '0;
       end else begin
         if (alloc_valid) begin
-          free_q[alloc_slot]   <= 1'b0;
           filled_q[alloc_slot] <= 1'b0;
           local_q[alloc_slot]  <= 1'b0;
           orphan_q[alloc_slot] <= 1'b0;
@@ -121,13 +161,11 @@ module wp_ni_rob_slots
           end
         end
         if (release_valid) begin
-          free_q[release_slot]   <= 1'b1;
           filled_q[release_slot] <= 1'b0;
         end
         // A response to an orphaned slot frees it
         if (rsp_fill_valid) begin
           if (orphan_q[rsp_fill_slot]) begin
-            free_q[rsp_fill_slot]   <= 1'b1;
             orphan_q[rsp_fill_slot] <= 1'b0;
           end else begin
             filled_q[rsp_fill_slot] <= 1'b1;
@@ -177,5 +215,5 @@ module wp_ni_rob_slots
     first_filled_entry[2] = owner_q[rsp_fill_slot];
   end
 
-  assign drain_busy = |drain_q;
+  assign drain_busy = drain_busy_q;
 endmodule
