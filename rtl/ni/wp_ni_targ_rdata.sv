@@ -88,6 +88,7 @@ module wp_ni_targ_rdata
   logic r2_flit_end_q;
   logic r2_hold_first_q;
   logic r2_wrap_back_q;
+  logic fill_done_q;
   chunk_addr_t run_addr_q;
 
   // Flit and codes being assembled
@@ -192,12 +193,15 @@ module wp_ni_targ_rdata
       r1_info_q.len, r1_info_q.size
   ) >= chunk_addr_t'(FLIT_BYTES)) && (r1_info_q.addr[LANE_W-1:0] != '0);
 
+  // Register the fill done strobe on its own, because r2_valid_q enables the whole merge stage
   always_ff @(posedge clk_noc or negedge rst_noc_n) begin
     if (!rst_noc_n) begin
-      r2_valid_q <= 1'b0;
-      run_addr_q <= '0;
+      r2_valid_q  <= 1'b0;
+      fill_done_q <= 1'b0;
+      run_addr_q  <= '0;
     end else begin
-      r2_valid_q <= r1_valid_q;
+      r2_valid_q  <= r1_valid_q;
+      fill_done_q <= r1_valid_q && r1_last_q;
       if (r1_valid_q) begin
         run_addr_q <= r1_next_addr;
       end
@@ -221,7 +225,7 @@ module wp_ni_targ_rdata
     end
   end
 
-  assign fill_done_valid = r2_valid_q && r2_last_q;
+  assign fill_done_valid = fill_done_q;
   assign fill_done_index = r2_index_q;
 
   // Merge each beat's lanes into its flit, which starts from zero, so lanes that no beat
@@ -277,7 +281,7 @@ module wp_ni_targ_rdata
 
   // Store the codes of a read with its last beat
   for (genvar buffer = 0; buffer < BUFFERS; buffer++) begin : gen_codes
-    assign codes_write[buffer] = r2_valid_q && r2_last_q && (r2_buf_q == BIDX_W'(buffer));
+    assign codes_write[buffer] = fill_done_q && (r2_buf_q == BIDX_W'(buffer));
     assign codes_write_data[buffer] = r2_codes;
   end
 
