@@ -3004,7 +3004,7 @@ module tb_mesh;
     end
     $display("%s: %0d requests withheld, %0d of them let pass by the next router", case_name,
              seen_withheld, seen_withheld_passed);
-    expect_seen("head of another input qualified behind a tail that an aged passing request outranked",
+    expect_seen("head of another input allocated behind a tail that an aged passing request outranked",
                 seen_withheld_head_setup);
     expect_seen("the same with the next router free to let the head pass", seen_withheld_head_free);
     probe_bypass(0, MESH_X - 1);
