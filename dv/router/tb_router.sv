@@ -1948,27 +1948,25 @@ module tb_router;
     final_checks();
   endtask
 
-  // Run a head from the node toward the east output VC while single-flit packets from the west
-  // neighbour stream past on that VC. The east credits of the VC come back one at a time every
-  // fourth cycle, and a packet is requested exactly in the cycles in which one comes back, so it
+  // Run a head from the node toward the east output VC while packets from the west neighbour
+  // stream past on that VC. The east credits of the VC come back one at a time every period
+  // cycles, and a stream flit is requested exactly in the cycles in which one comes back, so it
   // takes the last credit whenever the head does not. The phase shifts those cycles against the
   // head's own setup cycles. Returns whether the head was aged.
-  task automatic single_flit_trial(int unsigned vc, int unsigned distance, int unsigned phase,
-                                   output bit aged);
-    localparam int unsigned STREAM_PACKETS = 40;
-    localparam int unsigned RETURN_PERIOD = 4;
-    localparam int unsigned TRIAL_LIMIT = 1000;
+  task automatic credit_return_trial(string trial, int unsigned vc, int unsigned distance,
+                                     int unsigned flits, int unsigned packets,
+                                     int unsigned period, int unsigned phase,
+                                     int unsigned limit, output bit aged);
     int unsigned base = received[PORT_EAST][vc];
     int unsigned start = cycle;
     int unsigned sent = 0;
     int unsigned head;
-    string trial = $sformatf("single-flit stream from distance %0d, phase %0d", distance, phase);
 
     // Queue the stream and let its first flits take every east credit of the VC
     hold_credit[PORT_EAST][vc] = 1'b1;
     hold_allowance[PORT_EAST][vc] = 0;
-    for (int unsigned packet = 0; packet < STREAM_PACKETS; packet++) begin
-      void'(stream_packet(PORT_WEST, vc, dst_next_stop(PORT_WEST, PORT_EAST), 1, 3));
+    for (int unsigned packet = 0; packet < packets; packet++) begin
+      void'(stream_packet(PORT_WEST, vc, dst_next_stop(PORT_WEST, PORT_EAST), flits, 3));
     end
     pass_idle = 0;
     while (sent < advertised_out(PORT_EAST) && cycle < start + 100) begin
@@ -1980,21 +1978,21 @@ module tb_router;
       tick();
     end
 
-    // Return one credit every fourth cycle while a single-flit head of the lowest urgency waits.
-    // The head is written in a cycle aligned to the returns, so the two phases differ.
-    while (cycle % RETURN_PERIOD != 0) tick();
+    // Return one credit every period cycles while a single-flit head of the lowest urgency waits.
+    // The head is written in a cycle aligned to the returns, so the phases differ.
+    while (cycle % period != 0) tick();
     head = serial_count;
     make_packet(PORT_LOCAL, vc, dst_next_stop(PORT_LOCAL, PORT_EAST), 1, 0);
     watch_claims(head, vc, distance, 0);
-    while (!wait_at_grant.exists(head) && cycle < start + TRIAL_LIMIT) begin
-      if ((cycle + phase) % RETURN_PERIOD == 0) hold_allowance[PORT_EAST][vc] = 1;
+    while (!wait_at_grant.exists(head) && cycle < start + limit) begin
+      if ((cycle + phase) % period == 0) hold_allowance[PORT_EAST][vc] = 1;
       void'(pass_stream_cycle(vc, distance, 1'b1));
       tick();
     end
 
     // Let the rest of the stream through
     hold_credit[PORT_EAST][vc] = 1'b0;
-    while ((stream_total() != 0 || outstanding.size() != 0) && cycle < start + TRIAL_LIMIT + 500)
+    while ((stream_total() != 0 || outstanding.size() != 0) && cycle < start + limit + 500)
     begin
       void'(pass_stream_cycle(vc, distance));
       tick();
@@ -2009,7 +2007,12 @@ module tb_router;
   // every distance that can pass. With a hop limit of one the packets wait at the west input and
   // outrank the head by urgency instead. In at least one phase per VC the head must age.
   task automatic run_router_single_flit_pass();
+    localparam int unsigned STREAM_FLITS = 1;
+    localparam int unsigned STREAM_PACKETS = 40;
+    localparam int unsigned RETURN_PERIOD = 4;
+    localparam int unsigned TRIAL_LIMIT = 1000;
     int unsigned vcs[2] = '{VC_LAT_REQ, VC_BULK_RSP};
+    string trial;
     bit aged;
     bit aged_any;
     regs_rtr_cfg.aging_threshold[CLASS_LATENCY] = AGING_W'(2);
@@ -2019,7 +2022,9 @@ module tb_router;
         int unsigned vc = vcs[index];
         aged_any = 1'b0;
         for (int unsigned phase = 0; phase < 2; phase++) begin
-          single_flit_trial(vc, distance, phase, aged);
+          trial = $sformatf("single-flit stream from distance %0d, phase %0d", distance, phase);
+          credit_return_trial(trial, vc, distance, STREAM_FLITS, STREAM_PACKETS, RETURN_PERIOD,
+                              phase, TRIAL_LIMIT, aged);
           aged_any |= aged;
         end
         if (!aged_any) begin
@@ -2539,66 +2544,16 @@ module tb_router;
              ordered, trials);
   endtask
 
-  // Run a head from the node toward the east output VC while two-flit packets from the west
-  // neighbour pass the router on that VC. The east credits of the VC come back one at a time every
-  // period cycles, and a stream flit is requested only in a cycle in which one comes back. Returns
-  // whether the head was aged.
-  task automatic aged_pass_trial(int unsigned vc, int unsigned distance, int unsigned period,
-                                 int unsigned phase, output bit aged);
-    localparam int unsigned STREAM_PACKETS = 30;
-    localparam int unsigned TRIAL_LIMIT = 1500;
-    int unsigned base = received[PORT_EAST][vc];
-    int unsigned start = cycle;
-    int unsigned sent = 0;
-    int unsigned head;
-    string trial = $sformatf("two-flit stream from distance %0d, return every %0d cycles, phase %0d",
-                             distance, period, phase);
-
-    // Let the first stream flits take every east credit of the VC
-    hold_credit[PORT_EAST][vc] = 1'b1;
-    hold_allowance[PORT_EAST][vc] = 0;
-    for (int unsigned packet = 0; packet < STREAM_PACKETS; packet++) begin
-      void'(stream_packet(PORT_WEST, vc, dst_next_stop(PORT_WEST, PORT_EAST), 2, 3));
-    end
-    pass_idle = 0;
-    while (sent < advertised_out(PORT_EAST) && cycle < start + 100) begin
-      if (pass_stream_cycle(vc, distance)) sent++;
-      tick();
-    end
-    stream_ssr = '0;
-    while (received[PORT_EAST][vc] < base + advertised_out(PORT_EAST) && cycle < start + 100) begin
-      tick();
-    end
-
-    // Write a single-flit head of the lowest urgency and return the credits one at a time
-    while (cycle % period != 0) tick();
-    head = serial_count;
-    make_packet(PORT_LOCAL, vc, dst_next_stop(PORT_LOCAL, PORT_EAST), 1, 0);
-    watch_claims(head, vc, distance, 0);
-    while (!wait_at_grant.exists(head) && cycle < start + TRIAL_LIMIT) begin
-      if ((cycle + phase) % period == 0) hold_allowance[PORT_EAST][vc] = 1;
-      void'(pass_stream_cycle(vc, distance, 1'b1));
-      tick();
-    end
-
-    // Let the rest of the stream through
-    hold_credit[PORT_EAST][vc] = 1'b0;
-    while ((stream_total() != 0 || outstanding.size() != 0) && cycle < start + TRIAL_LIMIT + 500)
-    begin
-      void'(pass_stream_cycle(vc, distance));
-      tick();
-    end
-    stream_ssr = '0;
-    repeat (10) tick();
-    aged = check_claims(trial, head);
-  endtask
-
   // Case: an aged head from the node against two-flit packets that pass the router on its output
   // VC while the credits of that VC return one at a time. No passing head may take the VC after
   // the head aged, and the head keeps the head-of-line bound and the claim limit. In at least one
   // phase per VC and distance the head must age.
   task automatic run_router_aged_pass_returns();
+    localparam int unsigned STREAM_FLITS = 2;
+    localparam int unsigned STREAM_PACKETS = 30;
+    localparam int unsigned TRIAL_LIMIT = 1500;
     int unsigned vcs[2] = '{VC_LAT_REQ, VC_BULK_REQ};
+    string trial;
     bit aged;
     bit aged_any;
     regs_rtr_cfg.aging_threshold[CLASS_LATENCY] = AGING_W'(2);
@@ -2608,7 +2563,10 @@ module tb_router;
         aged_any = 1'b0;
         for (int unsigned period = 2; period <= 3; period++) begin
           for (int unsigned phase = 0; phase < period; phase++) begin
-            aged_pass_trial(vcs[index], distance, period, phase, aged);
+            trial = $sformatf("two-flit stream from distance %0d, return every %0d cycles, phase %0d",
+                              distance, period, phase);
+            credit_return_trial(trial, vcs[index], distance, STREAM_FLITS, STREAM_PACKETS, period,
+                                phase, TRIAL_LIMIT, aged);
             aged_any |= aged;
           end
         end
