@@ -48,6 +48,7 @@ module wp_axi_dwc_down_wr #(
   logic steer_pop_valid;
   logic steer_pop_ready;
   wp_axi_dwc_pkg::steer_t steer_head;
+  logic [$clog2(STEER_DEPTH+1)-1:0] steer_count_unused;
   logic track_alloc_ready;
   merge_t track_alloc_info;
   logic track_hit;
@@ -99,6 +100,7 @@ module wp_axi_dwc_down_wr #(
   ) u_steer_fifo (
       .clk(clk_noc),
       .rst_n(rst_noc_n),
+      .flush(1'b0),
       .push_valid(aw_accept),
       .push_ready(steer_push_ready),
       .push_data(wp_axi_dwc_pkg::steer_of(
@@ -106,7 +108,8 @@ module wp_axi_dwc_down_wr #(
       )),
       .pop_valid(steer_pop_valid),
       .pop_ready(steer_pop_ready),
-      .pop_data(steer_head)
+      .pop_data(steer_head),
+      .count(steer_count_unused)
   );
 
   // Split each 256-bit beat into the 64-bit beats its address range covers

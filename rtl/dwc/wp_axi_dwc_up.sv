@@ -25,6 +25,7 @@ module wp_axi_dwc_up #(
   logic steer_pop_valid;
   logic steer_pop_ready;
   wp_axi_dwc_pkg::beat_seq_t steer_head;
+  logic [$clog2(STEER_DEPTH+1)-1:0] steer_count_unused;
   wp_axi_dwc_pkg::lane_addr_t w_addr_q;
   logic w_first_q;
   wp_axi_dwc_pkg::lane_addr_t w_addr;
@@ -54,12 +55,14 @@ module wp_axi_dwc_up #(
   ) u_steer_fifo (
       .clk       (clk_noc),
       .rst_n     (rst_noc_n),
+      .flush     (1'b0),
       .push_valid(steer_push_valid),
       .push_ready(steer_push_ready),
       .push_data (steer_push_seq),
       .pop_valid (steer_pop_valid),
       .pop_ready (steer_pop_ready),
-      .pop_data  (steer_head)
+      .pop_data  (steer_head),
+      .count     (steer_count_unused)
   );
 
   // Steer write data and strobes onto the lanes of each beat's address

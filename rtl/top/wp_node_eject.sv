@@ -17,12 +17,14 @@ module wp_node_eject (
 );
 
   localparam int unsigned NUM_VCS = wp_pkg::NUM_VCS;
+  localparam int unsigned COUNT_W = $clog2(wp_pkg::EJECT_DEPTH + 1);
 
   logic [NUM_VCS-1:0] eject_push_valid;
   logic [NUM_VCS-1:0] eject_push_ready_unused;
   logic [NUM_VCS-1:0] eject_pop_valid;
   logic [NUM_VCS-1:0] eject_pop_ready;
   wp_pkg::flit_t [NUM_VCS-1:0] eject_pop_flit;
+  logic [NUM_VCS-1:0][COUNT_W-1:0] eject_count_unused;
   logic [NUM_VCS-1:0] node_rtr_credit_q;
 
   // One FIFO per VC; the router holds EJECT_DEPTH credits for each. The head of each FIFO is a
@@ -36,12 +38,14 @@ module wp_node_eject (
     ) u_fifo (
         .clk       (clk_noc),
         .rst_n     (rst_noc_n),
+        .flush     (1'b0),
         .push_valid(eject_push_valid[vc]),
         .push_ready(eject_push_ready_unused[vc]),
         .push_data (rtr_node_flit.flit),
         .pop_valid (eject_pop_valid[vc]),
         .pop_ready (eject_pop_ready[vc]),
-        .pop_data  (eject_pop_flit[vc])
+        .pop_data  (eject_pop_flit[vc]),
+        .count     (eject_count_unused[vc])
     );
   end
 
