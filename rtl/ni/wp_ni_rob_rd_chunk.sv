@@ -180,10 +180,9 @@ module wp_ni_rob_rd_chunk
     logic queue_push_ready;
     logic [QUEUE_COUNT_W-1:0] queue_count;
 
-    wp_fifo #(
-        .data_t         (rd_chunk_t),
-        .DEPTH          (QUEUE_DEPTH),
-        .REGISTERED_HEAD(1'b1)
+    wp_fifo_head #(
+        .data_t(rd_chunk_t),
+        .DEPTH (QUEUE_DEPTH)
     ) queue_i (
         .clk       (clk_noc),
         .rst_n     (rst_noc_n),
