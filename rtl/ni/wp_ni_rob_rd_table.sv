@@ -94,8 +94,9 @@ module wp_ni_rob_rd_table
 
   assign ar_push_data = '{ax: ar, time_stamp: time_now};
 
-  wp_head_fifo #(
-      .data_t(ar_entry_t)
+  wp_fifo_head #(
+      .data_t(ar_entry_t),
+      .DEPTH (2)
   ) ar_fifo_i (
       .clk       (clk_noc),
       .rst_n     (rst_noc_n),

@@ -87,8 +87,9 @@ module wp_ni_rob_wr_table
 
   assign aw_push_data = '{ax: aw, time_stamp: time_now};
 
-  wp_head_fifo #(
-      .data_t(aw_entry_t)
+  wp_fifo_head #(
+      .data_t(aw_entry_t),
+      .DEPTH (2)
   ) aw_fifo_i (
       .clk       (clk_noc),
       .rst_n     (rst_noc_n),
