@@ -1,9 +1,8 @@
 // Synchronous flop FIFO
 
 module wp_fifo #(
-    parameter type         data_t          = logic,
-    parameter int unsigned DEPTH           = 4,
-    parameter bit          REGISTERED_HEAD = 1'b0
+    parameter type         data_t = logic,
+    parameter int unsigned DEPTH  = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,6 +28,7 @@ module wp_fifo #(
 
   assign push_ready = (count_q != COUNT_W'(DEPTH));
   assign pop_valid = (count_q != '0);
+  assign pop_data = storage_q[read_ptr_q];
   assign count = count_q;
   assign push = push_valid && push_ready;
   assign pop = pop_valid && pop_ready;
@@ -63,42 +63,6 @@ module wp_fifo #(
     if (push) begin
       storage_q[write_ptr_q] <= push_data;
     end
-  end
-
-  // Drive the head from its own register where the read multiplexer would not fit in front of
-  // the consumer. The register follows the entry under the read pointer, so the data match.
-  if (REGISTERED_HEAD) begin : g_head_reg
-    logic [PTR_W-1:0] head_ptr;
-    data_t head_q;
-
-    // Select the entry that the read pointer takes at this edge
-    always_comb begin
-      head_ptr = read_ptr_q;
-      if (flush) begin
-        head_ptr = '0;
-      end else if (pop) begin
-        head_ptr = (read_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : read_ptr_q + 1'b1;
-      end
-    end
-
-    // Load that entry, or the push written into it. The entries are read one at a time,
-    // because Yosys merges a register behind a variable read of the array into the read port
-    // (memory_dff) and maps it back to a registered address in front of the multiplexer.
-    always_ff @(posedge clk) begin
-      if (push && (write_ptr_q == head_ptr)) begin
-        head_q <= push_data;
-      end else begin
-        for (int unsigned index = 0; index < DEPTH; index++) begin
-          if (head_ptr == PTR_W'(index)) begin
-            head_q <= storage_q[index];
-          end
-        end
-      end
-    end
-
-    assign pop_data = head_q;
-  end else begin : g_head_mux
-    assign pop_data = storage_q[read_ptr_q];
   end
 
 endmodule

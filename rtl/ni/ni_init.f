@@ -1,5 +1,4 @@
 rtl/common/wp_ram_1r1w.sv
-rtl/common/wp_head_fifo.sv
 rtl/ni/wp_ni_init_decode.sv
 rtl/ni/wp_ni_init_fw.sv
 rtl/ni/wp_qos_reg.sv
