@@ -6,7 +6,7 @@ BUILD_INDEPENDENT_TARGETS += test-dwc
 DWC_DIR := $(BUILD_DIR)/dwc
 DWC_CASES := dwc_up_write dwc_up_read dwc_down_write dwc_down_read dwc_reset_midtraffic
 DWC_SRCS := rtl/wp_pkg.sv rtl/wp_axi_pkg.sv rtl/common/wp_fifo.sv rtl/common/wp_fifo_head.sv \
-  -f rtl/dwc/dwc.f \
+  -f rtl/dwc/dwc.f dv/sva/wp_fifo_head_checker.sv dv/sva/wp_fifo_head_bind.sv \
   dv/dwc/tb_dwc.sv
 
 .PHONY: test-dwc

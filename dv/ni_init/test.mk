@@ -10,6 +10,7 @@ NI_INIT_CASES := random same_id_reverse tables_full throughput write_table_full 
 NI_INIT_SRCS := rtl/wp_pkg.sv rtl/wp_axi_pkg.sv rtl/ni/wp_ni_init_pkg.sv rtl/common/wp_fifo.sv \
   rtl/common/wp_fifo_head.sv rtl/common/wp_rr_arbiter.sv -f rtl/ni/ni_init.f dv/sva/wp_ni_init_checker.sv \
   dv/sva/wp_ni_init_bind.sv dv/sva/wp_qos_reg_checker.sv dv/sva/wp_qos_reg_bind.sv \
+  dv/sva/wp_fifo_head_checker.sv dv/sva/wp_fifo_head_bind.sv \
   dv/ni_init/tb_ni_init.sv $(COV_POINTS_NI_INIT) $(COV_POINTS)
 
 .PHONY: test-ni_init
