@@ -31,6 +31,8 @@ hop limit of 1 and both proved on the router before the link drivers (Results).
 The head-of-line proof on the 2x2 mesh (``hol_mesh2x2_hop1``) runs in
 ``make formal`` only, because its last run stopped at 1,500 s without a
 verdict. Every task other than the two listed runs only in ``make formal``.
+Both ``make formal`` and ``make formal-ci`` also run the FIFO proofs of the
+Registered-head FIFO section (``make formal-fifo``), which take under a minute.
 
 Proof environment
 -----------------
@@ -719,6 +721,59 @@ earlier build (196, 192, 195 and 199 of 200) on the same RTL.
      - 1 of 1, 7 cycles after its credit
      - 0
      - pass
+
+Registered-head FIFO
+--------------------
+
+``wp_fifo_head`` is the one FIFO whose head entry is a register. It replaced
+three forms: ``wp_fifo`` with its ``REGISTERED_HEAD`` option (the read chunk
+queues), the two-entry ``wp_head_fifo`` (the AR and AW queues of the read and
+write tables) and ``wp_fifo_head`` before it had a flush and a count (the
+width converter steering queues and the node ejection buffers). The miter
+``wp_fifo_head_miter`` drives the new FIFO and one old form with the same free
+inputs and asserts in every cycle that ``push_ready``, ``pop_valid`` and
+``count`` are equal, and ``pop_data`` wherever ``pop_valid`` is set. It also
+checks the count against the handshakes. The old form of ``wp_fifo_head`` has
+no flush and no count, so its flush is held low, as at its use sites, and only
+the handshake count is compared. No port behaviour differs on purpose, so the
+old forms are the reference and the use sites see the same ports cycle by
+cycle.
+
+``make formal-fifo`` reads the old forms from the last commit that holds all
+three (``FIFO_GOLD_REV``) with ``git show``, so it needs the history of the
+clone, and it fails when that commit is missing. Reset is asserted in the
+first cycle and is free after it, and so is the flush. Every task runs
+k-induction at depth 2 with ``smtbmc`` and yices, so a pass is an unbounded
+proof. Invariants tie the pointers and counts of each form together and
+compare the entries of both forms in queue order, because the ports alone do
+not fix the entries behind the head. A cover task per form reaches a full
+FIFO, a refill from the tail, a refill beside a push where the depth allows
+one, and a flush of a full FIFO.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Old form
+     - Depths and data widths
+     - Use sites covered
+   * - ``wp_fifo``, ``REGISTERED_HEAD`` set
+     - 2 at 96 bits, 2 to 5 at 8 bits
+     - read chunk queues (depth 2, 96 bits)
+   * - ``wp_head_fifo``
+     - 2 at 89 bits and at 8 bits
+     - AR and AW queues (depth 2, 89 bits)
+   * - ``wp_fifo_head`` without flush and count
+     - 4 at 18, 22 and 260 bits, 2 to 5 at 8 bits
+     - steering queues (depth 4, 18 and 22 bits), ejection buffers (depth 4,
+       260 bits)
+
+``wp_head_fifo`` holds exactly two entries, so it is compared at depth 2
+only. Every task passed, each in under 2 s, and the 17 tasks took 24 s one at
+a time.
+
+The concurrent forms of the FIFO rules are in ``wp_fifo_head_checker``, which
+is bound into every ``wp_fifo_head`` of the initiator interface, width
+converter and top-level tests.
 
 Not proved
 ----------

@@ -46,10 +46,11 @@ FORMAL_CI_TASKS ?= hol_row1x4_hop1 buffer_mesh2x2_hop1
 FORMAL_CI_JOBS ?= 2
 FORMAL_CI_TIMEOUT ?= 2400
 
-.PHONY: formal formal-sva formal-proofs formal-ci formal-ci-proofs
+.PHONY: formal formal-sva formal-proofs formal-ci formal-ci-proofs formal-fifo
 formal:
 	@status=0; \
 	$(MAKE) --no-print-directory -j$(words $(FORMAL_CONFIGS)) -f $(firstword $(MAKEFILE_LIST)) formal-sva || status=1; \
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-fifo || status=1; \
 	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-proofs || status=1; \
 	exit $$status
 
@@ -109,7 +110,8 @@ $(FORMAL_SVA_RUNS): formal-sva-%:
 	done
 	@echo "formal-sva: $* finished"
 
-# Run the SymbiYosys tasks of $(1), $(2) at a time, and print one verdict line each.
+# Run the SymbiYosys tasks of $(1), $(2) at a time with a limit of $(3) s, and print one
+# verdict line each. The tasks come from $(4), or from the router proofs where it is empty.
 # Every task gets its own work folder, because sby -f with a shared prefix deletes the
 # status database that the tasks still running write to.
 define formal_run_tasks
@@ -117,7 +119,7 @@ define formal_run_tasks
 	@echo "$@: running $(words $(1)) tasks, $(2) at a time"
 	@printf '%s\n' $(1) | xargs -P $(2) -I{} sh -c \
 	  'rm -rf $(FORMAL_BUILD)/proof_{}; cd formal && timeout $(3) $(SBY) -f -d ../$(FORMAL_BUILD)/proof_{} \
-	    $(notdir $(FORMAL_SBY)) {} >../$(FORMAL_BUILD)/{}.log 2>&1; echo "$@: {} finished"'
+	    $(notdir $(or $(4),$(FORMAL_SBY))) {} >../$(FORMAL_BUILD)/{}.log 2>&1; echo "$@: {} finished"'
 	@failed=0; \
 	for task in $(1); do \
 	  status=$(FORMAL_BUILD)/proof_$$task/status; \
@@ -140,7 +142,28 @@ formal-proofs:
 
 # Per-landing subset: the simulations and the proofs that finish within the CI budget, side
 # by side when make runs parallel jobs
-formal-ci: formal-sva formal-ci-proofs
+formal-ci: formal-sva formal-fifo formal-ci-proofs
 
 formal-ci-proofs:
 	$(call formal_run_tasks,$(FORMAL_CI_TASKS),$(FORMAL_CI_JOBS),$(FORMAL_CI_TIMEOUT))
+
+# Registered-head FIFO proofs. The forms that wp_fifo_head replaced are taken from the last
+# commit that holds all three, with their modules renamed, so that they elaborate beside the
+# FIFOs of this tree. All tasks together take under a minute.
+FIFO_SBY := formal/wp_fifo_head_miter.sby
+FIFO_TASKS := $(shell sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/s/ .*//p}' $(FIFO_SBY))
+FIFO_GOLD := build/formal/fifo_gold
+FIFO_GOLD_REV ?= d849d6b1c18663d8601546dcbbd8d41158756d6b
+FIFO_JOBS ?= 2
+FIFO_TIMEOUT ?= 600
+
+formal-fifo:
+	@rm -rf $(FIFO_GOLD)
+	@mkdir -p $(FIFO_GOLD)
+	@echo "formal-fifo: reading the replaced FIFO forms at $(FIFO_GOLD_REV)"
+	@for name in wp_fifo wp_fifo_head wp_head_fifo; do \
+	  git show $(FIFO_GOLD_REV):rtl/common/$$name.sv >$(FIFO_GOLD)/$$name.sv \
+	    || { echo "formal-fifo: $$name is not in the history of this clone"; echo "FAIL formal_fifo_gold"; exit 1; }; \
+	  sed -E 's/\<wp_(fifo|fifo_head|head_fifo)\>/gold_wp_\1/g' $(FIFO_GOLD)/$$name.sv >$(FIFO_GOLD)/gold_$$name.sv; \
+	done
+	$(call formal_run_tasks,$(FIFO_TASKS),$(FIFO_JOBS),$(FIFO_TIMEOUT),$(FIFO_SBY))
