@@ -31,8 +31,9 @@ hop limit of 1 and both proved on the router before the link drivers (Results).
 The head-of-line proof on the 2x2 mesh (``hol_mesh2x2_hop1``) runs in
 ``make formal`` only, because its last run stopped at 1,500 s without a
 verdict. Every task other than the two listed runs only in ``make formal``.
-Both ``make formal`` and ``make formal-ci`` also run the FIFO proofs of the
-Registered-head FIFO section (``make formal-fifo``), which take under a minute.
+``make formal`` also runs the FIFO proofs of the Registered-head FIFO section
+(``make formal-fifo``). They take under a minute but read the history of the
+clone, so the per-landing run leaves them out.
 
 Proof environment
 -----------------

@@ -142,14 +142,15 @@ formal-proofs:
 
 # Per-landing subset: the simulations and the proofs that finish within the CI budget, side
 # by side when make runs parallel jobs
-formal-ci: formal-sva formal-fifo formal-ci-proofs
+formal-ci: formal-sva formal-ci-proofs
 
 formal-ci-proofs:
 	$(call formal_run_tasks,$(FORMAL_CI_TASKS),$(FORMAL_CI_JOBS),$(FORMAL_CI_TIMEOUT))
 
-# Registered-head FIFO proofs. The forms that wp_fifo_head replaced are taken from the last
-# commit that holds all three, with their modules renamed, so that they elaborate beside the
-# FIFOs of this tree. All tasks together take under a minute.
+# Registered-head FIFO proofs, in make formal only. The forms that wp_fifo_head replaced are
+# taken from the last commit that holds all three, with their modules renamed, so that they
+# elaborate beside the FIFOs of this tree. The per-landing run leaves them out, because a
+# shallow clone has no such commit. All tasks together take under a minute.
 FIFO_SBY := formal/wp_fifo_head_miter.sby
 FIFO_TASKS := $(shell sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/s/ .*//p}' $(FIFO_SBY))
 FIFO_GOLD := build/formal/fifo_gold
