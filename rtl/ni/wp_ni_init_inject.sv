@@ -162,11 +162,18 @@ module wp_ni_init_inject
   assign wr_tail_load = load && in_body && (body_left_q == DATA_FLITS_W'(1));
   assign wr_ready = wr_drop_valid || wr_tail_load;
 
+  // Select the error event and the regulator cost by the candidate that a log or a spend can
+  // come from. Both need reg_pass and a waiting candidate, and then choose_wr reduces to this
+  // select, which leaves the late lookup of wr_fw_failed off both outputs.
+  logic event_wr;
+
+  assign event_wr = prefer_write_q ? wr_valid : !rd_valid;
+
   always_comb begin
     err_event = '0;
     err_event.valid = 1'b1;
     err_event.tenant = tenant;
-    if (choose_wr) begin
+    if (event_wr) begin
       err_event.kind   = ERR_FIREWALL_WRITE;
       err_event.addr   = wr_chunk.ax.addr;
       err_event.axi_id = wr_chunk.ax.id;
@@ -191,7 +198,7 @@ module wp_ni_init_inject
 
   assign reg_wait  = !halt && (rd_valid || (wr_valid && !in_body));
   assign reg_spend = rd_offer_valid || wr_offer_valid;
-  assign reg_bytes = BYTES_W'(choose_wr ? wr_bytes : rd_bytes);
+  assign reg_bytes = BYTES_W'(event_wr ? wr_bytes : rd_bytes);
   assign reg_hold  = free && (rd_valid || wr_valid) && !pick_rd && !pick_wr;
 
   // Head flits
