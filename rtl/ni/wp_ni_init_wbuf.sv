@@ -259,8 +259,34 @@ module wp_ni_init_wbuf
     end
   end
 
+  // Select the head chunk with copies of the drain select, one per group of output bits, so
+  // that no select drives all 217 output multiplexers through a deep buffer tree. The copies
+  // carry keep so that synthesis does not merge them back into drain_sel_q.
+  localparam int unsigned STRB_HALF = SIDE_W / 2;
+
+  (* keep *)logic chunk_sel_q;
+  (* keep *)logic strb_low_sel_q;
+  (* keep *)logic strb_high_sel_q;
+
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
+      chunk_sel_q <= 1'b0;
+      strb_low_sel_q <= 1'b0;
+      strb_high_sel_q <= 1'b0;
+    end else if (flush) begin
+      chunk_sel_q <= 1'b0;
+      strb_low_sel_q <= 1'b0;
+      strb_high_sel_q <= 1'b0;
+    end else if (chunk_ready) begin
+      chunk_sel_q <= !chunk_sel_q;
+      strb_low_sel_q <= !strb_low_sel_q;
+      strb_high_sel_q <= !strb_high_sel_q;
+    end
+  end
+
   assign chunk_valid = buf_full_q[drain_sel_q];
-  assign chunk = buf_chunk_q[drain_sel_q];
-  assign chunk_strb = buf_strb_q[drain_sel_q];
+  assign chunk = buf_chunk_q[chunk_sel_q];
+  assign chunk_strb[STRB_HALF-1:0] = buf_strb_q[strb_low_sel_q][STRB_HALF-1:0];
+  assign chunk_strb[SIDE_W-1:STRB_HALF] = buf_strb_q[strb_high_sel_q][SIDE_W-1:STRB_HALF];
 
 endmodule
