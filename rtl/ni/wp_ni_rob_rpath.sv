@@ -184,8 +184,11 @@ module wp_ni_rob_rpath
     end
   end
 
+  // Load the beat registers in every beat cycle, not on issue alone. Issue settles late behind
+  // state_filled, and 77 enable loads would put the outputs it drives behind a buffer tree. The
+  // registers are read only in the cycle after an issue, behind read_valid_q.
   always_ff @(posedge clk_noc) begin
-    if (issue) begin
+    if (state_q == R_BEATS) begin
       read_lanes_q <= beat_lanes(desc_q.plan.size, offset_q[LANE_W-1:0]);
       read_last_q <= txn_last_beat;
       read_local_q <= state_local;
