@@ -137,9 +137,12 @@ a free entry and AWREADY while the write table has one, apart from the waits
 listed below. Behind a full table, two more ARs and two more AWs can wait in the
 port's acceptance queue, and with clock crossing the crossing FIFO holds four
 more of each, so a port accepts at least 64 reads and 32 writes and at most 70
-and 38 before its READY falls. At most one AR and one AW are accepted per
-cycle. WREADY is given only to beats of
-a write whose AW has been accepted, and W beats follow AW order.
+and 38 before its READY falls. At a peripheral port AWREADY also stays low
+while four accepted writes wait for their W data. READY can stay low in the
+first cycle after a wait ends, and requests with an unmapped start address are
+accepted at most one in two cycles. At most one AR and one AW are accepted per
+cycle. WREADY is given only to beats of a write whose AW has been accepted, and
+W beats follow AW order.
 
 A read returns exactly ``AxLEN + 1`` beats with RLAST on the last one. Beats of
 different transactions are never interleaved on R. Read data sits on the byte
@@ -169,7 +172,8 @@ Ordering
      - a transaction waits, before it leaves the port, until every live
        transaction of that ID and direction in the other class has finished. A
        read waits only for reads and a write only for writes. Order per ID is
-       kept. ARREADY or AWREADY may stay low while it waits.
+       kept. A waiting read can hold ARREADY low, and a waiting write
+       AWREADY.
    * - Reads and writes with different IDs, or a read and a write with any IDs
      - order is free, as in AXI4. Wait for B before reading data you wrote.
    * - Two initiators writing one address
@@ -206,6 +210,13 @@ A burst reaches its target as one or more AXI bursts, called chunks, of at most
   initiator's AXI ID (bits 7 to 0), so an exclusive read and its exclusive write
   carry the same ID at the target.
 
+At a peripheral target a chunk of 8-byte beats or narrower passes unchanged. A
+wider INCR or WRAP chunk becomes one burst of the same type with 8-byte beats
+over the same bytes, and a wider FIXED chunk becomes one INCR burst of 8-byte
+beats per beat. At most four reads and four writes are outstanding at a
+peripheral subordinate, and a FIXED read wider than 8 bytes is issued only when
+no other read is outstanding there.
+
 Subordinates must not interleave the read data of different transactions, and
 must return RLAST on the last beat of each chunk. A subordinate can serve higher
 AxQOS first. The isolation target assumes it does.
@@ -213,9 +224,10 @@ AxQOS first. The isolation target assumes it does.
 Responses
 ~~~~~~~~~
 
-Responses are merged per 4-byte word. Every word that a read chunk returns
-carries the most severe code of the beats that touched it, in the order DECERR,
-SLVERR, OKAY, EXOKAY (most severe first). A read beat at the initiator port
+Responses are merged per 4-byte word. Every word that an INCR or WRAP read
+chunk returns carries the most severe code of the beats that touched it, in the
+order DECERR, SLVERR, OKAY, EXOKAY (most severe first). Each beat of a FIXED
+burst carries the most severe code of its own words. A read beat at the initiator port
 carries the most severe code of the words it covers. An exclusive read therefore
 returns EXOKAY on every beat, or OKAY on every beat if any of its beats failed
 at the monitor. A write's B carries the most severe code of its chunks' B
@@ -513,9 +525,16 @@ Neither needs to run while a reset is asserted.
        incomplete W data and its write buffer, marks its live transactions as
        orphaned and discards their responses when they arrive. The target
        interface answers every transaction outstanding at the tile, and every new
-       request until the tile leaves reset, with SLVERR. The node's ports
-       accept new transfers once the flush is done and the release is
-       synchronized.
+       request until the release of its reset is synchronized, with SLVERR.
+       Each chunk is answered on its own, so a write whose chunks arrive on
+       both sides of the release can be written in part and still return
+       SLVERR. The node's ports accept new transfers once the flush is done and
+       the release is synchronized. The flush first sends every request packet
+       that has begun to enter the mesh, however long the mesh holds it.
+       Without clock crossing the ports open two cycles after the release if no
+       packet was entering the mesh. With clock crossing they open once the
+       release is synchronized, and transfers accepted before the flush is done
+       wait in the crossing.
 
 After either reset the first cycle in which a READY is high can carry a
 transfer.
@@ -559,6 +578,7 @@ Register map
 
 The register block is an APB4 subordinate on ``clk_noc`` with 16-bit byte
 addresses and 32-bit data. It answers every access in its first access cycle.
+A read returns the value of the register in the read's setup cycle.
 PSTRB selects the bytes written. A read or write at an address not listed
 returns PSLVERR with zero data. A write to a read-only field is ignored. PREADY
 stays low while the network is in reset. The C header ``rtl/wp_regs.h`` gives
@@ -707,7 +727,7 @@ blocks of nodes beyond the mesh and unaligned addresses return PSLVERR.
 The counters of a class count transactions of that class completed at the
 node's initiator port, the sum and maximum of their latencies (network cycles
 from the AR or AW handshake to the last R beat or the B handshake inside the
-block), and the cycles in which a packet of the class was ready to enter the
+block, as the difference of the two cycle numbers), and the cycles in which a packet of the class was ready to enter the
 mesh and could not. The completed and stall counters are 32 bits wide and the
 sum is 48 bits wide. All three wrap. Any write to ``*_COMPLETED``
 clears the four counters of that class. Registers of a node without an

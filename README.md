@@ -235,4 +235,4 @@ Each line is a failing test, a missed target or a feature not built yet.
 - The head-of-line proof on the 2x2 mesh at hop limit 1 (`hol_mesh2x2_hop1`, 936 s in its last proved run, and one later run stopped at 1,500 s without a verdict) left the per-landing CI to save time and runs in `make formal` only. In its place `make formal-ci` proves no flit at a full buffer on the 2x2 mesh (`buffer_mesh2x2_hop1`, proved on the router as it stands with 720 s of processor time), beside the head-of-line proof on the 1x4 row (`hol_row1x4_hop1`, 914 s). Per landing, the head-of-line bound on the 2x2 mesh is therefore checked only in simulation.
 - The per-landing CI on 2 cores misses its aim of 90 minutes. Its best whole run took 104 minutes (6,260 s) on commit 00d6572, and a run of commit 88ebf97 with the cuts of the measured results took 112 minutes (6,722 s, 12,201 s of processor time) while the other six cores of the machine ran at a load of 15 to 45, both under CI's limit of 120 minutes but with little margin. On 8 cores the CI run of commit 6b32ae1 took 31 minutes. Most of the processor time goes to the default build's top-level run (the 6x6 build, the 6x6 figure runs and the 2^20-cycle stopped-target case on the coverage-instrumented 2x2 build), the mesh builds and the mutant rows, whose copies are built with coverage so that they reuse the compiler cache of the tests. None of the figure runs was shortened. The 6x6 harness and mesh builds at other C++ optimization levels were not measured, because the machine was too loaded to compare them. The per-landing proofs stop at the limits of the SymbiYosys file (1,800 s for `buffer_mesh2x2_hop1`, 3,600 s for `hol_row1x4_hop1`), and on fewer than four cores they start after the tests.
 - The 6x6 harness cases of the minimum build (`figure_uniform`, `figure_aggressor`, `slow_target`, `same_id_reverse_hbm`) are left out of `make test` to save CI time, because their figure targets apply to the default build, which runs the same cases. `make test-top-6x6-min` runs them. The minimum build's zero-load figure (20 cycles) is still measured by test-mesh. `make coverage` leaves out the 6x6 harness and mesh runs, which are built without coverage (`COV_6X6=1` puts them back); the other runs keep 94.8% of lines and branch arms without exclusions and hit all 38 cover points.
-- At peripheral nodes the width converter keeps at most four reads and four writes outstanding per direction, and a FIXED read wider than 8 bytes waits until no other read is outstanding.
+- At peripheral nodes the width converter takes four writes ahead of their W data at an initiator port. At a target port it keeps at most four reads and four writes outstanding at the subordinate, and a FIXED read wider than 8 bytes waits until no other read is outstanding there.
