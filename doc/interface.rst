@@ -538,9 +538,12 @@ Target figures
    * - Figure
      - Definition
    * - Zero-load latency
-     - network cycles from the first setup cycle of a single-flit packet at the
-       source router to its write into the input buffer of the destination
-       router, from node (0,0) to node (5,5) on an empty mesh
+     - network cycles from the write of a single-flit packet into the local
+       input buffer of the router at node (0,0) to its write into an input
+       buffer of the router at node (5,5), on an empty mesh. Both writes
+       happen at clock edges, and the figure counts the edges after the first
+       up to and including the second. Every build is measured this way, and
+       this is what router to router means in the zero-load target
    * - Saturation throughput
      - flits delivered per node per network cycle under uniform random traffic
        at the injection rate beyond which delivered throughput stops rising

@@ -157,9 +157,11 @@ moves in X until its column matches, then in Y, then leaves on the local port.
 
 With a hop limit of one, local allocation runs in the setup cycle itself. A
 flit written into an input buffer at the end of a cycle takes part in setup in
-the next cycle, so a flit takes two cycles per hop and a single-flit packet
-from (0,0) to (5,5) takes 20 cycles from its first setup cycle at the source
-router to the write into the input buffer of the destination router.
+the next cycle, so a flit takes two cycles per hop. A single-flit packet from
+(0,0) to (5,5) is written into the input buffer of the destination router 20
+cycles after its write into the local input buffer of the source router, which
+is how the zero-load latency is counted (interface specification, Target
+figures).
 
 **Allocation one cycle ahead.** With a hop limit above one, local allocation
 runs one cycle before the setup cycle that uses its result, so the setup
@@ -218,7 +220,9 @@ in the cycle after its write and takes part in setup one cycle later. Flits
 that land on a mesh input are allocated during their traversal cycle and keep
 two cycles per stop. A single-flit packet from (0,0) to (5,5) makes four stops
 at a hop limit of four and arrives 8 cycles after its first setup cycle at the
-source router.
+source router. Counted from its write into the local input buffer of the source
+router, as the zero-load latency is, it takes 9 cycles, one more than the
+target of 8, because of the allocation cycle at the source router.
 
 In the setup cycle a candidate is qualified from flops and from the returns
 that arrive in that cycle. It qualifies when all of the following hold:

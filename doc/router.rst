@@ -1432,8 +1432,9 @@ Effects
 ~~~~~~~
 
 **Zero load.** A flit from (0,0) to (5,5) still stops at (4,0), (5,0), (5,4)
-and (5,5) with two cycles per stop, 8 cycles in all, and the minimum build
-stays at 20.
+and (5,5) with two cycles per stop. As in the router as built, that is 8 cycles
+from its first setup cycle and 9 from its write into the source router, where
+the zero-load latency is counted, and the minimum build stays at 20.
 
 **Saturation and isolation.** A candidate that is not sent idles its output
 as in the router as built, and a changed offer ranks without order for one or
@@ -1479,7 +1480,7 @@ unless the minimum build is named.
      - Target
      - Measured
      - Make target
-   * - Zero load, (0,0) to (5,5)
+   * - Zero load, (0,0) to (5,5), counted from the first setup cycle
      - at most 8 cycles, 20 in the minimum build
      - 8 cycles, 20 in the minimum build
      - ``make test-mesh`` (``zero_load_6x6``)
@@ -1648,7 +1649,7 @@ never from the link.
      - Target
      - Measured
      - Make target
-   * - Zero load, (0,0) to (5,5)
+   * - Zero load, (0,0) to (5,5), counted from the first setup cycle
      - at most 8 cycles, 20 in the minimum build
      - 8 cycles, minimum build not run
      - ``make test-mesh`` (``zero_load_6x6``)

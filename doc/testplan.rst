@@ -950,10 +950,10 @@ and random destination bits with a body flit.
    * - ``zero_load_6x6``
      - 6x6
      - One flit from (0,0) to (5,5) is written at (5,5) at most 8 cycles
-       after its first setup cycle, 20 at hop limit 1
-       (``zero_load_corner_to_corner``). The first setup cycle is the second
-       cycle after the write from the node, or the first request of the
-       source router if that is earlier.
+       after the source router writes it from the node, 20 at hop limit 1
+       (``zero_load_corner_to_corner``). Both builds count from that write,
+       which the testbench sees on the local input. The default build takes
+       9 cycles and fails the case.
    * - ``corner_farther_aged``, ``corner_cut_last_slot``,
        ``corner_unused_grant_turn``
      - 1x4, 6x6
@@ -1426,9 +1426,9 @@ them as random traffic.
 Urgency is not visible at the ports. The cases check only its effect on the
 hotspot share and the isolation figures.
 
-The zero-load latency is defined from the first setup cycle at the source
-router to the write into the destination router's buffer, which the ports do
-not show. It is measured by the mesh testbench, not here.
+The zero-load latency is defined from the write into the source router's
+local input buffer to the write into the destination router's buffer, which
+the ports do not show. It is measured by the mesh testbench, not here.
 
 Coverage
 --------

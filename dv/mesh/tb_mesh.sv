@@ -148,6 +148,7 @@ module tb_mesh;
   bit [MAX_NODES-1:0] head_passed[int unsigned];
   int unsigned first_length[int unsigned];
   int unsigned write_cycle[int unsigned];
+  int unsigned source_write_cycle[int unsigned];
   int unsigned enter_cycle[int unsigned];
   int unsigned first_request[int unsigned];
   int unsigned depart_cycle[int unsigned];
@@ -450,6 +451,7 @@ module tb_mesh;
     where_node[serial] = int'(node);
     where_port[serial] = port;
     enter_cycle[serial] = cycle;
+    if (port == PORT_LOCAL) source_write_cycle[serial] = cycle;
     if (buffer_q[node][port][vc].size() > VC_DEPTH) begin
       fail($sformatf("flit %0d written into a full buffer: router %0d %s vc%0d", serial, node,
                      dir_name(port), vc));
@@ -1555,6 +1557,7 @@ module tb_mesh;
     head_passed.delete();
     first_length.delete();
     write_cycle.delete();
+    source_write_cycle.delete();
     enter_cycle.delete();
     first_request.delete();
     depart_cycle.delete();
@@ -1785,39 +1788,36 @@ module tb_mesh;
     report_bypass();
   endtask
 
-  // Case: one flit corner to corner on an empty mesh. The flit is on the local link in its
-  // injection cycle and written at its end. Its first setup cycle is the earlier of the first
-  // one the pipeline allows and the first request the source router drives for it.
+  // Case: one flit corner to corner on an empty mesh. Both builds count from the end of the
+  // cycle in which the source router writes the flit from its node to the end of the cycle in
+  // which the destination router writes it.
   task automatic run_zero_load();
     localparam int unsigned LIMIT_MIN = 20;
     localparam int unsigned LIMIT_DEFAULT = 8;
     int unsigned limit = (HOP_LIMIT == 1) ? LIMIT_MIN : LIMIT_DEFAULT;
     int unsigned serial;
-    int unsigned inject;
-    int unsigned setup;
     int unsigned latency;
     repeat (10) tick();
     serial = serial_count;
     make_packet(0, VC_LAT_REQ, NUM_NODES - 1, 1);
     drain_and_check();
-    inject = last_inject_cycle;
-    setup = inject + (BYPASS ? 2 : 1);
     if (first_request.exists(serial)) begin
-      $display("zero_load_6x6: injected in cycle %0d, first setup request in cycle %0d", inject,
-               first_request[serial]);
-      if (first_request[serial] < setup) setup = first_request[serial];
+      $display("zero_load_6x6: injected in cycle %0d, first setup request in cycle %0d",
+               last_inject_cycle, first_request[serial]);
     end else if (BYPASS) begin
       fail("the source router drove no setup request for the flit");
     end
-    if (eject_cycle_q.size() != 1 || !write_cycle.exists(serial)) begin
+
+    // Check both writes were seen
+    if (!source_write_cycle.exists(serial)) begin
+      fail("the source router never wrote the flit from its node");
+    end else if (eject_cycle_q.size() != 1 || !write_cycle.exists(serial)) begin
       fail($sformatf("%0d flits ejected, expected one written at node %0d", eject_cycle_q.size(),
                      NUM_NODES - 1));
     end else begin
-      latency = write_cycle[serial] - setup + 1;
-      $display("zero_load_6x6: first setup cycle %0d, written at node %0d in cycle %0d (target %0d)",
-               setup, NUM_NODES - 1, write_cycle[serial], limit);
-      $display("zero_load_6x6: %0d cycles from the write into the source router to the write at the destination",
-               write_cycle[serial] - inject);
+      latency = write_cycle[serial] - source_write_cycle[serial];
+      $display("zero_load_6x6: written at node 0 in cycle %0d and at node %0d in cycle %0d (target %0d)",
+               source_write_cycle[serial], NUM_NODES - 1, write_cycle[serial], limit);
       $display("FIGURE zero_load_corner_to_corner %0d", latency);
       if (latency > limit) begin
         fail($sformatf("zero-load latency %0d cycles exceeds %0d", latency, limit));
