@@ -25,12 +25,13 @@ Most cases run on the 2x2 mesh and take a few seconds each. Only the target
 figures, the slow target and the two-port order case need the 6x6 mesh, and
 the figure runs are kept to the cycles their targets need. The 6x6 cases
 that configure regulators (``figure_hotspot``,
-``figure_hotspot_no_escalation`` and ``figure_aggressor_regulated``) do not
-run in the minimum build. The 2x2 regulator cases run there on a build
-without regulators. Building the 6x6 harness takes 13 to 19 minutes at two
-compile jobs on a loaded machine. Wall times of the 6x6 cases at seed 1 on the
-default build, two cases at a time, on the committed RTL with regulators and
-bypass but without the intake condition of the fence:
+``figure_hotspot_no_escalation``, ``figure_hotspot_oversubscribed`` and
+``figure_aggressor_regulated``) do not run in the minimum build. The 2x2
+regulator cases run there on a build without regulators. Building the 6x6
+harness takes 13 to 19 minutes at two compile jobs on a loaded machine.
+Wall times of the 6x6 cases at seed 1 on the default build, two cases at a
+time, on the committed RTL with regulators and bypass but without the intake
+condition of the fence:
 
 .. list-table::
    :header-rows: 1
@@ -44,6 +45,9 @@ bypass but without the intake condition of the fence:
    * - ``figure_hotspot_no_escalation``
      - as above
      - 119 s
+   * - ``figure_hotspot_oversubscribed``
+     - 20,000 measured, about 23,000 in all
+     - 93 s
    * - ``figure_aggressor``
      - about 27,000, most of it the drain of the aggressors' tables
      - 189 s
@@ -59,6 +63,10 @@ bypass but without the intake condition of the fence:
    * - ``same_id_reverse_hbm``
      - under 1,000
      - 3 s
+
+``figure_hotspot_oversubscribed`` was timed on a later tree, beside
+``figure_hotspot`` on a loaded machine. Run alone there, it took 104 s of wall
+time and 89 s of processor time.
 
 ``make harness`` builds the default 6x6 binary as ``build/wp_harness``. You can
 then run synthetic traffic or the aggressor scenario by hand:
@@ -396,6 +404,18 @@ Cases
      - 6x6
      - ``figure_hotspot`` with an escalation time of 0. Default build only.
      - Hotspot share without urgency escalation
+   * - ``figure_hotspot_oversubscribed``
+     - 6x6
+     - ``figure_hotspot`` at a mix whose rates exceed the port's. Each
+       initiator keeps 16 reads of 128 bytes queued or in flight, with no
+       backpressure on AR or R, and the subordinate answers every read in 8
+       tile cycles. Tenants 1, 2 and 3 take turns with bulk RATE 9, 18 and 27
+       (DEPTH 1,024, limit mode, escalation time 32), so the rates sum to 432
+       bytes per 16 cycles, 27 bytes per cycle or 1.27 times the port's data
+       rate. The same 10% target applies over 20,000 cycles. Default build
+       only. It fails at 33.3%, because the RATE 9 initiators receive their
+       whole rate and the shortfall falls on the others.
+     - Hotspot share with the port oversubscribed
    * - ``slow_target``
      - 6x6
      - Tenant A at node (1,2) streams 128-byte bulk writes, up to 32 in
@@ -444,6 +464,9 @@ Target figures
      - at most 10% from every configured share
    * - ``hotspot_share_error_no_escalation``
      - ``figure_hotspot_no_escalation``
+     - at most 10% from every configured share
+   * - ``hotspot_share_error_oversubscribed``
+     - ``figure_hotspot_oversubscribed``
      - at most 10% from every configured share
    * - ``slow_target_b_latency_max``
      - ``slow_target``

@@ -18,8 +18,8 @@ HARNESS_CASES_2X2 := target_stall_no_fence target_stall_full_rate random_traffic
   reset_noc_idle reset_noc_tiles_traffic reset_tile_initiator reset_tile_target target_fence \
   registers outstanding_limits regulator_modes regulator_reset regulator_same_id_order \
   drain_status
-HARNESS_CASES_6X6 := figure_hotspot figure_hotspot_no_escalation slow_target figure_uniform \
-  figure_aggressor figure_aggressor_regulated same_id_reverse_hbm
+HARNESS_CASES_6X6 := figure_hotspot figure_hotspot_no_escalation figure_hotspot_oversubscribed slow_target \
+  figure_uniform figure_aggressor figure_aggressor_regulated same_id_reverse_hbm
 # The minimum build has no regulators, so the cases that configure them do not apply. The
 # stopped-target case runs 2^20 cycles on the fence counters of the target interface, which is
 # the same logic in both builds, so it runs on the default build only.

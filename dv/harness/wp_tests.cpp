@@ -1239,11 +1239,24 @@ void test_regulator_same_id_order(Harness& h) {
   h.check(newest, "read after two same-ID writes does not return the second write's data");
 }
 
-// Hotspot, where every compute initiator reads one HBM port and the bulk rates split it 22:15:8
-const uint32_t kHotspotRates[3] = {22, 15, 8};
-const uint32_t kHotspotDepth = 256;
+// Hotspot load, with the bulk RATE of compute initiator i taken from rates[i % 3]
+struct HotspotMix {
+  uint32_t rates[3];
+  uint32_t depth;
+  uint32_t escalate;
+  size_t outstanding;
+  uint32_t latency_min;  // tile cycles
+  uint32_t latency_max;
+  double manager_ready;
+};
 
-double hotspot(Harness& h, uint64_t cycles, uint32_t escalate, const char* label) {
+// Rates 22:15:8 that sum to 22.5 bytes per cycle, just above the port
+const HotspotMix kHotspotMix = {{22, 15, 8}, 256, 32, 24, 2, 10, 0.9};
+
+// Rates 9:18:27 that sum to 1.27 times the port, with every initiator always ready
+const HotspotMix kHotspotOversubscribed = {{9, 18, 27}, 1024, 32, 16, 8, 8, 1.0};
+
+double hotspot(Harness& h, uint64_t cycles, const HotspotMix& mix, const char* label) {
   bring_up(h, false);
   const Topology& topo = h.topo;
   int hbm = topo.kind_node(kHbm, 0);
@@ -1259,30 +1272,33 @@ double hotspot(Harness& h, uint64_t cycles, uint32_t escalate, const char* label
   uint64_t rate_sum = 0;
   for (size_t i = 0; i < computes.size(); ++i) {
     int node = computes[i];
-    rate[node] = kHotspotRates[i % 3];
+    rate[node] = mix.rates[i % 3];
     rate_sum += rate[node];
     h.set_tenant(node, 1 + static_cast<int>(i % 3));
-    h.set_regulator(node, 1, regulator(rate[node], kHotspotDepth, true, false, escalate));
+    h.set_regulator(node, 1, regulator(rate[node], mix.depth, true, false, mix.escalate));
   }
   h.fw_region(0, 0, 0xFFFFFFF, 0xFF, 0xFF);
   Subordinate& sub = *h.subordinates[hbm];
-  sub.lat_min = 2;
-  sub.lat_max = 10;
+  sub.lat_min = mix.latency_min;
+  sub.lat_max = mix.latency_max;
   sub.p_ready = 1.0;
   sub.p_valid = 1.0;
   for (int node : computes) {
     Manager& manager = *h.managers[node];
-    manager.p_valid = 0.9;
-    manager.p_r_ready = 0.9;
+    manager.p_valid = mix.manager_ready;
+    manager.p_r_ready = mix.manager_ready;
     auto stream = std::make_shared<Stream>();
     stream->target = hbm;
-    stream->cap = 24;
+    stream->cap = mix.outstanding;
     start_streams(h, node, {stream});
   }
   double port_rate = 32.0 * (topo.has_cdc ? 2.0 / 3.0 : 1.0);
-  std::printf("%s: 24 initiators read HBM node %d, rates sum to %llu bytes per 16 cycles (%.2f per cycle) "
-              "against a port data rate of %.2f, escalation time %u\n",
-              label, hbm, static_cast<unsigned long long>(rate_sum), rate_sum / 16.0, port_rate, escalate);
+  std::printf("%s: 24 initiators read HBM node %d, rates sum to %llu bytes per 16 cycles (%.2f per cycle, "
+              "%.2f times a port data rate of %.2f), DEPTH %u, escalation time %u\n",
+              label, hbm, static_cast<unsigned long long>(rate_sum), rate_sum / 16.0, rate_sum / 16.0 / port_rate,
+              port_rate, mix.depth, mix.escalate);
+  std::printf("%s: %zu reads of 128 bytes queued or outstanding per initiator, answered in %u to %u tile cycles\n",
+              label, mix.outstanding, mix.latency_min, mix.latency_max);
 
   h.run(500);
   uint64_t from = h.noc_cycle;
@@ -1299,9 +1315,9 @@ double hotspot(Harness& h, uint64_t cycles, uint32_t escalate, const char* label
     bytes[record.node] += record.bytes;
     total += record.bytes;
   }
-  std::printf("%s: %llu bytes in %llu cycles, port at %.1f%% of its data rate\n", label,
+  std::printf("%s: %llu bytes in %llu cycles (%.1f per cycle), port at %.1f%% of its data rate\n", label,
               static_cast<unsigned long long>(total), static_cast<unsigned long long>(to - from),
-              100.0 * total / (to - from) / port_rate);
+              static_cast<double>(total) / (to - from), 100.0 * total / (to - from) / port_rate);
   std::printf("  node tenant RATE    bytes  share  configured  error\n");
   double worst = 0.0;
   for (int node : computes) {
@@ -1321,17 +1337,28 @@ double hotspot(Harness& h, uint64_t cycles, uint32_t escalate, const char* label
 }
 
 void test_figure_hotspot(Harness& h) {
-  double worst = hotspot(h, std::min<uint64_t>(h.opt.cycles, 20000), 32, "figure_hotspot");
+  double worst = hotspot(h, std::min<uint64_t>(h.opt.cycles, 20000), kHotspotMix, "figure_hotspot");
   std::printf("FIGURE hotspot_share_error: %.1f%% worst deviation from the configured share (target at most 10%%)\n",
               100.0 * worst);
   h.check(worst <= 0.10, "an initiator's hotspot share is more than 10% from its configured share");
 }
 
 void test_figure_hotspot_no_escalation(Harness& h) {
-  double worst = hotspot(h, std::min<uint64_t>(h.opt.cycles, 20000), 0, "figure_hotspot_no_escalation");
+  HotspotMix mix = kHotspotMix;
+  mix.escalate = 0;
+  double worst = hotspot(h, std::min<uint64_t>(h.opt.cycles, 20000), mix, "figure_hotspot_no_escalation");
   std::printf("FIGURE hotspot_share_error_no_escalation: %.1f%% worst deviation from the configured share "
               "(target at most 10%%)\n", 100.0 * worst);
   h.check(worst <= 0.10, "without escalation an initiator's hotspot share is more than 10% from its configured share");
+}
+
+void test_figure_hotspot_oversubscribed(Harness& h) {
+  double worst = hotspot(h, std::min<uint64_t>(h.opt.cycles, 20000), kHotspotOversubscribed,
+                         "figure_hotspot_oversubscribed");
+  std::printf("FIGURE hotspot_share_error_oversubscribed: %.1f%% worst deviation from the configured share "
+              "(target at most 10%%)\n", 100.0 * worst);
+  h.check(worst <= 0.10,
+          "with rates above the port's data rate an initiator's hotspot share is more than 10% from its configured share");
 }
 
 // Terms of the slow-target bound, in network cycles beyond B's unloaded worst
@@ -1968,6 +1995,7 @@ const Case kCases[] = {
     {"regulator_same_id_order", test_regulator_same_id_order},
     {"figure_hotspot", test_figure_hotspot},
     {"figure_hotspot_no_escalation", test_figure_hotspot_no_escalation},
+    {"figure_hotspot_oversubscribed", test_figure_hotspot_oversubscribed},
     {"figure_aggressor_regulated", test_figure_aggressor_regulated},
     {"slow_target", test_slow_target},
     {"drain_status", test_drain_status},
@@ -2039,7 +2067,7 @@ int main(int argc, char** argv) {
     wp::test_figure_aggressor(h);
   } else if (opt.pattern == "hotspot") {
     name = "pattern_hotspot";
-    double worst = wp::hotspot(h, opt.cycles, 32, "hotspot");
+    double worst = wp::hotspot(h, opt.cycles, wp::kHotspotMix, "hotspot");
     std::printf("hotspot: worst deviation from the configured share %.1f%%\n", 100.0 * worst);
   } else {
     name = "pattern_" + opt.pattern;
