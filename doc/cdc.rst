@@ -28,6 +28,10 @@ Ports
      - out
      - low while the subordinate side is in reset or the crossing is clearing,
        on ``mgr_clk``
+   * - ``mgr_empty``
+     - out
+     - the AW, W and AR FIFOs are empty as the manager side sees them, so the
+       subordinate side has popped every entry, on ``mgr_clk``
    * - ``sub_clk``, ``sub_rst_n``
      - in
      - subordinate-side clock and asynchronous reset

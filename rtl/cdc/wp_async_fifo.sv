@@ -12,6 +12,7 @@ module wp_async_fifo #(
     output logic  push_ready,
     input  data_t push_data,
     output logic  push_running,
+    output logic  push_empty,
 
     input  logic  pop_clk,
     input  logic  pop_rst_n,
@@ -90,6 +91,7 @@ module wp_async_fifo #(
   );
 
   assign push_full = ((push_ptr_gray_q ^ pop_ptr_gray_push) == FULL_MASK);
+  assign push_empty = (push_ptr_gray_q == pop_ptr_gray_push);
   assign push_ready = push_running && !push_full;
   assign push_fire = push_valid && push_ready;
   assign push_ptr_bin_d = push_ptr_bin_q + 1'b1;

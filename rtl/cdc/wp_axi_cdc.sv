@@ -13,6 +13,7 @@ module wp_axi_cdc #(
     input  req_t mgr_req,
     output rsp_t mgr_rsp,
     output logic mgr_peer_rst_n,
+    output logic mgr_empty,
 
     input  logic sub_clk,
     input  logic sub_rst_n,
@@ -37,6 +38,9 @@ module wp_axi_cdc #(
   logic sub_rst_sync_n;
   logic [4:0] mgr_running;
   logic [4:0] sub_running;
+  logic [2:0] request_empty;
+  logic [1:0] response_empty;
+  logic unused_response_empty;
   logic mgr_aw_ready;
   logic mgr_w_ready;
   logic mgr_ar_ready;
@@ -86,6 +90,7 @@ module wp_axi_cdc #(
       .push_ready(mgr_aw_ready),
       .push_data(mgr_req.aw),
       .push_running(mgr_running[0]),
+      .push_empty(request_empty[0]),
       .pop_clk(sub_clk),
       .pop_rst_n(sub_rst_sync_n),
       .pop_valid(sub_aw_valid),
@@ -106,6 +111,7 @@ module wp_axi_cdc #(
       .push_ready(mgr_w_ready),
       .push_data(mgr_req.w),
       .push_running(mgr_running[1]),
+      .push_empty(request_empty[1]),
       .pop_clk(sub_clk),
       .pop_rst_n(sub_rst_sync_n),
       .pop_valid(sub_w_valid),
@@ -126,6 +132,7 @@ module wp_axi_cdc #(
       .push_ready(mgr_ar_ready),
       .push_data(mgr_req.ar),
       .push_running(mgr_running[2]),
+      .push_empty(request_empty[2]),
       .pop_clk(sub_clk),
       .pop_rst_n(sub_rst_sync_n),
       .pop_valid(sub_ar_valid),
@@ -146,6 +153,7 @@ module wp_axi_cdc #(
       .push_ready(sub_b_ready),
       .push_data(sub_rsp.b),
       .push_running(sub_running[3]),
+      .push_empty(response_empty[0]),
       .pop_clk(mgr_clk),
       .pop_rst_n(mgr_rst_sync_n),
       .pop_valid(mgr_b_valid),
@@ -166,6 +174,7 @@ module wp_axi_cdc #(
       .push_ready(sub_r_ready),
       .push_data(sub_rsp.r),
       .push_running(sub_running[4]),
+      .push_empty(response_empty[1]),
       .pop_clk(mgr_clk),
       .pop_rst_n(mgr_rst_sync_n),
       .pop_valid(mgr_r_valid),
@@ -223,5 +232,9 @@ module wp_axi_cdc #(
   assign sub_open = sub_open_q && &sub_running;
   assign mgr_peer_rst_n = mgr_open;
   assign sub_peer_rst_n = sub_open;
+
+  // Report the request FIFOs drained once the subordinate side has popped every entry
+  assign mgr_empty = &request_empty;
+  assign unused_response_empty = ^response_empty;
 
 endmodule
