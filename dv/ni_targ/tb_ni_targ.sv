@@ -23,6 +23,8 @@ module tb_ni_targ;
   logic [1:0] rsp_ready;
   tgt_cfg_t cfg;
   logic fence_clear;
+  // The subordinate is attached directly, so the port acknowledges its fence at once
+  logic port_fence;
   logic fenced;
 
   always #5 clk_noc = ~clk_noc;
@@ -56,7 +58,10 @@ module tb_ni_targ;
       .node_ni_rsp_ready  (rsp_ready),
       .regs_ni_cfg        (cfg),
       .regs_ni_fence_clear(fence_clear),
-      .ni_regs_fenced     (fenced)
+      .ni_regs_fenced     (fenced),
+      .ni_port_fence      (port_fence),
+      .port_ni_fenced     (port_fence),
+      .port_ni_idle       (1'b1)
   );
 
   // One chunk as the initiator sent it, and what the subordinate did with it

@@ -32,7 +32,12 @@ module wp_ni_targ
     // Registers
     input  tgt_cfg_t regs_ni_cfg,
     input  logic     regs_ni_fence_clear,
-    output logic     ni_regs_fenced
+    output logic     ni_regs_fenced,
+
+    // Port fence handshake
+    output logic ni_port_fence,
+    input  logic port_ni_fenced,
+    input  logic port_ni_idle
 );
 
   // One assembly buffer per two read entries; a quarter of the entries and an eighth of the
@@ -53,6 +58,10 @@ module wp_ni_targ
   logic tile_live;
   logic answer_mode;
   logic fenced_q;
+  logic port_fence_q;
+  logic port_release;
+  logic issue_hold;
+  logic wgen_idle;
   logic [STALL_LIMIT_W-1:0] stall_count_q;
   logic [TIME_W-1:0] now_q;
 
@@ -221,6 +230,7 @@ module wp_ni_targ
       .rst_noc_n       (rst_noc_n),
       .tile_live       (tile_live),
       .answer_mode     (answer_mode),
+      .issue_hold      (issue_hold),
       .cmd_valid       (cmd_valid),
       .cmd_req         (cmd_req),
       .cmd_pop         (cmd_pop),
@@ -273,7 +283,8 @@ module wp_ni_targ
       .wgen_release_index(wgen_release_index),
       .ni_tile_w_valid   (w_valid),
       .ni_tile_w         (w),
-      .tile_ni_w_ready   (tile_ni_axi_rsp.w_ready)
+      .tile_ni_w_ready   (tile_ni_axi_rsp.w_ready),
+      .idle              (wgen_idle)
   );
 
   // Read tracking and data
@@ -530,6 +541,25 @@ module wp_ni_targ
   end
 
   assign ni_regs_fenced = fenced_q;
+
+  // Hold the port fence until the port has acknowledged it and every request issued before the
+  // fence has left the network side. The port drops what it sees while fenced, so no new AR or
+  // AW is issued until its fence state, synchronized back, has fallen.
+  assign port_release = !fenced_q && port_ni_fenced && port_ni_idle && !ar_valid && !aw_valid &&
+      wgen_idle;
+
+  // Set the request with the fence flop itself, so the port is not a cycle behind
+  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
+    if (!rst_noc_n) begin
+      port_fence_q <= 1'b0;
+    end else begin
+      port_fence_q <= (!regs_ni_fence_clear && (fence_trip || fenced_q)) ||
+          (port_fence_q && !port_release);
+    end
+  end
+
+  assign ni_port_fence = port_fence_q;
+  assign issue_hold = port_fence_q || port_ni_fenced;
   assign unused_params = ^{MESH_X, MESH_Y, NODE_TABLE, unused_rd_alloc_index,
                            unused_rd_code, unused_wr_alloc_index, unused_wr_hit,
                            unused_wr_rsp_index, unused_wr_answered, unused_wr_rsp_info,

@@ -11,6 +11,7 @@ module wp_ni_targ_issue
     input logic rst_noc_n,
     input logic tile_live,
     input logic answer_mode,
+    input logic issue_hold,
 
     // Command queues
     input  logic [NUM_CLASSES-1:0] cmd_valid,
@@ -88,12 +89,14 @@ module wp_ni_targ_issue
       wr_answer[tclass] = slot_valid[tclass] && answer_mode && ans_ready[tclass] &&
           !rd_answer[tclass];
     end
-    rd_can_issue[0] = cmd_valid[0] && !cmd_req[0].rsp.write && !answer_mode && ar_free &&
-        rd_ready_lat && buf_ready_lat;
-    rd_can_issue[1] = cmd_valid[1] && !cmd_req[1].rsp.write && !answer_mode && ar_free &&
-        rd_ready_bulk && buf_ready_bulk;
-    wr_can_issue[0] = slot_valid[0] && !answer_mode && aw_free && job_ready && wr_ready_lat;
-    wr_can_issue[1] = slot_valid[1] && !answer_mode && aw_free && job_ready && wr_ready_bulk;
+    rd_can_issue[0] = cmd_valid[0] && !cmd_req[0].rsp.write && !answer_mode && !issue_hold &&
+        ar_free && rd_ready_lat && buf_ready_lat;
+    rd_can_issue[1] = cmd_valid[1] && !cmd_req[1].rsp.write && !answer_mode && !issue_hold &&
+        ar_free && rd_ready_bulk && buf_ready_bulk;
+    wr_can_issue[0] = slot_valid[0] && !answer_mode && !issue_hold && aw_free && job_ready &&
+        wr_ready_lat;
+    wr_can_issue[1] = slot_valid[1] && !answer_mode && !issue_hold && aw_free && job_ready &&
+        wr_ready_bulk;
   end
 
   // Latency class first

@@ -28,7 +28,10 @@ module wp_ni_targ_wgen
     // W channel
     output logic              ni_tile_w_valid,
     output wp_axi_pkg::w256_t ni_tile_w,
-    input  logic              tile_ni_w_ready
+    input  logic              tile_ni_w_ready,
+
+    // No job queued and no beat presented
+    output logic idle
 );
 
   logic job_valid;
@@ -122,5 +125,6 @@ module wp_ni_targ_wgen
 
   assign ni_tile_w_valid = w_valid_q && tile_live;
   assign ni_tile_w = w_q;
+  assign idle = !job_valid && !w_valid_q;
 
 endmodule
