@@ -245,7 +245,8 @@ No error reaches the mesh. Every failing burst still returns its full length.
        once per write.
    * - Target tile in reset, or target fenced
      - every beat of a read SLVERR with zero data, every write B SLVERR. Writes
-       are discarded.
+       are discarded, except the W beats presented at the subordinate port
+       before the fence reaches it (Target fence).
    * - Target subordinate returns an error
      - passed through as above
 
@@ -334,13 +335,42 @@ part of the latency described below.
      - 5
      - 6
 
-The fence never abandons a transfer already started at the subordinate port.
-An AxVALID that is high stays high until its handshake, and every AW that was
-issued gets all its W beats. Beats offered after the fence carry WSTRB zero. A
-beat already presented when the fence is set keeps its strobes until it is
-accepted, as AXI requires, so that one beat can still write. The subordinate
-therefore sees complete AXI bursts before, during and after a fence. Both counts
-are held at zero while the target is fenced or its tile is in reset.
+The fence acts at the subordinate port of the tile, behind the clock crossing
+and the width converter, so a request that the fence has answered reaches the
+subordinate only if it was presented there before the fence arrived. The port
+sees the fence through a two-flop synchronizer on the tile clock, so it acts
+from the second or third rising edge of the tile clock after the network edge
+that fences the target. In the minimum build it acts in the same network cycle
+as the target interface. Transfers presented at the port before then complete
+as presented, W beats with their strobes.
+
+Once the fence has reached the port:
+
+* An AR or AW that is presented stays presented until its handshake, and every
+  AW issued at the port gets all its W beats. These beats carry WSTRB zero,
+  except the beat that is presented when the fence arrives, which keeps its
+  strobes until it is accepted, as AXI requires.
+* An AW whose first W beats were presented ahead of it is still issued,
+  because the subordinate has seen part of its data.
+* Every other request that is still on its way to the subordinate is not
+  presented. The port answers it itself and drops its W beats.
+
+The subordinate therefore sees complete AXI bursts before, during and after a
+fence. The port's own answers return to the target interface only after the
+subordinate has responded to every request issued before them, so the
+responses of each ID stay in AXI order. An exclusive write whose first beats
+are accepted before the fence arrives can leave those beats written while it
+is answered with SLVERR. Both counts are held at zero while the target is
+fenced or its tile is in reset.
+
+After the fence is cleared, the target issues a new request to the subordinate
+only once the port has ended its fence. The port keeps its fence until every
+request issued before the fence has left the network side, the clock crossing
+and the width converter, and has been presented or answered at the port, and
+until every answer has been returned. The end then crosses back to the network
+clock through a two-flop synchronizer. New requests wait in the target
+interface meanwhile, and none is answered with SLVERR. A fence that is set and
+cleared again before the port has seen it still runs this whole sequence.
 
 The intake count covers a subordinate that makes some progress but too little.
 Its requests fill the target interface, queue in the mesh and hold the buffers

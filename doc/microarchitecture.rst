@@ -47,6 +47,12 @@ Units
    * - ``wp_axi_cdc``
      - Clock crossing of one AXI4 port (five asynchronous FIFOs)
      - network and tile
+   * - ``wp_axi_port_fence``
+     - Target fence at the subordinate port of a target node
+     - tile (network in the minimum build)
+   * - ``wp_port_fence_sync``
+     - Clock, reset release and handshake synchronizers of the port fence
+     - network and tile
    * - ``wp_async_fifo``, ``wp_sync``, ``wp_rst_sync``
      - Gray-code FIFO, two-flop synchronizer wrapper, reset synchronizer
      - any
@@ -329,7 +335,9 @@ ties off what would cross the mesh edge.
 Node attachment
 ---------------
 
-``wp_node`` connects a router's local port to the interfaces of its node. Its
+``wp_node`` connects a router's local port to the interfaces of its node. At a
+target node it places ``wp_axi_port_fence`` at the subordinate port, behind the
+crossing and the width converter. Its
 parameters are the mesh size, ``NODE_TABLE``, ``NODE_KIND`` and the build
 options, and its node number is the constant input ``node_id``.
 
@@ -512,6 +520,15 @@ through the clock crossing.
    * - ``ni_regs_fenced``
      - out
      - logic
+   * - ``ni_port_fence``
+     - out
+     - logic, port fence request (target interface design, Port fence)
+   * - ``port_ni_fenced``
+     - in
+     - logic, fence state of the port, synchronized to the network clock
+   * - ``port_ni_idle``
+     - in
+     - logic, the width converter and the crossing hold no request
 
 Parameters: ``MESH_X``, ``MESH_Y``, ``NODE_TABLE``, ``RD_ENTRIES`` and
 ``WR_ENTRIES`` (64 and 32 at HBM ports, 16 and 16 elsewhere), with ``node_id`` a
@@ -543,6 +560,9 @@ tile for an initiator port, the network for a target port).
      - out
      - low while the subordinate side is in reset or the crossing is not yet
        open, synchronized to ``mgr_clk``
+   * - ``mgr_empty``
+     - out
+     - the AW, W and AR FIFOs are empty as the manager side sees them
    * - ``sub_clk``, ``sub_rst_n``
      - in
      - subordinate-side clock and asynchronous reset
@@ -607,7 +627,9 @@ beat becomes up to four 64-bit beats, and a FIXED burst wider than 8 bytes
 becomes one INCR burst per beat with its write responses merged. Such a split
 FIXED read waits until no other read is outstanding, so its bursts never
 interleave with another ID. At most ``TRACK_DEPTH`` (4) reads and 4 writes are
-outstanding in each direction.
+outstanding in each direction. The target direction is reset by the network reset and
+by the tile reset as the target interface sees it (``rst_tgt_n``), the initiator
+direction likewise (``rst_ini_n``).
 
 Bypass control
 --------------

@@ -231,6 +231,9 @@ low:
   a new write are dropped, so the request streams keep draining,
 * no new AR or AW is issued.
 
+No new AR or AW is issued either while the port fence handshake (Port fence)
+is under way, which lasts beyond the clear.
+
 An entry answered during a fence stays in its ID chain until the subordinate
 responds, and that response is dropped, so a late response never lands on a
 younger transaction of the same ID. Every beat matched to an answered entry is
@@ -261,6 +264,125 @@ After a network reset the tables are empty, so every R or B beat that arrives
 matches no entry and is dropped. The request streams are held not ready during
 the first cycle after the network reset ends.
 
+Port fence
+----------
+
+The fence itself acts in ``wp_axi_port_fence``, which sits at the manager port
+of the node, between the last unit on the path and the subordinate. That unit
+is the clock crossing in the default build. In the minimum build it is the
+width converter at a peripheral node and the interface at every other node.
+The port fence runs on the port clock (``tile_clk`` with crossing, ``clk_noc``
+without) and is reset with the port. ``wp_port_fence_sync`` selects that clock,
+releases the tile reset on it through ``wp_rst_sync``, and carries the
+handshake across through ``wp_sync``. The minimum build connects it directly.
+
+.. list-table:: ``wp_axi_port_fence``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - port clock and reset
+   * - ``fence_request``
+     - in
+     - the interface's ``ni_port_fence``, synchronized to ``clk``
+   * - ``fence_active``
+     - out
+     - fence state of the port, from a flop
+   * - ``mgr_req``, ``mgr_rsp``
+     - in, out
+     - bundle of the last unit on the path (``req_t``, ``rsp_t``)
+   * - ``sub_req``, ``sub_rsp``
+     - out, in
+     - the subordinate port
+
+The parameters are the bundle types, ``ANSWER_DEPTH`` (4) and ``COUNT_W`` (12).
+
+Handshake
+~~~~~~~~~
+
+The interface and the port fence follow a four-phase handshake, so that the
+port sees every fence and acts on exactly the requests issued before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Condition
+   * - ``ni_port_fence`` rises
+     - with ``ni_regs_fenced``, from the same flop input
+   * - ``fence_active`` rises
+     - the synchronized request is high
+   * - ``ni_port_fence`` falls
+     - ``ni_regs_fenced`` is low, the synchronized ``fence_active`` is high,
+       the interface presents no AR, AW or W and has no W job queued, and
+       ``port_ni_idle`` is high
+   * - ``fence_active`` falls
+     - the synchronized request is low, both answer queues are empty, no
+       dropped W burst is owed, no W burst is open and no AR or AW is held
+       presented
+
+``port_ni_idle`` is high when the width converter presents no AR or AW on its
+64-bit side and the AR, AW and W FIFOs of the crossing are empty as their push
+side sees them (``mgr_empty`` of ``wp_axi_cdc``). The push side sees a FIFO empty
+only once the pop side has taken every entry, so nothing issued before the
+fence can reach the port after the request falls. The interface issues no new
+AR or AW while ``ni_port_fence`` or the synchronized ``fence_active`` is high.
+Its SLVERR answers still follow ``ni_regs_fenced`` alone, so the delays of the
+interface specification (Target fence) do not change.
+
+Pass-through and fence
+~~~~~~~~~~~~~~~~~~~~~~
+
+The port is fenced while ``fence_request`` or ``fence_active`` is high. While it
+is not, every channel passes through, and each valid and ready goes through
+one gate whose other input comes from flops.
+
+While it is fenced:
+
+* An AR or AW that was presented in the previous cycle without its handshake
+  stays presented. A flag per address channel records this.
+* An AW is also presented while more W bursts have started at the port than AWs
+  have been issued there (``aw_lead_q`` below zero).
+* Every other AR and AW is taken from the manager side while
+  ``fence_request`` is high and the answer queue has room, and is not
+  presented. Its ID and length (AR) or ID (AW) enter a queue of
+  ``ANSWER_DEPTH`` entries. After ``fence_request`` has fallen, no new AR or
+  AW is taken.
+* ``aw_lead_q`` counts AWs first presented at the port less W bursts started
+  there. A W burst that starts while it is positive goes to the port, one that
+  starts while a dropped AW still owes its W burst is dropped beat by beat up to
+  its WLAST, and any other waits. An open burst keeps its choice. While not
+  fenced a burst may start ahead of its AW.
+* Every W beat first presented while fenced has WSTRB zero. A beat presented
+  when the fence arrives keeps its strobes until it is accepted.
+* A dropped AR is answered with LEN+1 beats of zero data and SLVERR, RLAST on
+  the last. A dropped AW is answered with one B SLVERR once its W burst has been
+  dropped.
+* An answer goes out only when every AR (for R) or AW (for B) issued at the
+  port has had its last R beat or its B and none is held presented. Every
+  dropped request is younger than every issued one, so each ID sees its
+  responses in AXI order, and read data never interleaves. Two counters of
+  responses owed by the subordinate replace a table by ID.
+
+While ``rst_n`` is low the unit is empty and presents nothing. A tile reset
+also resets the crossing, and the interface answers everything until the
+release, as before.
+
+Checker
+~~~~~~~
+
+``wp_axi_port_fence_checker`` is bound into every instance. It checks that AR,
+AW and W at the subordinate port and the R and B answers at the manager side
+hold valid and payload until accepted, that no AR is first presented while
+fenced, that every W beat the unit zeroes has no strobes, that an AW is dropped
+only while fenced, that R bursts and B responses never outnumber the ARs and
+AWs taken, that dropped W bursts never outnumber dropped AWs, that no B answer
+goes before its W burst was dropped, that answers go only while fenced, and
+that the fence does not end with work outstanding.
+
 Checkers
 --------
 
@@ -282,7 +404,10 @@ hold until cleared and drop on a clear.
 Unit testbench
 --------------
 
-``dv/ni_targ/tb_ni_targ.sv`` builds request packets from the packet format,
+``dv/ni_targ/tb_ni_targ.sv`` attaches the subordinate model to the interface
+directly, so it ties ``port_ni_fenced`` to ``ni_port_fence`` and
+``port_ni_idle`` high, as a port fence with nothing in front of it would. It
+builds request packets from the packet format,
 drives them with random gaps and answers them with a subordinate model that has
 a byte memory, random latency and backpressure on every channel, out-of-order
 responses across IDs, in-order responses within an ID and an exclusive monitor.

@@ -69,6 +69,11 @@ module wp_node #(
   logic ini_tile_rst_sync_n;
   logic tgt_tile_rst_sync_n;
 
+  // Port fence handshake of the target interface
+  logic ni_port_fence;
+  logic port_ni_fenced;
+  logic port_ni_idle;
+
   // Local port of the router
   if (KIND == wp_pkg::KIND_NONE) begin : g_idle
     logic unused_local;
@@ -194,7 +199,10 @@ module wp_node #(
         .node_ni_rsp_ready  (node_targ_rsp_ready),
         .regs_ni_cfg        (regs_tgt_cfg),
         .regs_ni_fence_clear(regs_tgt_fence_clear),
-        .ni_regs_fenced     (tgt_regs_fenced)
+        .ni_regs_fenced     (tgt_regs_fenced),
+        .ni_port_fence      (ni_port_fence),
+        .port_ni_fenced     (port_ni_fenced),
+        .port_ni_idle       (port_ni_idle)
     );
   end else begin : g_no_targ
     logic unused_targ;
@@ -203,8 +211,16 @@ module wp_node #(
     assign tile_ni_tgt_rsp = '0;
     assign tgt_tile_rst_sync_n = 1'b0;
     assign tgt_regs_fenced = 1'b0;
+    assign ni_port_fence = 1'b0;
+    assign port_ni_fenced = 1'b0;
+    assign port_ni_idle = 1'b1;
     assign unused_targ = ^{
-        regs_tgt_cfg, regs_tgt_fence_clear, ni_tile_tgt_req, tile_ni_tgt_rsp, tgt_tile_rst_sync_n
+        regs_tgt_cfg,
+        regs_tgt_fence_clear,
+        ni_tile_tgt_req,
+        tile_ni_tgt_rsp,
+        tgt_tile_rst_sync_n,
+        ni_port_fence
     };
   end
 
@@ -246,6 +262,7 @@ module wp_node #(
   if (HAS_INITIATOR && !IS_NARROW) begin : g_ini_wide
     if (HAS_CDC) begin : g_cdc
       logic unused_peer_rst_n;
+      logic unused_mgr_empty;
 
       wp_axi_cdc #(
           .req_t(wp_axi_pkg::ini256_req_t),
@@ -260,6 +277,7 @@ module wp_node #(
           .sub_req       (tile_ni_ini_req),
           .sub_rsp       (ni_tile_ini_rsp),
           .mgr_peer_rst_n(unused_peer_rst_n),
+          .mgr_empty     (unused_mgr_empty),
           .sub_peer_rst_n(ini_tile_rst_sync_n)
       );
     end else begin : g_direct
@@ -291,6 +309,7 @@ module wp_node #(
   if (HAS_INITIATOR && IS_NARROW) begin : g_ini_narrow
     if (HAS_CDC) begin : g_cdc
       logic unused_peer_rst_n;
+      logic unused_mgr_empty;
 
       wp_axi_cdc #(
           .req_t(wp_axi_pkg::ini64_req_t),
@@ -305,6 +324,7 @@ module wp_node #(
           .sub_req       (tile_dwc_ini_req),
           .sub_rsp       (dwc_tile_ini_rsp),
           .mgr_peer_rst_n(unused_peer_rst_n),
+          .mgr_empty     (unused_mgr_empty),
           .sub_peer_rst_n(ini_tile_rst_sync_n)
       );
     end else begin : g_direct
@@ -336,8 +356,16 @@ module wp_node #(
 
   // Wide target port
   if (HAS_TARGET && !IS_NARROW) begin : g_tgt_wide
+    wp_axi_pkg::tgt256_req_t fence_req;
+    wp_axi_pkg::tgt256_rsp_t fence_rsp;
+    logic port_clk;
+    logic port_rst_n;
+    logic port_fence_request;
+    logic port_fence_active;
+
     if (HAS_CDC) begin : g_cdc
       logic unused_peer_rst_n;
+      logic cdc_empty;
 
       wp_axi_cdc #(
           .req_t(wp_axi_pkg::tgt256_req_t),
@@ -349,29 +377,63 @@ module wp_node #(
           .mgr_rsp       (tile_ni_tgt_rsp),
           .sub_clk       (tile_clk),
           .sub_rst_n     (tile_side_rst_n),
-          .sub_req       (tgt_wide_req),
-          .sub_rsp       (tgt_wide_rsp),
+          .sub_req       (fence_req),
+          .sub_rsp       (fence_rsp),
           .mgr_peer_rst_n(tgt_tile_rst_sync_n),
+          .mgr_empty     (cdc_empty),
           .sub_peer_rst_n(unused_peer_rst_n)
       );
+
+      assign port_ni_idle = cdc_empty;
     end else begin : g_direct
       always_comb begin
-        tgt_wide_req = ni_tile_tgt_req;
-        tgt_wide_req.aw_valid = ni_tile_tgt_req.aw_valid && direct_port_enable;
-        tgt_wide_req.w_valid = ni_tile_tgt_req.w_valid && direct_port_enable;
-        tgt_wide_req.b_ready = ni_tile_tgt_req.b_ready && direct_port_enable;
-        tgt_wide_req.ar_valid = ni_tile_tgt_req.ar_valid && direct_port_enable;
-        tgt_wide_req.r_ready = ni_tile_tgt_req.r_ready && direct_port_enable;
-        tile_ni_tgt_rsp = tgt_wide_rsp;
-        tile_ni_tgt_rsp.aw_ready = tgt_wide_rsp.aw_ready && direct_port_enable;
-        tile_ni_tgt_rsp.w_ready = tgt_wide_rsp.w_ready && direct_port_enable;
-        tile_ni_tgt_rsp.b_valid = tgt_wide_rsp.b_valid && direct_port_enable;
-        tile_ni_tgt_rsp.ar_ready = tgt_wide_rsp.ar_ready && direct_port_enable;
-        tile_ni_tgt_rsp.r_valid = tgt_wide_rsp.r_valid && direct_port_enable;
+        fence_req = ni_tile_tgt_req;
+        fence_req.aw_valid = ni_tile_tgt_req.aw_valid && direct_port_enable;
+        fence_req.w_valid = ni_tile_tgt_req.w_valid && direct_port_enable;
+        fence_req.b_ready = ni_tile_tgt_req.b_ready && direct_port_enable;
+        fence_req.ar_valid = ni_tile_tgt_req.ar_valid && direct_port_enable;
+        fence_req.r_ready = ni_tile_tgt_req.r_ready && direct_port_enable;
+        tile_ni_tgt_rsp = fence_rsp;
+        tile_ni_tgt_rsp.aw_ready = fence_rsp.aw_ready && direct_port_enable;
+        tile_ni_tgt_rsp.w_ready = fence_rsp.w_ready && direct_port_enable;
+        tile_ni_tgt_rsp.b_valid = fence_rsp.b_valid && direct_port_enable;
+        tile_ni_tgt_rsp.ar_ready = fence_rsp.ar_ready && direct_port_enable;
+        tile_ni_tgt_rsp.r_valid = fence_rsp.r_valid && direct_port_enable;
       end
 
       assign tgt_tile_rst_sync_n = direct_tile_rst_sync_n;
+      assign port_ni_idle = 1'b1;
     end
+
+    wp_port_fence_sync #(
+        .HAS_CDC(HAS_CDC)
+    ) u_port_sync (
+        .clk_noc           (clk_noc),
+        .rst_noc_n         (rst_noc_n),
+        .tile_clk          (tile_clk),
+        .tile_side_rst_n   (tile_side_rst_n),
+        .tile_rst_sync_n   (tgt_tile_rst_sync_n),
+        .ni_port_fence     (ni_port_fence),
+        .port_ni_fenced    (port_ni_fenced),
+        .port_clk          (port_clk),
+        .port_rst_n        (port_rst_n),
+        .port_fence_request(port_fence_request),
+        .port_fence_active (port_fence_active)
+    );
+
+    wp_axi_port_fence #(
+        .req_t(wp_axi_pkg::tgt256_req_t),
+        .rsp_t(wp_axi_pkg::tgt256_rsp_t)
+    ) u_port_fence (
+        .clk          (port_clk),
+        .rst_n        (port_rst_n),
+        .fence_request(port_fence_request),
+        .fence_active (port_fence_active),
+        .mgr_req      (fence_req),
+        .mgr_rsp      (fence_rsp),
+        .sub_req      (tgt_wide_req),
+        .sub_rsp      (tgt_wide_rsp)
+    );
   end else begin : g_no_tgt_wide
     logic unused_tgt_wide;
 
@@ -381,8 +443,20 @@ module wp_node #(
 
   // Narrow target port
   if (HAS_TARGET && IS_NARROW) begin : g_tgt_narrow
+    wp_axi_pkg::tgt64_req_t fence_req;
+    wp_axi_pkg::tgt64_rsp_t fence_rsp;
+    logic port_clk;
+    logic port_rst_n;
+    logic port_fence_request;
+    logic port_fence_active;
+    logic dwc_idle;
+
+    // The width converter has handed on every request when it presents no AR or AW
+    assign dwc_idle = !dwc_tile_tgt_req.ar_valid && !dwc_tile_tgt_req.aw_valid;
+
     if (HAS_CDC) begin : g_cdc
       logic unused_peer_rst_n;
+      logic cdc_empty;
 
       wp_axi_cdc #(
           .req_t(wp_axi_pkg::tgt64_req_t),
@@ -394,29 +468,63 @@ module wp_node #(
           .mgr_rsp       (tile_dwc_tgt_rsp),
           .sub_clk       (tile_clk),
           .sub_rst_n     (tile_side_rst_n),
-          .sub_req       (tgt_narrow_req),
-          .sub_rsp       (tgt_narrow_rsp),
+          .sub_req       (fence_req),
+          .sub_rsp       (fence_rsp),
           .mgr_peer_rst_n(tgt_tile_rst_sync_n),
+          .mgr_empty     (cdc_empty),
           .sub_peer_rst_n(unused_peer_rst_n)
       );
+
+      assign port_ni_idle = cdc_empty && dwc_idle;
     end else begin : g_direct
       always_comb begin
-        tgt_narrow_req = dwc_tile_tgt_req;
-        tgt_narrow_req.aw_valid = dwc_tile_tgt_req.aw_valid && direct_port_enable;
-        tgt_narrow_req.w_valid = dwc_tile_tgt_req.w_valid && direct_port_enable;
-        tgt_narrow_req.b_ready = dwc_tile_tgt_req.b_ready && direct_port_enable;
-        tgt_narrow_req.ar_valid = dwc_tile_tgt_req.ar_valid && direct_port_enable;
-        tgt_narrow_req.r_ready = dwc_tile_tgt_req.r_ready && direct_port_enable;
-        tile_dwc_tgt_rsp = tgt_narrow_rsp;
-        tile_dwc_tgt_rsp.aw_ready = tgt_narrow_rsp.aw_ready && direct_port_enable;
-        tile_dwc_tgt_rsp.w_ready = tgt_narrow_rsp.w_ready && direct_port_enable;
-        tile_dwc_tgt_rsp.b_valid = tgt_narrow_rsp.b_valid && direct_port_enable;
-        tile_dwc_tgt_rsp.ar_ready = tgt_narrow_rsp.ar_ready && direct_port_enable;
-        tile_dwc_tgt_rsp.r_valid = tgt_narrow_rsp.r_valid && direct_port_enable;
+        fence_req = dwc_tile_tgt_req;
+        fence_req.aw_valid = dwc_tile_tgt_req.aw_valid && direct_port_enable;
+        fence_req.w_valid = dwc_tile_tgt_req.w_valid && direct_port_enable;
+        fence_req.b_ready = dwc_tile_tgt_req.b_ready && direct_port_enable;
+        fence_req.ar_valid = dwc_tile_tgt_req.ar_valid && direct_port_enable;
+        fence_req.r_ready = dwc_tile_tgt_req.r_ready && direct_port_enable;
+        tile_dwc_tgt_rsp = fence_rsp;
+        tile_dwc_tgt_rsp.aw_ready = fence_rsp.aw_ready && direct_port_enable;
+        tile_dwc_tgt_rsp.w_ready = fence_rsp.w_ready && direct_port_enable;
+        tile_dwc_tgt_rsp.b_valid = fence_rsp.b_valid && direct_port_enable;
+        tile_dwc_tgt_rsp.ar_ready = fence_rsp.ar_ready && direct_port_enable;
+        tile_dwc_tgt_rsp.r_valid = fence_rsp.r_valid && direct_port_enable;
       end
 
       assign tgt_tile_rst_sync_n = direct_tile_rst_sync_n;
+      assign port_ni_idle = dwc_idle;
     end
+
+    wp_port_fence_sync #(
+        .HAS_CDC(HAS_CDC)
+    ) u_port_sync (
+        .clk_noc           (clk_noc),
+        .rst_noc_n         (rst_noc_n),
+        .tile_clk          (tile_clk),
+        .tile_side_rst_n   (tile_side_rst_n),
+        .tile_rst_sync_n   (tgt_tile_rst_sync_n),
+        .ni_port_fence     (ni_port_fence),
+        .port_ni_fenced    (port_ni_fenced),
+        .port_clk          (port_clk),
+        .port_rst_n        (port_rst_n),
+        .port_fence_request(port_fence_request),
+        .port_fence_active (port_fence_active)
+    );
+
+    wp_axi_port_fence #(
+        .req_t(wp_axi_pkg::tgt64_req_t),
+        .rsp_t(wp_axi_pkg::tgt64_rsp_t)
+    ) u_port_fence (
+        .clk          (port_clk),
+        .rst_n        (port_rst_n),
+        .fence_request(port_fence_request),
+        .fence_active (port_fence_active),
+        .mgr_req      (fence_req),
+        .mgr_rsp      (fence_rsp),
+        .sub_req      (tgt_narrow_req),
+        .sub_rsp      (tgt_narrow_rsp)
+    );
   end else begin : g_no_tgt_narrow
     logic unused_tgt_narrow;
 

@@ -1,0 +1,43 @@
+// Subordinate port fence checker binding
+
+bind wp_axi_port_fence wp_axi_port_fence_checker #(
+    .AX_W  ($bits(sub_req.ar)),
+    .W_W   ($bits(sub_req.w)),
+    .STRB_W($bits(sub_req.w.strb)),
+    .R_W   ($bits(mgr_rsp.r)),
+    .B_W   ($bits(mgr_rsp.b))
+) u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .fence_request(fence_request),
+    .fenced       (fenced),
+    .active_q     (active_q),
+    .drained      (drained),
+    .w_zero       (w_zero),
+    .read_answer  (read_answer),
+    .write_answer (write_answer),
+    .mgr_ar_valid (mgr_req.ar_valid),
+    .mgr_ar_ready (mgr_rsp.ar_ready),
+    .mgr_aw_valid (mgr_req.aw_valid),
+    .mgr_aw_ready (mgr_rsp.aw_ready),
+    .mgr_w_valid  (mgr_req.w_valid),
+    .mgr_w_ready  (mgr_rsp.w_ready),
+    .mgr_w_last   (mgr_req.w.last),
+    .mgr_r_valid  (mgr_rsp.r_valid),
+    .mgr_r_ready  (mgr_req.r_ready),
+    .mgr_r        (mgr_rsp.r),
+    .mgr_r_last   (mgr_rsp.r.last),
+    .mgr_b_valid  (mgr_rsp.b_valid),
+    .mgr_b_ready  (mgr_req.b_ready),
+    .mgr_b        (mgr_rsp.b),
+    .sub_ar_valid (sub_req.ar_valid),
+    .sub_ar_ready (sub_rsp.ar_ready),
+    .sub_ar       (sub_req.ar),
+    .sub_aw_valid (sub_req.aw_valid),
+    .sub_aw_ready (sub_rsp.aw_ready),
+    .sub_aw       (sub_req.aw),
+    .sub_w_valid  (sub_req.w_valid),
+    .sub_w_ready  (sub_rsp.w_ready),
+    .sub_w        (sub_req.w),
+    .sub_w_strb   (sub_req.w.strb)
+);
