@@ -137,8 +137,9 @@ These work and are tested in `make test`:
   oldest request of each ID, exclusive pass-through, SLVERR answers for a tile in
   reset, and the fence on no progress or on a waiting request whose count of
   cycles in which the subordinate holds the port back, less the cycles in
-  which it moves, passes the stall limit. The fence finishes every burst
-  already started at the subordinate.
+  which it moves, passes the stall limit. The fence acts at the subordinate
+  port, behind the crossing and the width converter, where it finishes every
+  burst already started and answers and drops every other fenced request.
 - Clock crossing on all five channels of every port, with a reset handshake so
   that a reset of either domain alone never replays stale entries.
 - 256-to-64-bit width converter at the peripheral nodes, with narrow, unaligned,
