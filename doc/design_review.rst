@@ -942,3 +942,134 @@ builds).
      - ``pipe_credit_setup`` (test-mesh)
      - Fixed. ``pipe_credit_setup`` passes on the 1x4 row and the 1x6 row
        at hop limit 3.
+
+Tenth review
+------------
+
+The plan that moves the target fence to the subordinate port (interface
+specification, Target fence, and target interface design, Port fence) was
+reviewed before its RTL. The review had the requirements, the plan, the
+interface specification and the target interface, clock crossing and
+microarchitecture documents. It worked through the fence with an AW presented
+and its W burst partly sent, W ahead of AW, several requests queued in the
+crossing, an R burst of the subordinate in progress when an answer is ready,
+a clear during an answer or a dropped W burst, a tile reset during a fence, a
+split FIXED burst at a peripheral node and the minimum build. W ahead of AW,
+the presented flag, R switching at burst boundaries, the merged B of the width
+converter, one response per request while fenced, a full answer queue, tile
+and network resets and the minimum build held as planned.
+
+The RTL of the fixed plan ran ``make lint`` and ``make elab`` on both builds,
+and ``make test-ni_targ``, ``make test-cdc``, ``make test-dwc`` and ``make
+test-top HARNESS_SIZES=2x2`` on both builds at seed 1. The 6x6 harness cases,
+coverage, formal, mutants, synthesis and layout were not run for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 25 18 15
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - F1
+     - At an HBM target AW_0 (four beats) is presented with AWREADY and
+       WREADY low, AW_1 waits in the crossing and the W FIFO holds W_0 with
+       its strobes, then W_1. The fence answers both writes. The port keeps
+       AW_0 and queues AW_1 as answered, and W_1 waits behind W_0. The fence
+       is cleared, nothing is in progress, and the port passes through again.
+       W_0 then writes all four beats, W_1 reaches the subordinate without an
+       AW and shifts every later burst, and no B for AW_1 comes, so the next
+       write of its ID hangs. A queued R answer can also follow the
+       subordinate's R for a read issued after the clear, so a live read
+       takes the SLVERR.
+     - high
+     - The port fence is a four-phase handshake. The interface holds its
+       request until the fence is cleared, the port has acknowledged, and no
+       request issued before the fence is still in the interface, the width
+       converter or the crossing FIFOs (their push side sees them empty). The
+       port stays fenced until that request is low and its answers, dropped
+       bursts, open burst and presented AR or AW are done, so W_0 goes out
+       with zero strobes after its presented beat and W_1 is dropped.
+     - ``fence_port_discard`` (test-top), the checker of
+       ``wp_axi_port_fence`` in every top-level case
+     - Fixed. ``fence_port_discard`` passes on both builds (make test-top,
+       2x2), and no assertion of the port fence checker fired in the 20
+       cases of the default build or the 19 of the minimum build.
+   * - F2
+     - The clear needs up to three tile cycles to reach the port, and a read
+       issued right after it needs one network flop and two tile flops. With
+       the tile clock slower than half the network clock both arrive in the
+       same tile cycle, and a port that registers its mode answers the live
+       read with SLVERR.
+     - medium
+     - The interface issues no new AR or AW while its request or the port's
+       fence state, synchronized back to the network clock, is high.
+       Answers to the initiators still follow the fence flop, so the delays
+       of the specification do not change.
+     - ``fence_port_discard`` (test-top), ``fence_clear`` and ``fence_late``
+       (test-ni_targ)
+     - Fixed. ``fence_port_discard`` passes on both builds, and
+       ``fence_clear`` and ``fence_late`` pass on both builds (make
+       test-ni_targ). No case issues a request right behind a clear at a slow
+       tile clock, which is a gap.
+   * - F3
+     - At a peripheral node of the minimum build the fence counts would look
+       at the port, behind the port fence. After a clear the port sends up to
+       four R answers of 16 beats while nothing moves at the port, so the
+       no-progress count runs for about 64 cycles and a legal stall limit of
+       50 fences a healthy target again.
+     - medium
+     - The counts look at the 64-bit side of the width converter in both
+       builds, which is the manager side of the port fence. The node leaves
+       that bundle unchanged for them.
+     - the peripheral traffic case of the fence count change
+     - Not run here. The counts are not part of this change.
+   * - F4
+     - The plan says that one 32-byte beat moves over four consecutive
+       64-bit cycles at a peripheral node. In the default build the crossing
+       drains at the tile rate, so a beat takes about six network cycles, two
+       of them held.
+     - low
+     - The plan gives both rates. The count still falls, so no fence
+       follows.
+     - none (a statement of the plan)
+     - Plan fixed.
+   * - F5
+     - For two to three tile cycles after the fence the port still passes
+       through, so up to three W beats write with their strobes and a read
+       presented in that window executes. The specification gave no bound.
+     - low
+     - Target fence states the delay to the port, and that transfers
+       presented before it complete as presented. The Errors row names the
+       exception.
+     - ``fence_port_discard`` (test-top), which allows three tile cycles
+     - Specification states it. ``fence_port_discard`` passes with
+       three tile cycles in the default build and none in the minimum build
+       (make test-top, 2x2).
+   * - F6
+     - An answer of the port can overtake the subordinate's R for an earlier
+       read with the same ID. The interface drops both, but the 64-bit port
+       of the width converter sees AXI order broken.
+     - low
+     - The port sends an answer only when every request it issued has had
+       its response and none is held presented. Dropped requests are younger
+       than every issued one.
+     - ``assert_r_count`` and ``assert_answers_apart`` of the checker,
+       ``fence_port_discard`` (test-top)
+     - Fixed. The count assertions held in every top-level case of both
+       builds (make test-top, 2x2). No case sends same-ID requests across a
+       fence at a peripheral node, which is a gap.
+   * - F7
+     - A four-beat exclusive write whose first beat is presented at the fence
+       writes that beat, and the rest go out with zero strobes. The monitor
+       can still pass it.
+     - low
+     - None. The interface zeroes the strobes of the beats it loads after
+       the fence by the same rule, and keeping a locked burst whole would
+       need its AWLOCK carried in W order through the crossing and the width
+       converter. Target fence states the outcome.
+     - none
+     - Specification states it.
