@@ -337,8 +337,9 @@ Pass-through and fence
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The port is fenced while ``fence_request`` or ``fence_active`` is high. While it
-is not, every channel passes through, and each valid and ready goes through
-one gate whose other input comes from flops.
+is not, every channel passes through, and each valid, ready and strobe goes
+through one AND gate or multiplexer whose other input is decoded from the
+unit's own flops, so the path from the crossing to the port stays short.
 
 While it is fenced:
 

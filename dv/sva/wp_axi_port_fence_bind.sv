@@ -13,7 +13,6 @@ bind wp_axi_port_fence wp_axi_port_fence_checker #(
     .fenced       (fenced),
     .active_q     (active_q),
     .drained      (drained),
-    .w_zero       (w_zero),
     .read_answer  (read_answer),
     .write_answer (write_answer),
     .mgr_ar_valid (mgr_req.ar_valid),

@@ -13,7 +13,6 @@ module wp_axi_port_fence_checker #(
     input logic fenced,
     input logic active_q,
     input logic drained,
-    input logic w_zero,
     input logic read_answer,
     input logic write_answer,
 
@@ -65,6 +64,9 @@ module wp_axi_port_fence_checker #(
   logic mgr_b_fire;
   logic ar_shown_q;
   logic aw_shown_q;
+  logic w_shown_q;
+  logic w_zero_q;
+  logic w_expect_zero;
 
   assign ar_fire = sub_ar_valid && sub_ar_ready;
   assign aw_fire = sub_aw_valid && sub_aw_ready;
@@ -97,6 +99,19 @@ module wp_axi_port_fence_checker #(
       b_answered_q <= b_answered_q + COUNT_W'(mgr_b_fire && write_answer);
       ar_shown_q   <= sub_ar_valid && !sub_ar_ready;
       aw_shown_q   <= sub_aw_valid && !sub_aw_ready;
+    end
+  end
+
+  // Expect zero strobes on every beat first presented while fenced
+  assign w_expect_zero = w_shown_q ? w_zero_q : fenced;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_shown_q <= 1'b0;
+      w_zero_q  <= 1'b0;
+    end else begin
+      w_shown_q <= sub_w_valid && !sub_w_ready;
+      w_zero_q  <= w_expect_zero;
     end
   end
 
@@ -143,7 +158,7 @@ module wp_axi_port_fence_checker #(
   else $error("port fence: AR first presented while fenced");
 
   assert_w_strobes :
-  assert property (@(posedge clk) disable iff (!rst_n) sub_w_valid && w_zero |-> sub_w_strb == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) sub_w_valid && w_expect_zero |-> sub_w_strb == '0)
   else $error("port fence: W beat with strobes presented while fenced");
 
   assert_aw_ready_drop :
