@@ -995,9 +995,11 @@ coverage, formal, mutants, synthesis and layout were not run for it.
        with zero strobes after its presented beat and W_1 is dropped.
      - ``fence_port_discard`` (test-top), the checker of
        ``wp_axi_port_fence`` in every top-level case
-     - Fixed. ``fence_port_discard`` passes on both builds (make test-top,
-       2x2), and no assertion of the port fence checker fired in the 20
-       cases of the default build or the 19 of the minimum build.
+     - Fixed. ``fence_port_discard`` fails on the RTL before the port fence
+       (210 mismatches in the default build, among them 36 addresses
+       issued and 161 W beats with strobes after the fence) and passes on both builds with it (make
+       test-top, 2x2). No assertion of the port fence checker fired in the
+       20 cases of the default build or the 19 of the minimum build.
    * - F2
      - The clear needs up to three tile cycles to reach the port, and a read
        issued right after it needs one network flop and two tile flops. With
