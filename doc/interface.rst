@@ -268,9 +268,14 @@ Target fence
 ~~~~~~~~~~~~
 
 A target interface is fenced when its subordinate holds up the mesh for longer
-than the stall limit register. Two counts measure this, and both count network
-cycles. The interface has work at the subordinate in a cycle in which an AXI
-valid is high or an accepted AR or AW still waits for its last R beat or its B.
+than the stall limit register. Two counts measure this. Both count network
+cycles and look at the subordinate port where it runs on the network clock,
+which is the network side of the crossing with clock crossing and the tile port
+without. At a peripheral node they look at the 64-bit side of the width
+converter, which also runs on the network clock, so every 64-bit beat counts.
+The interface has work at the subordinate in a cycle in which an AXI valid is
+high at that port or an AR or AW that the interface has issued still waits for
+its last R beat or its B.
 
 * No progress. The count runs in every cycle in which the interface has work at
   the subordinate and the subordinate accepts no address or data beat and
@@ -316,7 +321,10 @@ limit, or the held cycle that takes an intake count past it). The delays are
 the same with and without clock crossing, because the counts, the register
 block and ``irq_error`` all run on the network clock. With clock crossing the
 counts see the subordinate through the crossing, so the crossing's delay is
-part of the latency described below.
+part of the latency described below. At a peripheral node the width converter
+presents an AR or AW at its 64-bit side one network cycle after the interface
+issues it, and the W beats of a burst from that cycle on. It passes R and B
+back in the cycle in which they arrive.
 
 .. list-table::
    :header-rows: 1
@@ -375,7 +383,11 @@ healthy target can be fenced. Two figures set the minimum:
 
 You must program 0 or a value of more than L + E. A subordinate that accepts
 every beat in the cycle it is offered and sends R bursts without gaps has E of
-zero. For a subordinate that refuses nothing in a fraction p above one half
+zero. At a peripheral node L and E are those of the 64-bit port, where such a
+subordinate moves a 32-byte beat in four consecutive cycles. With clock
+crossing the beats cross at the tile clock's rate, so at a tile clock of
+300 MHz a 32-byte beat takes six network cycles on average, two of them held.
+The count still falls, because the other four move a beat. For a subordinate that refuses nothing in a fraction p above one half
 of its busy cycles, independently from cycle to cycle, E exceeds k cycles in
 a given run with a probability of about ((1 - p) / p)^k. Note that a cycle in
 which two channels are offered and either is refused is held. With p = 0.7 this is below 10^-9 for k of

@@ -497,6 +497,9 @@ through the clock crossing.
    * - ``ni_tile_axi_req``, ``tile_ni_axi_rsp``
      - out, in
      - ``tgt256_req_t``, ``tgt256_rsp_t``
+   * - ``node_ni_count_port``
+     - in
+     - ``handshake_t``, handshakes of the port where the fence counts look
    * - ``node_ni_req_valid``, ``node_ni_req_flit``, ``ni_node_req_ready``
      - in, in, out
      - ``logic [1:0]``, ``flit_t [1:0]``, ``logic [1:0]``

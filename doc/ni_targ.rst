@@ -189,7 +189,13 @@ buffers.
 Fence and reset
 ---------------
 
-Two counters can set the fence, and a ``stall_limit`` of 0 turns both off:
+Two counters can set the fence. Both watch the handshakes on
+``node_ni_count_port`` instead of the interface's own port. The node connects
+the interface's own port there, except at a peripheral node, where it connects
+the 64-bit side of the width converter. The converter's 256-bit side is ready
+for W only on the last 64-bit beat of a 256-bit beat and valid on R only on the
+64-bit beat that completes one, so it would show three held cycles for every
+32-byte beat that the subordinate takes at full rate.
 
 * The stall counter counts network cycles in which an AXI valid is high or a
   table entry waits for the subordinate, and no AR, AW, W, R or B transfer
@@ -292,10 +298,16 @@ against the data and codes that the subordinate returned, merged by a
 reference written from the packet format. A request whose last R beat or B
 was taken while the target was neither fenced nor in tile reset must get the
 subordinate's response, never SLVERR. A reference of the fence keeps the wait
-count of each head from the AXI handshakes at the port, with its own count of
-ARs and AWs that have not had their last R beat or their B, and expects the
-fence within four cycles of a count past the stall limit. The longest wait
+count of each head from the handshakes on ``node_ni_count_port``, with its own
+count of ARs and AWs that have not had their last R beat or their B, and
+expects the fence within four cycles of a count past the stall limit. The longest wait
 that a case prints is this count.
+Every case except ``fence_dwc_rate`` drives ``node_ni_count_port`` from the
+256-bit port. That case gives the 256-bit port the width converter's pattern
+for a 64-bit subordinate that takes every beat at once (W ready on the fourth
+cycle of each 32-byte beat, R valid after three cycles of 64-bit beats, AR and
+AW at the 64-bit side one cycle after their handshake) and drives
+``node_ni_count_port`` with the 64-bit side.
 
 .. list-table::
    :header-rows: 1
@@ -355,6 +367,11 @@ that a case prints is this count.
        cycles after the first last R beat or B is taken. That transaction must
        complete with the subordinate's response and every other one exactly
        once
+   * - ``fence_dwc_rate``
+     - the width converter's pattern at stall limit 150, with 400 latency-class
+       reads and writes of one to four 32-byte beats while bulk heads wait
+       behind a response stream ready 2% of the time. No fence, and some head
+       must wait more than twice the limit
    * - ``urgency``
      - 150 rounds of four reads and two writes per class behind blocked AR and
        AW channels, random urgency on four IDs per class: AR and AW order

@@ -185,6 +185,20 @@ package wp_axi_pkg;
     tgt_r64_t r;
   } tgt64_rsp_t;
 
+  // Handshake bits of one subordinate port
+  typedef struct packed {
+    logic aw_valid;
+    logic aw_ready;
+    logic w_valid;
+    logic w_ready;
+    logic b_valid;
+    logic b_ready;
+    logic ar_valid;
+    logic ar_ready;
+    logic r_valid;
+    logic r_ready;
+  } handshake_t;
+
   // APB4
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;

@@ -24,6 +24,7 @@ module tb_ni_targ;
   tgt_cfg_t cfg;
   logic fence_clear;
   logic fenced;
+  handshake_t count_view;
 
   always #5 clk_noc = ~clk_noc;
 
@@ -48,6 +49,7 @@ module tb_ni_targ;
       .tile_rst_sync_n    (tile_rst_sync_n),
       .ni_tile_axi_req    (axi_req),
       .tile_ni_axi_rsp    (axi_rsp),
+      .node_ni_count_port (count_view),
       .node_ni_req_valid  (req_valid),
       .node_ni_req_flit   (req_flit),
       .ni_node_req_ready  (req_ready),
@@ -58,6 +60,34 @@ module tb_ni_targ;
       .regs_ni_fence_clear(fence_clear),
       .ni_regs_fenced     (fenced)
   );
+
+  // Port where the fence counts look. Behind the converter every 64-bit beat moves in the cycle
+  // it is offered, four to a 32-byte beat, and an AR or AW reaches the 64-bit side one cycle after
+  // its 256-bit handshake.
+  always_comb begin
+    count_view = '{
+        aw_valid: axi_req.aw_valid,
+        aw_ready: axi_rsp.aw_ready,
+        w_valid: axi_req.w_valid,
+        w_ready: axi_rsp.w_ready,
+        b_valid: axi_rsp.b_valid,
+        b_ready: axi_req.b_ready,
+        ar_valid: axi_req.ar_valid,
+        ar_ready: axi_rsp.ar_ready,
+        r_valid: axi_rsp.r_valid,
+        r_ready: axi_req.r_ready
+    };
+    if (dwc_pattern) begin
+      count_view.ar_valid = dwc_ar_taken;
+      count_view.ar_ready = 1'b1;
+      count_view.aw_valid = dwc_aw_taken;
+      count_view.aw_ready = 1'b1;
+      count_view.w_valid = axi_req.w_valid && dwc_w_open;
+      count_view.w_ready = 1'b1;
+      count_view.r_valid = dwc_r_active;
+      count_view.r_ready = !axi_rsp.r_valid || axi_req.r_ready;
+    end
+  end
 
   // One chunk as the initiator sent it, and what the subordinate did with it
   class Txn;
@@ -112,10 +142,23 @@ module tb_ni_targ;
   int w_beats_allowed = -1;
   bit debug = 1'b0;
 
+  // Width converter pattern at the 256-bit port
+  bit dwc_pattern = 1'b0;
+  bit dwc_ar_next = 1'b0;
+  bit dwc_aw_next = 1'b0;
+  bit dwc_ar_taken = 1'b0;
+  bit dwc_aw_taken = 1'b0;
+  bit dwc_w_open = 1'b0;
+  bit dwc_r_active = 1'b0;
+  int dwc_w_lane = 0;
+  int dwc_r_lane = 0;
+
   // Fence reference
   bit fenced_last = 1'b0;
   bit fence_strict = 1'b0;
   int wait_count[2] = '{0, 0};
+  int head_cycles[2] = '{0, 0};
+  int longest_head_wait = 0;
   int reads_open = 0;
   int writes_open = 0;
   bit held_last = 1'b0;
@@ -477,6 +520,10 @@ module tb_ni_targ;
     axi_rsp.aw_ready = !sub_stop && ($urandom_range(99) < aw_ready_pct);
     axi_rsp.w_ready = !sub_stop && sub_aw_order.size() != 0 && w_beats_allowed != 0 &&
         ((w_period != 0) ? (cycle % w_period == 0) : ($urandom_range(99) < w_ready_pct));
+    if (dwc_pattern) axi_rsp.w_ready = sub_aw_order.size() != 0 && dwc_w_lane == 3;
+    dwc_ar_taken = dwc_ar_next;
+    dwc_aw_taken = dwc_aw_next;
+    dwc_w_open = sub_aw_order.size() != 0;
     if (!axi_rsp.r_valid) begin
       if (cur_r == null && !sub_stop) begin
         foreach (sub_rd[id]) begin
@@ -489,9 +536,13 @@ module tb_ni_targ;
           cur_r_beat = 0;
         end
       end
-      if (cur_r != null && !sub_stop && $urandom_range(99) < r_valid_pct) begin
+      // Behind the converter, three 64-bit beats arrive before the one that completes the beat
+      if (cur_r != null && !sub_stop && dwc_pattern && dwc_r_lane < 3) begin
+        dwc_r_lane++;
+      end else if (cur_r != null && !sub_stop && $urandom_range(99) < r_valid_pct) begin
         logic [39:0] addr = beat_addr(cur_r, cur_r_beat);
         logic [31:0] lanes = lanes_of(cur_r, cur_r_beat);
+        dwc_r_lane = 0;
         axi_rsp.r_valid = 1'b1;
         axi_rsp.r.id = TGT_ID_W'(cur_r.src * 256 + cur_r.axi_id);
         axi_rsp.r.data = {8{$urandom}};
@@ -505,6 +556,7 @@ module tb_ni_targ;
         axi_rsp.r.last = (cur_r_beat == cur_r.len);
       end
     end
+    dwc_r_active = dwc_pattern && (axi_rsp.r_valid || dwc_r_lane != 0);
     if (!axi_rsp.b_valid && !sub_stop && $urandom_range(99) < b_valid_pct) begin
       ready_ids.delete();
       foreach (sub_b[id]) begin
@@ -776,11 +828,12 @@ module tb_ni_targ;
   // registers it.
   function automatic void fence_model();
     int limit = int'(cfg.stall_limit);
-    bit offered = axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid;
-    bit held = (axi_req.ar_valid && !axi_rsp.ar_ready) ||
-        (axi_req.aw_valid && !axi_rsp.aw_ready) || (axi_req.w_valid && !axi_rsp.w_ready) ||
-        (!offered && (reads_open != 0 || writes_open != 0) && !axi_rsp.r_valid &&
-         !axi_rsp.b_valid);
+    bit offered = count_view.ar_valid || count_view.aw_valid || count_view.w_valid;
+    bit held = (count_view.ar_valid && !count_view.ar_ready) ||
+        (count_view.aw_valid && !count_view.aw_ready) ||
+        (count_view.w_valid && !count_view.w_ready) ||
+        (!offered && (reads_open != 0 || writes_open != 0) && !count_view.r_valid &&
+         !count_view.b_valid);
     if (fenced && !fenced_last) begin
       fence_rises++;
       fence_rise_cycle = cycle;
@@ -805,6 +858,8 @@ module tb_ni_targ;
       if (rst_noc_n && tile_rst_sync_n && !fenced && req_valid[cls] && req_flit[cls].head &&
           !req_ready[cls]) begin
         head_t head = payload_to_head(req_flit[cls].payload);
+        head_cycles[cls]++;
+        if (head_cycles[cls] > longest_head_wait) longest_head_wait = head_cycles[cls];
         if (held_last) wait_count[cls]++;
         else if (moved_last && wait_count[cls] > 0) wait_count[cls]--;
         if (wait_count[cls] > max_wait) max_wait = wait_count[cls];
@@ -819,7 +874,8 @@ module tb_ni_targ;
           age_trips++;
         end
       end else begin
-        wait_count[cls] = 0;
+        wait_count[cls]  = 0;
+        head_cycles[cls] = 0;
       end
     end
     held_last  = rst_noc_n && held;
@@ -855,6 +911,13 @@ module tb_ni_targ;
           check_response(cls, col_flits[cls]);
           col_flits[cls].delete();
         end
+      end
+    end
+    if (dwc_pattern) begin
+      dwc_ar_next = axi_req.ar_valid && axi_rsp.ar_ready;
+      dwc_aw_next = axi_req.aw_valid && axi_rsp.aw_ready;
+      if (count_view.w_valid) begin
+        dwc_w_lane = (axi_req.w_valid && axi_rsp.w_ready) ? 0 : dwc_w_lane + 1;
       end
     end
     if (tile_rst_sync_n) sub_sample();
@@ -1334,6 +1397,57 @@ module tb_ni_targ;
     if (fence_rises != 1) fail($sformatf("%0d fences, expected 1", fence_rises));
   endtask
 
+  // Chunk of 32-byte INCR beats within its 128-byte block
+  function automatic Txn make_wide_txn(bit write, int cls, logic [39:0] base, int region);
+    Txn t = make_txn(write, cls, base, region);
+    int room;
+    t.size  = 5;
+    t.burst = BURST_INCR;
+    t.addr  = t.addr & ~40'd31;
+    room = (128 - int'(t.addr[6:0])) / 32;
+    t.len = $urandom_range((room < 4 ? room : 4) - 1);
+    if (t.write) fill_wdata(t);
+    return t;
+  endfunction
+
+  // A 64-bit subordinate behind the converter that takes every beat at once and sends R without
+  // gaps. Latency-class reads and writes keep it busy while bulk heads wait behind their own slow
+  // response stream.
+  task automatic case_fence_dwc_rate();
+    int limit = 150;
+    int sent = 0;
+    int cycles = 0;
+    cfg.stall_limit = 20'(limit);
+    fence_strict = 1'b1;
+    dwc_pattern = 1'b1;
+    err_pct = 0;
+    ar_ready_pct = 100;
+    aw_ready_pct = 100;
+    r_valid_pct = 100;
+    b_valid_pct = 100;
+    rsp_ready_pct = '{100, 2};
+    min_latency = 2;
+    max_latency = 2;
+    $display("fence_dwc_rate: 400 latency reads and writes of 1 to 4 32-byte beats, stall limit %0d",
+             limit);
+    while (sent < 400 && cycles < 100 * 400) begin
+      if (drv_flits[0].size() < 12) begin
+        send(make_wide_txn($urandom_range(99) < 30, 0, 40'h00_0800_0000, 1 << 14));
+        sent++;
+      end
+      if (drv_flits[1].size() < 4) send(make_wide_txn(1'b0, 1, 40'h00_0810_0000, 1 << 14));
+      step();
+      cycles++;
+    end
+    rsp_ready_pct = '{100, 100};
+    drain(20000);
+    $display("fence_dwc_rate: %0d cycles, longest head wait %0d cycles, longest count %0d, fenced %0d",
+             cycles, longest_head_wait, max_wait, fence_rises);
+    if (fence_rises != 0) fail("healthy subordinate behind the converter fenced");
+    if (answered_count != 0) fail("requests answered with SLVERR");
+    if (longest_head_wait <= 2 * limit) fail("no head waited longer than twice the stall limit");
+  endtask
+
   // Stall W after two beats of a four-beat write until the target is fenced, and note the
   // memory bytes of the burst before it
   task automatic stall_write_until_fence(string name, logic [39:0] base, int limit,
@@ -1770,6 +1884,7 @@ module tb_ni_targ;
       "urgency": case_urgency();
       "fence_late": case_fence_late();
       "tile_reset_last": case_tile_reset_last();
+      "fence_dwc_rate": case_fence_dwc_rate();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
     $display("%0d responses checked, %0d errors, longest wait at a stream %0d cycles", responses,

@@ -13,6 +13,7 @@ bind wp_ni_targ wp_ni_targ_checker #(
     .tile_rst_sync_n    (tile_rst_sync_n),
     .ni_tile_axi_req    (ni_tile_axi_req),
     .tile_ni_axi_rsp    (tile_ni_axi_rsp),
+    .node_ni_count_port (node_ni_count_port),
     .node_ni_req_valid  (node_ni_req_valid),
     .node_ni_req_flit   (node_ni_req_flit),
     .ni_node_req_ready  (ni_node_req_ready),

@@ -20,6 +20,7 @@ module wp_ni_targ_checker
     input logic tile_rst_sync_n,
     input tgt256_req_t ni_tile_axi_req,
     input tgt256_rsp_t tile_ni_axi_rsp,
+    input handshake_t node_ni_count_port,
     input logic [NUM_CLASSES-1:0] node_ni_req_valid,
     input flit_t [NUM_CLASSES-1:0] node_ni_req_flit,
     input logic [NUM_CLASSES-1:0] ni_node_req_ready,
@@ -225,22 +226,22 @@ module wp_ni_targ_checker
   assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
       regs_ni_fence_clear |=> !ni_regs_fenced);
 
-  // Fence wait count: up for a held cycle, down for any other cycle with work at the port. The
-  // bound instance's ID chains are read by name, through the module name.
+  // Fence wait count: up for a held cycle, down for any other cycle with work at the port where
+  // the counts look. The bound instance's ID chains are read by name, through the module name.
   logic subordinate_owed;
   logic subordinate_held;
   logic subordinate_held_q;
   logic subordinate_moved_q;
 
-  assign subordinate_owed = ni_tile_axi_req.ar_valid || ni_tile_axi_req.aw_valid ||
-      ni_tile_axi_req.w_valid || wp_ni_targ.rd_outstanding || wp_ni_targ.wr_outstanding;
+  assign subordinate_owed = node_ni_count_port.ar_valid || node_ni_count_port.aw_valid ||
+      node_ni_count_port.w_valid || wp_ni_targ.rd_outstanding || wp_ni_targ.wr_outstanding;
   assign subordinate_held =
-      (ni_tile_axi_req.ar_valid && !tile_ni_axi_rsp.ar_ready) ||
-      (ni_tile_axi_req.aw_valid && !tile_ni_axi_rsp.aw_ready) ||
-      (ni_tile_axi_req.w_valid && !tile_ni_axi_rsp.w_ready) ||
-      (!ni_tile_axi_req.ar_valid && !ni_tile_axi_req.aw_valid && !ni_tile_axi_req.w_valid &&
-       (wp_ni_targ.rd_outstanding || wp_ni_targ.wr_outstanding) &&
-       !tile_ni_axi_rsp.r_valid && !tile_ni_axi_rsp.b_valid);
+      (node_ni_count_port.ar_valid && !node_ni_count_port.ar_ready) ||
+      (node_ni_count_port.aw_valid && !node_ni_count_port.aw_ready) ||
+      (node_ni_count_port.w_valid && !node_ni_count_port.w_ready) ||
+      (!node_ni_count_port.ar_valid && !node_ni_count_port.aw_valid &&
+       !node_ni_count_port.w_valid && (wp_ni_targ.rd_outstanding || wp_ni_targ.wr_outstanding) &&
+       !node_ni_count_port.r_valid && !node_ni_count_port.b_valid);
 
   always_ff @(posedge clk_noc or negedge rst_noc_n) begin
     if (!rst_noc_n) begin

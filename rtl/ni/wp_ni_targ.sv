@@ -19,6 +19,9 @@ module wp_ni_targ
     output wp_axi_pkg::tgt256_req_t ni_tile_axi_req,
     input  wp_axi_pkg::tgt256_rsp_t tile_ni_axi_rsp,
 
+    // Handshakes where the fence counts look, the 64-bit side at a peripheral node
+    input wp_axi_pkg::handshake_t node_ni_count_port,
+
     // Request streams from the node, index 0 latency and 1 bulk
     input  logic  [NUM_CLASSES-1:0] node_ni_req_valid,
     input  flit_t [NUM_CLASSES-1:0] node_ni_req_flit,
@@ -454,17 +457,21 @@ module wp_ni_targ
   end
 
   // Fence: count cycles with work for the subordinate and no progress at its port
-  assign request_waiting = ar_valid || aw_valid || w_valid || rd_outstanding || wr_outstanding;
-  assign port_activity = (ar_valid && tile_ni_axi_rsp.ar_ready) ||
-      (aw_valid && tile_ni_axi_rsp.aw_ready) || (w_valid && tile_ni_axi_rsp.w_ready) ||
-      (tile_ni_axi_rsp.r_valid && r_ready) ||
-      (tile_ni_axi_rsp.b_valid && ni_tile_axi_req.b_ready);
+  assign request_waiting = node_ni_count_port.ar_valid || node_ni_count_port.aw_valid ||
+      node_ni_count_port.w_valid || rd_outstanding || wr_outstanding;
+  assign port_activity = (node_ni_count_port.ar_valid && node_ni_count_port.ar_ready) ||
+      (node_ni_count_port.aw_valid && node_ni_count_port.aw_ready) ||
+      (node_ni_count_port.w_valid && node_ni_count_port.w_ready) ||
+      (node_ni_count_port.r_valid && node_ni_count_port.r_ready) ||
+      (node_ni_count_port.b_valid && node_ni_count_port.b_ready);
 
   // Find cycles in which the subordinate holds back work it has been given
-  assign subordinate_holds = (ar_valid && !tile_ni_axi_rsp.ar_ready) ||
-      (aw_valid && !tile_ni_axi_rsp.aw_ready) || (w_valid && !tile_ni_axi_rsp.w_ready) ||
-      (!ar_valid && !aw_valid && !w_valid && (rd_outstanding || wr_outstanding) &&
-       !tile_ni_axi_rsp.r_valid && !tile_ni_axi_rsp.b_valid);
+  assign subordinate_holds = (node_ni_count_port.ar_valid && !node_ni_count_port.ar_ready) ||
+      (node_ni_count_port.aw_valid && !node_ni_count_port.aw_ready) ||
+      (node_ni_count_port.w_valid && !node_ni_count_port.w_ready) ||
+      (!node_ni_count_port.ar_valid && !node_ni_count_port.aw_valid &&
+       !node_ni_count_port.w_valid && (rd_outstanding || wr_outstanding) &&
+       !node_ni_count_port.r_valid && !node_ni_count_port.b_valid);
 
   // Register the hold to keep the ID chain reductions off the counter path. A held cycle is
   // therefore counted one cycle later, and only if the head still waits then.

@@ -68,6 +68,7 @@ module wp_node #(
   wp_axi_pkg::tgt256_rsp_t tile_ni_tgt_rsp;
   logic ini_tile_rst_sync_n;
   logic tgt_tile_rst_sync_n;
+  wp_axi_pkg::handshake_t tgt_count_port;
 
   // Local port of the router
   if (KIND == wp_pkg::KIND_NONE) begin : g_idle
@@ -186,6 +187,7 @@ module wp_node #(
         .tile_rst_sync_n    (tgt_tile_rst_sync_n),
         .ni_tile_axi_req    (ni_tile_tgt_req),
         .tile_ni_axi_rsp    (tile_ni_tgt_rsp),
+        .node_ni_count_port (tgt_count_port),
         .node_ni_req_valid  (node_targ_req_valid),
         .node_ni_req_flit   (node_targ_req_flit),
         .ni_node_req_ready  (targ_node_req_ready),
@@ -204,7 +206,12 @@ module wp_node #(
     assign tgt_tile_rst_sync_n = 1'b0;
     assign tgt_regs_fenced = 1'b0;
     assign unused_targ = ^{
-        regs_tgt_cfg, regs_tgt_fence_clear, ni_tile_tgt_req, tile_ni_tgt_rsp, tgt_tile_rst_sync_n
+        regs_tgt_cfg,
+        regs_tgt_fence_clear,
+        ni_tile_tgt_req,
+        tile_ni_tgt_rsp,
+        tgt_tile_rst_sync_n,
+        tgt_count_port
     };
   end
 
@@ -447,6 +454,36 @@ module wp_node #(
         .dwc_tile_tgt_req(dwc_tile_tgt_req),
         .tile_dwc_tgt_rsp(tile_dwc_tgt_rsp)
     );
+  end
+
+  // Fence counts of a peripheral node watch the 64-bit side of the converter, where every beat
+  // that the subordinate takes or returns shows
+  if (HAS_TARGET && IS_NARROW) begin : g_count_narrow
+    assign tgt_count_port = '{
+            aw_valid: dwc_tile_tgt_req.aw_valid,
+            aw_ready: tile_dwc_tgt_rsp.aw_ready,
+            w_valid: dwc_tile_tgt_req.w_valid,
+            w_ready: tile_dwc_tgt_rsp.w_ready,
+            b_valid: tile_dwc_tgt_rsp.b_valid,
+            b_ready: dwc_tile_tgt_req.b_ready,
+            ar_valid: dwc_tile_tgt_req.ar_valid,
+            ar_ready: tile_dwc_tgt_rsp.ar_ready,
+            r_valid: tile_dwc_tgt_rsp.r_valid,
+            r_ready: dwc_tile_tgt_req.r_ready
+        };
+  end else begin : g_count_wide
+    assign tgt_count_port = '{
+            aw_valid: ni_tile_tgt_req.aw_valid,
+            aw_ready: tile_ni_tgt_rsp.aw_ready,
+            w_valid: ni_tile_tgt_req.w_valid,
+            w_ready: tile_ni_tgt_rsp.w_ready,
+            b_valid: tile_ni_tgt_rsp.b_valid,
+            b_ready: ni_tile_tgt_req.b_ready,
+            ar_valid: ni_tile_tgt_req.ar_valid,
+            ar_ready: tile_ni_tgt_rsp.ar_ready,
+            r_valid: tile_ni_tgt_rsp.r_valid,
+            r_ready: ni_tile_tgt_req.r_ready
+        };
   end
 
 endmodule
