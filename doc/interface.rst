@@ -307,7 +307,9 @@ work ahead of the head is. Two kinds of waiting never add to the count:
 A fenced target answers every outstanding and every new request with SLVERR,
 as for a tile in reset, so the mesh drains and other tenants keep their
 bandwidth. The fenced status bit is set and ``irq_error`` is raised if enabled.
-Writing 1 to the bit ends the fence. A stall limit of 0 disables both counts.
+Writing 1 to the bit ends the fence. A stall limit of 0 holds both counts at
+zero and disables both compares, so both counts start from zero when a non-zero
+limit is written.
 Responses that the subordinate returns later for transactions already answered
 are dropped, also after the fence has been cleared. A transaction whose last R
 beat or B the target interface has taken before the fence is set, or before its

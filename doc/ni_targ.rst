@@ -221,12 +221,16 @@ from the ID chain reductions, so both are registered, and a cycle at the port
 changes the count one cycle later if the head still waits.
 ``assert_fence_wait_paused``, ``assert_fence_wait_counted`` and
 ``assert_fence_wait_reduced`` of the checker check that the count holds, rises
-and falls in those cycles.
+and falls in those cycles, and ``assert_fence_stall_zero`` and
+``assert_fence_wait_zero`` that both counters are zero in the cycle after a
+``stall_limit`` of 0.
 
 The wait compare is registered, so ``ni_regs_fenced`` rises three cycles after
 the held cycle that takes the count past the limit, and two cycles after the
-stall counter reaches it. Both counters are held at zero while
-the target is fenced or its tile is in reset. ``ni_regs_fenced`` stays set until
+stall counter reaches it. Both counters are held at zero while the target is
+fenced, its tile is in reset or ``stall_limit`` is 0. A limit of 0 also masks
+the wait compare, because that compare always holds against 0 and would
+otherwise leave ``wait_over_q`` set for the first non-zero limit written. ``ni_regs_fenced`` stays set until
 ``regs_ni_fence_clear``. While the target is fenced or ``tile_rst_sync_n`` is
 low:
 
@@ -301,7 +305,7 @@ subordinate's response, never SLVERR. A reference of the fence keeps the wait
 count of each head from the handshakes on ``node_ni_count_port``, with its own
 count of ARs and AWs that have not had their last R beat or their B, and
 expects the fence within four cycles of a count past the stall limit. The longest wait
-that a case prints is this count.
+that a case prints is this count, taken without the hold at a stall limit of 0.
 Every case except ``fence_dwc_rate`` drives ``node_ni_count_port`` from the
 256-bit port. That case gives the 256-bit port the width converter's pattern
 for a 64-bit subordinate that takes every beat at once (W ready on the fourth
@@ -367,6 +371,13 @@ AW at the 64-bit side one cycle after their handshake) and drives
        cycles after the first last R beat or B is taken. That transaction must
        complete with the subordinate's response and every other one exactly
        once
+   * - ``fence_limit_zero``
+     - a read held at its stream behind a refused AR for 1,500 cycles at stall
+       limit 0, then for 600 more after a limit of 1,000 is written, and three
+       rounds of 300 and 200 cycles with limits from 4,096 to 0xFFFFF, must not
+       fence. A subordinate stopped with reads open for 1,500 cycles at stall
+       limit 0 is fenced between 1,000 and 1,004 cycles after a limit of 1,000
+       is written
    * - ``fence_dwc_rate``
      - the width converter's pattern at stall limit 150, with 400 latency-class
        reads and writes of one to four 32-byte beats while bulk heads wait

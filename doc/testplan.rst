@@ -661,6 +661,9 @@ coverage matter.
    * - The router's wait counter and both fence counters of the target
        interface held at their largest value
      - ``router_aged_saturate``, ``target_stall_no_fence``
+   * - A non-zero stall limit written while a head waits or the subordinate
+       is stopped at a limit of 0
+     - ``ni_targ_fence_limit_zero``
    * - A subordinate behind the width converter that takes every 64-bit beat
        at once under sustained 32-byte traffic
      - ``ni_targ_fence_dwc_rate``
@@ -692,7 +695,7 @@ target where the table gives one.
        ``stream``, ``isolation``, ``fence_stall``, ``fence_age``,
        ``fence_age_limit``, ``fence_clear``, ``fence_wstall``,
        ``fence_clear_wstall``, ``urgency``, ``fence_late``,
-       ``tile_reset_last``, ``fence_dwc_rate``
+       ``tile_reset_last``, ``fence_limit_zero``, ``fence_dwc_rate``
      - Target network interface, Unit testbench
    * - ``test-qos`` (``qos_``)
      - ``rate_zero``, ``rate_max``, ``depth_zero``, ``depth_max``,

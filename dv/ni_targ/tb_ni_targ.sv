@@ -157,6 +157,7 @@ module tb_ni_targ;
   bit fenced_last = 1'b0;
   bit fence_strict = 1'b0;
   int wait_count[2] = '{0, 0};
+  int fence_count[2] = '{0, 0};
   int head_cycles[2] = '{0, 0};
   int longest_head_wait = 0;
   int reads_open = 0;
@@ -862,19 +863,23 @@ module tb_ni_targ;
         if (head_cycles[cls] > longest_head_wait) longest_head_wait = head_cycles[cls];
         if (held_last) wait_count[cls]++;
         else if (moved_last && wait_count[cls] > 0) wait_count[cls]--;
+        if (limit == 0) fence_count[cls] = 0;
+        else if (held_last) fence_count[cls]++;
+        else if (moved_last && fence_count[cls] > 0) fence_count[cls]--;
         if (wait_count[cls] > max_wait) max_wait = wait_count[cls];
         if (probe != null && int'(head.src) == probe.src && int'(head.tag) == probe.tag) begin
           probe_waiting = 1'b1;
           probe_wait = wait_count[cls];
           if (probe_wait > probe_max_wait) probe_max_wait = probe_wait;
         end
-        if (held_last && limit != 0 && wait_count[cls] > limit && !age_trip_pending) begin
+        if (held_last && limit != 0 && fence_count[cls] > limit && !age_trip_pending) begin
           age_trip_pending = 1'b1;
           age_trip_cycle = cycle;
           age_trips++;
         end
       end else begin
         wait_count[cls]  = 0;
+        fence_count[cls] = 0;
         head_cycles[cls] = 0;
       end
     end
@@ -1397,6 +1402,112 @@ module tb_ni_targ;
     if (fence_rises != 1) fail($sformatf("%0d fences, expected 1", fence_rises));
   endtask
 
+  // Hold a latency read at its stream behind a blocked AR channel while the stall limit is 0, then
+  // write a non-zero limit and keep it waiting
+  task automatic probe_limit_write(int wait_before, int new_limit, int wait_after);
+    int waited = 0;
+    longint written;
+    cfg.stall_limit = '0;
+    run_cycles(2);
+    ar_ready_pct = 0;
+    send(make_txn(1'b0, 0, 40'h00_0700_0000, 1 << 12));
+    while (!axi_req.ar_valid && waited < 100) begin
+      step();
+      waited++;
+    end
+    for (int count = 0; count < 4; count++) send(make_txn(1'b0, 0, 40'h00_0700_0000, 1 << 12));
+    probe = make_txn(1'b0, 0, 40'h00_0700_0000, 1 << 12);
+    probe_max_wait = -1;
+    send(probe);
+    waited = 0;
+    while (!(probe_waiting && probe_wait >= wait_before) && waited < wait_before + 200) begin
+      if (waited % 16 == 0 && drv_flits[1].size() == 0) begin
+        send(make_txn(1'b1, 1, 40'h00_0710_0000, 1 << 12));
+      end
+      step();
+      waited++;
+    end
+    if (!probe_waiting) fail("probe request not waiting at its stream");
+    cfg.stall_limit = 20'(new_limit);
+    written = cycle;
+    waited = 0;
+    while (waited < wait_after) begin
+      if (waited % 16 == 0 && drv_flits[1].size() == 0) begin
+        send(make_txn(1'b1, 1, 40'h00_0710_0000, 1 << 12));
+      end
+      step();
+      waited++;
+    end
+    if (!probe_waiting) fail("probe request taken before the end of the wait");
+    $display("fence_limit_zero: probe held %0d cycles at stall limit 0, then %0d at %0d, fenced %0d",
+             wait_before, cycle - written, new_limit, fenced);
+    ar_ready_pct = 100;
+    wait_until_taken(100);
+    run_cycles(2 * FENCE_DELAY);
+    probe = null;
+    ar_ready_pct = 70;
+  endtask
+
+  // Counts held at zero while the stall limit is 0, so a limit written later starts them afresh
+  task automatic case_fence_limit_zero();
+    int limit = 1000;
+    int waited = 0;
+    longint written;
+    int answered_before;
+    fence_strict = 1'b1;
+    err_pct = 0;
+
+    // Intake count, first with a limit below the wait before the write
+    probe_limit_write(1500, limit, 600);
+    for (int round = 0; round < 3; round++) begin
+      probe_limit_write(300, $urandom_range(20'hFFFFF, 4096), 200);
+    end
+    drain(5000);
+    if (fence_rises != 0) fail("fenced after a non-zero stall limit was written");
+    if (answered_count != 0) fail("requests answered with SLVERR");
+
+    // No-progress count: the subordinate stops with reads outstanding while the limit is 0
+    fence_strict = 1'b0;
+    min_latency = 60;
+    max_latency = 80;
+    cfg.stall_limit = '0;
+    $display("fence_limit_zero: 6 reads taken, then the subordinate stops at stall limit 0");
+    for (int count = 0; count < 6; count++) begin
+      send(make_txn(1'b0, count % 2, 40'h00_0720_0000, 1 << 12));
+    end
+    wait_until_taken(200);
+    run_cycles(5);
+    sub_stop = 1'b1;
+    run_cycles(1500);
+    if (fenced) fail("fenced with a stall limit of 0");
+    cfg.stall_limit = 20'(limit);
+    written = cycle;
+    while (!fenced && waited < 2 * limit) begin
+      step();
+      waited++;
+    end
+    step();
+    if (!fenced) begin
+      fail("not fenced after the subordinate stopped");
+    end else if (fence_rise_cycle < written + limit ||
+                 fence_rise_cycle > written + limit + FENCE_DELAY) begin
+      fail($sformatf("fenced at cycle %0d, stall limit %0d written at cycle %0d", fence_rise_cycle,
+                     limit, written));
+    end
+    $display("fence_limit_zero: stall limit %0d written at cycle %0d, fenced at cycle %0d", limit,
+             written, fence_rise_cycle);
+    sub_stop = 1'b0;
+    min_latency = 2;
+    max_latency = 40;
+    drain(5000);
+    run_cycles(300);
+    pulse_fence_clear();
+    answered_before = answered_count;
+    traffic(100, 32, 40, 40'h00_0720_0000, 1 << 12);
+    drain(5000);
+    if (answered_count != answered_before) fail("requests answered with SLVERR after the clear");
+  endtask
+
   // Chunk of 32-byte INCR beats within its 128-byte block
   function automatic Txn make_wide_txn(bit write, int cls, logic [39:0] base, int region);
     Txn t = make_txn(write, cls, base, region);
@@ -1884,6 +1995,7 @@ module tb_ni_targ;
       "urgency": case_urgency();
       "fence_late": case_fence_late();
       "tile_reset_last": case_tile_reset_last();
+      "fence_limit_zero": case_fence_limit_zero();
       "fence_dwc_rate": case_fence_dwc_rate();
       default: fail($sformatf("unknown case %s", case_name));
     endcase

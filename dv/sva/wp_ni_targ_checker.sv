@@ -226,6 +226,17 @@ module wp_ni_targ_checker
   assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
       regs_ni_fence_clear |=> !ni_regs_fenced);
 
+  // Both counts stay at zero while the stall limit is 0
+  logic limit_set;
+  assign limit_set = regs_ni_cfg.stall_limit != '0;
+
+  assert_fence_stall_zero :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+      !limit_set |=> wp_ni_targ.stall_count_q == '0);
+  assert_fence_wait_zero :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+      !limit_set |=> wp_ni_targ.wait_count_q == '0);
+
   // Fence wait count: up for a held cycle, down for any other cycle with work at the port where
   // the counts look. The bound instance's ID chains are read by name, through the module name.
   logic subordinate_owed;
@@ -260,8 +271,8 @@ module wp_ni_targ_checker
     logic drop_expected_q;
     logic [STALL_LIMIT_W-1:0] count_before_q;
 
-    assign head_held = live && wp_ni_targ.noc_live_q && !ni_regs_fenced && node_ni_req_valid[tclass] &&
-        node_ni_req_flit[tclass].head && !ni_node_req_ready[tclass];
+    assign head_held = live && wp_ni_targ.noc_live_q && !ni_regs_fenced && limit_set &&
+        node_ni_req_valid[tclass] && node_ni_req_flit[tclass].head && !ni_node_req_ready[tclass];
 
     // Keep the expectation and the count of the previous cycle in flops of the checker's own, so
     // the assertions compare registered values of one edge only

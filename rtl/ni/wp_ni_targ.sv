@@ -60,6 +60,7 @@ module wp_ni_targ
   logic [TIME_W-1:0] now_q;
 
   // Age condition
+  logic counts_enabled;
   logic [NUM_CLASSES-1:0] head_waiting;
   logic subordinate_holds;
   logic subordinate_holds_q;
@@ -485,12 +486,16 @@ module wp_ni_targ
     end
   end
 
+  // Hold both counts at zero while the stall limit is 0. The compare would always hold then and
+  // leave a stale trip for the first non-zero limit.
+  assign counts_enabled = regs_ni_cfg.stall_limit != '0;
+
   // Count held cycles up and cycles of progress down while a stream's head waits
   always_comb begin
     for (int unsigned tclass = 0; tclass < NUM_CLASSES; tclass++) begin
       head_waiting[tclass] = node_ni_req_valid[tclass] && node_ni_req_flit[tclass].head &&
           !ni_node_req_ready[tclass] && noc_live_q && !answer_mode;
-      wait_exceeded[tclass] = head_waiting[tclass] && subordinate_holds_q &&
+      wait_exceeded[tclass] = head_waiting[tclass] && subordinate_holds_q && counts_enabled &&
           (wait_count_q[tclass] >= regs_ni_cfg.stall_limit);
     end
   end
@@ -502,7 +507,7 @@ module wp_ni_targ
       wait_over_q  <= 1'b0;
     end else begin
       for (int unsigned tclass = 0; tclass < NUM_CLASSES; tclass++) begin
-        if (!head_waiting[tclass]) begin
+        if (!head_waiting[tclass] || !counts_enabled) begin
           wait_count_q[tclass] <= '0;
         end else if (subordinate_holds_q && wait_count_q[tclass] != '1) begin
           wait_count_q[tclass] <= wait_count_q[tclass] + 1'b1;
@@ -514,9 +519,7 @@ module wp_ni_targ
     end
   end
 
-  // A stall limit of 0 turns off both conditions
-  assign fence_trip = (regs_ni_cfg.stall_limit != '0) &&
-      ((stall_count_q >= regs_ni_cfg.stall_limit) || wait_over_q);
+  assign fence_trip = counts_enabled && ((stall_count_q >= regs_ni_cfg.stall_limit) || wait_over_q);
 
   always_ff @(posedge clk_noc or negedge rst_noc_n) begin
     if (!rst_noc_n) begin
@@ -528,7 +531,8 @@ module wp_ni_targ
       end else if (fence_trip) begin
         fenced_q <= 1'b1;
       end
-      if (regs_ni_fence_clear || fenced_q || !tile_live || !request_waiting || port_activity) begin
+      if (regs_ni_fence_clear || fenced_q || !tile_live || !counts_enabled || !request_waiting ||
+          port_activity) begin
         stall_count_q <= '0;
       end else if (stall_count_q != '1) begin
         stall_count_q <= stall_count_q + 1'b1;
