@@ -389,8 +389,10 @@ zero. At a peripheral node L and E are those of the 64-bit port, where such a
 subordinate moves a 32-byte beat in four consecutive cycles. With clock
 crossing the beats cross at the tile clock's rate, so at a tile clock of
 300 MHz a 32-byte beat takes six network cycles on average, two of them held.
-The count still falls, because the other four move a beat. For a subordinate that refuses nothing in a fraction p above one half
-of its busy cycles, independently from cycle to cycle, E exceeds k cycles in
+The count still falls, because the other four move a beat.
+
+For a subordinate that refuses nothing in a fraction p above one half of its
+busy cycles, independently from cycle to cycle, E exceeds k cycles in
 a given run with a probability of about ((1 - p) / p)^k. Note that a cycle in
 which two channels are offered and either is refused is held. With p = 0.7 this is below 10^-9 for k of
 25, so a subordinate that also answers within 40 cycles needs at least 65 and

@@ -230,9 +230,9 @@ the held cycle that takes the count past the limit, and two cycles after the
 stall counter reaches it. Both counters are held at zero while the target is
 fenced, its tile is in reset or ``stall_limit`` is 0. A limit of 0 also masks
 the wait compare, because that compare always holds against 0 and would
-otherwise leave ``wait_over_q`` set for the first non-zero limit written. ``ni_regs_fenced`` stays set until
-``regs_ni_fence_clear``. While the target is fenced or ``tile_rst_sync_n`` is
-low:
+otherwise leave ``wait_over_q`` set for the first non-zero limit written.
+``ni_regs_fenced`` stays set until ``regs_ni_fence_clear``. While the target is
+fenced or ``tile_rst_sync_n`` is low:
 
 * every entry still waiting for the subordinate is answered with SLVERR (reads
   with zero data and every word SLVERR, at full length),
