@@ -269,12 +269,12 @@ Target fence
 
 A target interface is fenced when its subordinate holds up the mesh for longer
 than the stall limit register. Two counts measure this. Both count network
-cycles and look at the subordinate port where it runs on the network clock,
-which is the network side of the crossing with clock crossing and the tile port
-without. At a peripheral node they look at the 64-bit side of the width
-converter, which also runs on the network clock, so every 64-bit beat counts.
+cycles and watch the handshakes at one point of the path to the subordinate.
+With clock crossing that point is the network side of the crossing, and
+without it the target interface's own port. At a peripheral node it is the
+64-bit side of the width converter in both builds, so every 64-bit beat counts.
 The interface has work at the subordinate in a cycle in which an AXI valid is
-high at that port or an AR or AW that the interface has issued still waits for
+high at that point or an AR or AW that the interface has issued still waits for
 its last R beat or its B.
 
 * No progress. The count runs in every cycle in which the interface has work at
