@@ -282,9 +282,10 @@ class stays out of its reserve, that the buffer read port is granted to at
 most one requesting class, that a fetched flit always finds room in its output
 queue, that response packets never outnumber request packets, that response
 flits are contiguous on the correct VC of each stream, and that the fence wait
-count of a waiting head rises, falls and holds as the handshakes at the port
-require. The last check reads the ID chain state of the bound instance by
-hierarchical name. The checker keeps its own list of the requests taken from
+count of a waiting head rises, falls and holds as the handshakes on
+``node_ni_count_port`` require, and that both counts are zero after a cycle
+with a stall limit of 0. These fence checks read the ID chain state and the
+counts of the bound instance by hierarchical name. The checker keeps its own list of the requests taken from
 each stream and checks that every issued request is on it and that none is
 issued ahead of an older one with the same AXI ID. The fence must need a non-zero stall limit,
 hold until cleared and drop on a clear.
