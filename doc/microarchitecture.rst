@@ -612,6 +612,11 @@ FIXED read waits until no other read is outstanding, so its bursts never
 interleave with another ID. At most ``TRACK_DEPTH`` (4) reads and 4 writes are
 outstanding in each direction.
 
+The node passes the handshakes of the 64-bit subordinate side to the target
+interface on ``node_ni_count_port``, so that its fence counts see every 64-bit
+beat. An AR or AW appears on that side one cycle after its 256-bit handshake,
+and R and B pass back in the cycle in which they arrive.
+
 Bypass control
 --------------
 
