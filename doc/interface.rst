@@ -281,9 +281,14 @@ Target fence
 ~~~~~~~~~~~~
 
 A target interface is fenced when its subordinate holds up the mesh for longer
-than the stall limit register. Two counts measure this, and both count network
-cycles. The interface has work at the subordinate in a cycle in which an AXI
-valid is high or an accepted AR or AW still waits for its last R beat or its B.
+than the stall limit register. Two counts measure this. Both count network
+cycles and watch the handshakes at one point of the path to the subordinate.
+With clock crossing that point is the network side of the crossing, and
+without it the target interface's own port. At a peripheral node it is the
+64-bit side of the width converter in both builds, so every 64-bit beat counts.
+The interface has work at the subordinate in a cycle in which an AXI valid is
+high at that point or an AR or AW that the interface has issued still waits for
+its last R beat or its B.
 
 * No progress. The count runs in every cycle in which the interface has work at
   the subordinate and the subordinate accepts no address or data beat and
@@ -315,7 +320,9 @@ work ahead of the head is. Two kinds of waiting never add to the count:
 A fenced target answers every outstanding and every new request with SLVERR,
 as for a tile in reset, so the mesh drains and other tenants keep their
 bandwidth. The fenced status bit is set and ``irq_error`` is raised if enabled.
-Writing 1 to the bit ends the fence. A stall limit of 0 disables both counts.
+Writing 1 to the bit ends the fence. A stall limit of 0 holds both counts at
+zero and disables both compares, so both counts start from zero when a non-zero
+limit is written.
 Responses that the subordinate returns later for transactions already answered
 are dropped, also after the fence has been cleared. A transaction whose last R
 beat or B the target interface has taken before the fence is set, or before its
@@ -329,7 +336,10 @@ limit, or the held cycle that takes an intake count past it). The delays are
 the same with and without clock crossing, because the counts, the register
 block and ``irq_error`` all run on the network clock. With clock crossing the
 counts see the subordinate through the crossing, so the crossing's delay is
-part of the latency described below.
+part of the latency described below. At a peripheral node the width converter
+presents an AR or AW at its 64-bit side one network cycle after the interface
+issues it, and the W beats of a burst from that cycle on. It passes R and B
+back in the cycle in which they arrive.
 
 .. list-table::
    :header-rows: 1
@@ -417,8 +427,14 @@ healthy target can be fenced. Two figures set the minimum:
 
 You must program 0 or a value of more than L + E. A subordinate that accepts
 every beat in the cycle it is offered and sends R bursts without gaps has E of
-zero. For a subordinate that refuses nothing in a fraction p above one half
-of its busy cycles, independently from cycle to cycle, E exceeds k cycles in
+zero. At a peripheral node L and E are those of the 64-bit port, where such a
+subordinate moves a 32-byte beat in four consecutive cycles. With clock
+crossing the beats cross at the tile clock's rate, so at a tile clock of
+300 MHz a 32-byte beat takes six network cycles on average, two of them held.
+The count still falls, because the other four move a beat.
+
+For a subordinate that refuses nothing in a fraction p above one half of its
+busy cycles, independently from cycle to cycle, E exceeds k cycles in
 a given run with a probability of about ((1 - p) / p)^k. Note that a cycle in
 which two channels are offered and either is refused is held. With p = 0.7 this is below 10^-9 for k of
 25, so a subordinate that also answers within 40 cycles needs at least 65 and

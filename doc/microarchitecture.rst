@@ -509,6 +509,9 @@ through the clock crossing.
    * - ``ni_tile_axi_req``, ``tile_ni_axi_rsp``
      - out, in
      - ``tgt256_req_t``, ``tgt256_rsp_t``
+   * - ``node_ni_count_port``
+     - in
+     - ``handshake_t``, handshakes of the port where the fence counts look
    * - ``node_ni_req_valid``, ``node_ni_req_flit``, ``ni_node_req_ready``
      - in, in, out
      - ``logic [1:0]``, ``flit_t [1:0]``, ``logic [1:0]``
@@ -634,6 +637,11 @@ interleave with another ID. At most ``TRACK_DEPTH`` (4) reads and 4 writes are
 outstanding in each direction. The target direction is reset by the network reset and
 by the tile reset as the target interface sees it (``rst_tgt_n``), the initiator
 direction likewise (``rst_ini_n``).
+
+The node passes the handshakes of the 64-bit subordinate side to the target
+interface on ``node_ni_count_port``, so that its fence counts see every 64-bit
+beat. An AR or AW appears on that side one cycle after its 256-bit handshake,
+and R and B pass back in the cycle in which they arrive.
 
 Bypass control
 --------------

@@ -189,7 +189,13 @@ buffers.
 Fence and reset
 ---------------
 
-Two counters can set the fence, and a ``stall_limit`` of 0 turns both off:
+Two counters can set the fence. Both watch the handshakes on
+``node_ni_count_port`` instead of the interface's own port. The node connects
+the interface's own port there, except at a peripheral node, where it connects
+the 64-bit side of the width converter. The converter's 256-bit side is ready
+for W only on the last 64-bit beat of a 256-bit beat and valid on R only on the
+64-bit beat that completes one, so it would show three held cycles for every
+32-byte beat that the subordinate takes at full rate.
 
 * The stall counter counts network cycles in which an AXI valid is high or a
   table entry waits for the subordinate, and no AR, AW, W, R or B transfer
@@ -215,14 +221,18 @@ from the ID chain reductions, so both are registered, and a cycle at the port
 changes the count one cycle later if the head still waits.
 ``assert_fence_wait_paused``, ``assert_fence_wait_counted`` and
 ``assert_fence_wait_reduced`` of the checker check that the count holds, rises
-and falls in those cycles.
+and falls in those cycles, and ``assert_fence_stall_zero`` and
+``assert_fence_wait_zero`` that both counters are zero in the cycle after a
+``stall_limit`` of 0.
 
 The wait compare is registered, so ``ni_regs_fenced`` rises three cycles after
 the held cycle that takes the count past the limit, and two cycles after the
-stall counter reaches it. Both counters are held at zero while
-the target is fenced or its tile is in reset. ``ni_regs_fenced`` stays set until
-``regs_ni_fence_clear``. While the target is fenced or ``tile_rst_sync_n`` is
-low:
+stall counter reaches it. Both counters are held at zero while the target is
+fenced, its tile is in reset or ``stall_limit`` is 0. A limit of 0 also masks
+the wait compare, because that compare always holds against 0 and would
+otherwise leave ``wait_over_q`` set for the first non-zero limit written.
+``ni_regs_fenced`` stays set until ``regs_ni_fence_clear``. While the target is
+fenced or ``tile_rst_sync_n`` is low:
 
 * every entry still waiting for the subordinate is answered with SLVERR (reads
   with zero data and every word SLVERR, at full length),
@@ -395,9 +405,10 @@ class stays out of its reserve, that the buffer read port is granted to at
 most one requesting class, that a fetched flit always finds room in its output
 queue, that response packets never outnumber request packets, that response
 flits are contiguous on the correct VC of each stream, and that the fence wait
-count of a waiting head rises, falls and holds as the handshakes at the port
-require. The last check reads the ID chain state of the bound instance by
-hierarchical name. The checker keeps its own list of the requests taken from
+count of a waiting head rises, falls and holds as the handshakes on
+``node_ni_count_port`` require, and that both counts are zero after a cycle
+with a stall limit of 0. These fence checks read the ID chain state and the
+counts of the bound instance by hierarchical name. The checker keeps its own list of the requests taken from
 each stream and checks that every issued request is on it and that none is
 issued ahead of an older one with the same AXI ID. The fence must need a non-zero stall limit,
 hold until cleared and drop on a clear.
@@ -418,10 +429,16 @@ against the data and codes that the subordinate returned, merged by a
 reference written from the packet format. A request whose last R beat or B
 was taken while the target was neither fenced nor in tile reset must get the
 subordinate's response, never SLVERR. A reference of the fence keeps the wait
-count of each head from the AXI handshakes at the port, with its own count of
-ARs and AWs that have not had their last R beat or their B, and expects the
-fence within four cycles of a count past the stall limit. The longest wait
-that a case prints is this count.
+count of each head from the handshakes on ``node_ni_count_port``, with its own
+count of ARs and AWs that have not had their last R beat or their B, and
+expects the fence within four cycles of a count past the stall limit. The longest wait
+that a case prints is this count, taken without the hold at a stall limit of 0.
+Every case except ``fence_dwc_rate`` drives ``node_ni_count_port`` from the
+256-bit port. That case gives the 256-bit port the width converter's pattern
+for a 64-bit subordinate that takes every beat at once (W ready on the fourth
+cycle of each 32-byte beat, R valid after three cycles of 64-bit beats, AR and
+AW at the 64-bit side one cycle after their handshake) and drives
+``node_ni_count_port`` with the 64-bit side.
 
 .. list-table::
    :header-rows: 1
@@ -481,6 +498,18 @@ that a case prints is this count.
        cycles after the first last R beat or B is taken. That transaction must
        complete with the subordinate's response and every other one exactly
        once
+   * - ``fence_limit_zero``
+     - a read held at its stream behind a refused AR for 1,500 cycles at stall
+       limit 0, then for 600 more after a limit of 1,000 is written, and three
+       rounds of 300 and 200 cycles with limits from 4,096 to 0xFFFFF, must not
+       fence. A subordinate stopped with reads open for 1,500 cycles at stall
+       limit 0 is fenced between 1,000 and 1,004 cycles after a limit of 1,000
+       is written
+   * - ``fence_dwc_rate``
+     - the width converter's pattern at stall limit 150, with 400 latency-class
+       reads and writes of one to four 32-byte beats while bulk heads wait
+       behind a response stream ready 2% of the time. No fence, and some head
+       must wait more than twice the limit
    * - ``urgency``
      - 150 rounds of four reads and two writes per class behind blocked AR and
        AW channels, random urgency on four IDs per class: AR and AW order

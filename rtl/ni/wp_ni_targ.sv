@@ -19,6 +19,9 @@ module wp_ni_targ
     output wp_axi_pkg::tgt256_req_t ni_tile_axi_req,
     input  wp_axi_pkg::tgt256_rsp_t tile_ni_axi_rsp,
 
+    // Handshakes where the fence counts look, the 64-bit side at a peripheral node
+    input wp_axi_pkg::handshake_t node_ni_count_port,
+
     // Request streams from the node, index 0 latency and 1 bulk
     input  logic  [NUM_CLASSES-1:0] node_ni_req_valid,
     input  flit_t [NUM_CLASSES-1:0] node_ni_req_flit,
@@ -66,6 +69,7 @@ module wp_ni_targ
   logic [TIME_W-1:0] now_q;
 
   // Age condition
+  logic counts_enabled;
   logic [NUM_CLASSES-1:0] head_waiting;
   logic subordinate_holds;
   logic subordinate_holds_q;
@@ -465,17 +469,21 @@ module wp_ni_targ
   end
 
   // Fence: count cycles with work for the subordinate and no progress at its port
-  assign request_waiting = ar_valid || aw_valid || w_valid || rd_outstanding || wr_outstanding;
-  assign port_activity = (ar_valid && tile_ni_axi_rsp.ar_ready) ||
-      (aw_valid && tile_ni_axi_rsp.aw_ready) || (w_valid && tile_ni_axi_rsp.w_ready) ||
-      (tile_ni_axi_rsp.r_valid && r_ready) ||
-      (tile_ni_axi_rsp.b_valid && ni_tile_axi_req.b_ready);
+  assign request_waiting = node_ni_count_port.ar_valid || node_ni_count_port.aw_valid ||
+      node_ni_count_port.w_valid || rd_outstanding || wr_outstanding;
+  assign port_activity = (node_ni_count_port.ar_valid && node_ni_count_port.ar_ready) ||
+      (node_ni_count_port.aw_valid && node_ni_count_port.aw_ready) ||
+      (node_ni_count_port.w_valid && node_ni_count_port.w_ready) ||
+      (node_ni_count_port.r_valid && node_ni_count_port.r_ready) ||
+      (node_ni_count_port.b_valid && node_ni_count_port.b_ready);
 
   // Find cycles in which the subordinate holds back work it has been given
-  assign subordinate_holds = (ar_valid && !tile_ni_axi_rsp.ar_ready) ||
-      (aw_valid && !tile_ni_axi_rsp.aw_ready) || (w_valid && !tile_ni_axi_rsp.w_ready) ||
-      (!ar_valid && !aw_valid && !w_valid && (rd_outstanding || wr_outstanding) &&
-       !tile_ni_axi_rsp.r_valid && !tile_ni_axi_rsp.b_valid);
+  assign subordinate_holds = (node_ni_count_port.ar_valid && !node_ni_count_port.ar_ready) ||
+      (node_ni_count_port.aw_valid && !node_ni_count_port.aw_ready) ||
+      (node_ni_count_port.w_valid && !node_ni_count_port.w_ready) ||
+      (!node_ni_count_port.ar_valid && !node_ni_count_port.aw_valid &&
+       !node_ni_count_port.w_valid && (rd_outstanding || wr_outstanding) &&
+       !node_ni_count_port.r_valid && !node_ni_count_port.b_valid);
 
   // Register the hold to keep the ID chain reductions off the counter path. A held cycle is
   // therefore counted one cycle later, and only if the head still waits then.
@@ -489,12 +497,16 @@ module wp_ni_targ
     end
   end
 
+  // Hold both counts at zero while the stall limit is 0. The compare would always hold then and
+  // leave a stale trip for the first non-zero limit.
+  assign counts_enabled = regs_ni_cfg.stall_limit != '0;
+
   // Count held cycles up and cycles of progress down while a stream's head waits
   always_comb begin
     for (int unsigned tclass = 0; tclass < NUM_CLASSES; tclass++) begin
       head_waiting[tclass] = node_ni_req_valid[tclass] && node_ni_req_flit[tclass].head &&
           !ni_node_req_ready[tclass] && noc_live_q && !answer_mode;
-      wait_exceeded[tclass] = head_waiting[tclass] && subordinate_holds_q &&
+      wait_exceeded[tclass] = head_waiting[tclass] && subordinate_holds_q && counts_enabled &&
           (wait_count_q[tclass] >= regs_ni_cfg.stall_limit);
     end
   end
@@ -506,7 +518,7 @@ module wp_ni_targ
       wait_over_q  <= 1'b0;
     end else begin
       for (int unsigned tclass = 0; tclass < NUM_CLASSES; tclass++) begin
-        if (!head_waiting[tclass]) begin
+        if (!head_waiting[tclass] || !counts_enabled) begin
           wait_count_q[tclass] <= '0;
         end else if (subordinate_holds_q && wait_count_q[tclass] != '1) begin
           wait_count_q[tclass] <= wait_count_q[tclass] + 1'b1;
@@ -518,9 +530,7 @@ module wp_ni_targ
     end
   end
 
-  // A stall limit of 0 turns off both conditions
-  assign fence_trip = (regs_ni_cfg.stall_limit != '0) &&
-      ((stall_count_q >= regs_ni_cfg.stall_limit) || wait_over_q);
+  assign fence_trip = counts_enabled && ((stall_count_q >= regs_ni_cfg.stall_limit) || wait_over_q);
 
   always_ff @(posedge clk_noc or negedge rst_noc_n) begin
     if (!rst_noc_n) begin
@@ -532,7 +542,8 @@ module wp_ni_targ
       end else if (fence_trip) begin
         fenced_q <= 1'b1;
       end
-      if (regs_ni_fence_clear || fenced_q || !tile_live || !request_waiting || port_activity) begin
+      if (regs_ni_fence_clear || fenced_q || !tile_live || !counts_enabled || !request_waiting ||
+          port_activity) begin
         stall_count_q <= '0;
       end else if (stall_count_q != '1) begin
         stall_count_q <= stall_count_q + 1'b1;
