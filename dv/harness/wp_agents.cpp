@@ -382,6 +382,11 @@ void Subordinate::sample() {
     return;
   }
   uint32_t bytes = layout.data_bytes;
+  if (record_port) {
+    port_log.push_back({h_.tick, ar_valid, ar_ready_, aw_valid, aw_ready_, w_valid, w_ready_,
+                        layout.get_ax(req, base + layout.req_ar), layout.get_ax(req, base + layout.req_aw),
+                        layout.get_w(req, base + layout.req_wd)});
+  }
   check_held(h_, ar_waiting_, ar_valid, ar_ready_, layout.get_ax(req, base + layout.req_ar), same_ax, where + ": AR");
   check_held(h_, aw_waiting_, aw_valid, aw_ready_, layout.get_ax(req, base + layout.req_aw), same_ax, where + ": AW");
   check_held(h_, w_waiting_, w_valid, w_ready_, layout.get_w(req, base + layout.req_wd),
@@ -403,6 +408,7 @@ void Subordinate::sample() {
     reads_.push_back(entry);
     ++requests_taken;
     last_transfer_cycle = h_.noc_cycle;
+    last_transfer_tick = h_.tick;
     if (ax.lock) monitor_[ax.id] = {ax.addr, ax.beats() * ax.beat_bytes()};
   }
   if (aw_valid && aw_ready_) {
@@ -415,12 +421,14 @@ void Subordinate::sample() {
     writes_.push_back(entry);
     ++requests_taken;
     last_transfer_cycle = h_.noc_cycle;
+    last_transfer_tick = h_.tick;
   }
   // W beats may lead their AW, so they queue until a write takes them
   if (w_valid && w_ready_) {
     early_w_.push_back(layout.get_w(req, base + layout.req_wd));
     if (w_interval) w_next_ = now_ + w_interval - 1;
     last_transfer_cycle = h_.noc_cycle;
+    last_transfer_tick = h_.tick;
   }
   while (!early_w_.empty()) {
     ReqP target;
@@ -457,12 +465,14 @@ void Subordinate::sample() {
   if (b_valid_ && b_ready) {
     longest_write_answer = std::max(longest_write_answer, now_ - b_current_->taken_at - b_current_->held);
     last_transfer_cycle = h_.noc_cycle;
+    last_transfer_tick = h_.tick;
     writes_.erase(std::find(writes_.begin(), writes_.end(), b_current_));
     b_current_.reset();
     b_valid_ = false;
   }
   if (r_valid_ && r_ready) {
     last_transfer_cycle = h_.noc_cycle;
+    last_transfer_tick = h_.tick;
     if (++r_beat_ == r_current_->ax.beats()) {
       longest_read_answer = std::max(longest_read_answer, now_ - r_current_->taken_at - r_current_->held);
       reads_.erase(std::find(reads_.begin(), reads_.end(), r_current_));

@@ -363,6 +363,17 @@ class Manager {
   size_t outstanding_ = 0;
 };
 
+// Request channels at a target port, sampled at one tile clock edge
+struct PortSample {
+  uint64_t tick;
+  bool ar_valid, ar_ready;
+  bool aw_valid, aw_ready;
+  bool w_valid, w_ready;
+  Ax ar;
+  Ax aw;
+  WBeat w;
+};
+
 // AXI subordinate with memory at a target port
 class Subordinate {
  public:
@@ -387,6 +398,9 @@ class Subordinate {
   // Cycles in which the interface held back a beat that was offered are not part of it.
   uint64_t requests_taken = 0;
   uint64_t last_transfer_cycle = 0;
+  uint64_t last_transfer_tick = 0;
+  bool record_port = false;
+  std::vector<PortSample> port_log;
   uint64_t longest_read_answer = 0;
   uint64_t longest_write_answer = 0;
   uint64_t r_held_cycles = 0;
@@ -504,6 +518,8 @@ class Harness {
   bool port_in_reset(int node) const { return noc_reset_ || tile_reset_[node]; }
   bool port_quiet_required(int node) const;
   bool irq() const;
+  uint64_t noc_period() const { return noc_period_; }
+  uint64_t port_period() const { return topo.has_cdc ? tile_period_ : noc_period_; }
   uint32_t* apb_req_words();
   const uint32_t* apb_rsp_words();
 

@@ -1941,6 +1941,210 @@ void test_target_stall_full_rate(Harness& h) {
   std::printf("target_stall_full_rate: %zu transactions done in all\n", h.done_log.size() - log_start);
 }
 
+// Target fence cases
+
+// Network cycles from the fence of a target to irq_error, the same for both counts
+constexpr uint64_t kFenceToIrq = 3;
+// Tile cycles that the fence may take to reach a subordinate port through its clock crossing, as
+// the interface specification gives it under Target fence
+constexpr uint64_t kPortFenceSyncCycles = 3;
+
+const char* kind_name(Kind kind) {
+  switch (kind) {
+    case kCompute: return "compute";
+    case kHbm: return "HBM";
+    case kHost: return "host";
+    case kPeriph: return "peripheral";
+    default: return "empty";
+  }
+}
+
+// Step until irq_error rises and return the tick of the network edge that raised it
+uint64_t wait_irq(Harness& h, uint64_t max_cycles, const std::string& what) {
+  uint64_t rise = kNever;
+  h.run_until(
+      [&] {
+        if (h.irq()) rise = h.tick;
+        return rise != kNever;
+      },
+      max_cycles, what);
+  return rise;
+}
+
+bool fenced_bit(Harness& h, int node) { return (h.reg_read(kRegFencedLo) >> node) & 1; }
+
+struct PortAfterFence {
+  bool ar_presented = false;
+  bool aw_presented = false;
+  bool w_presented = false;
+  int ar = 0;
+  int aw = 0;
+  int w = 0;
+  int w_strobed = 0;
+};
+
+// Check the request channels of a target port from its sample log against the fence. A
+// transfer at an edge up to fence_tick + allowance is not fenced yet. After that edge an AR or AW
+// handshake is allowed only for the one presented there, or for an AW whose W burst had already
+// started, and only the W beat presented there may keep its strobes. Over the whole log every W
+// burst must match an AW in order.
+PortAfterFence check_port_fence(Harness& h, int node, uint64_t fence_tick, uint64_t allowance) {
+  const std::vector<PortSample>& log = h.subordinates[node]->port_log;
+  std::string where = "target port of node " + std::to_string(node) + ": ";
+  uint64_t edge = fence_tick + allowance;
+  PortAfterFence after;
+
+  // Replay the transfers before the fence reached the port
+  size_t index = 0;
+  int aw_before = 0;
+  int w_bursts_started = 0;
+  bool w_open = false;
+  std::vector<uint32_t> aw_beats;
+  std::vector<uint32_t> w_burst_beats;
+  uint32_t w_beats_open = 0;
+  WBeat presented_w;
+  auto take_w = [&](const PortSample& s) {
+    if (!w_open) ++w_bursts_started;
+    w_open = !s.w.last;
+    ++w_beats_open;
+    if (s.w.last) {
+      w_burst_beats.push_back(w_beats_open);
+      w_beats_open = 0;
+    }
+  };
+  for (; index < log.size() && log[index].tick <= edge; ++index) {
+    const PortSample& s = log[index];
+    if (s.aw_valid && s.aw_ready) {
+      ++aw_before;
+      aw_beats.push_back(s.aw.beats());
+    }
+    if (s.w_valid && s.w_ready) take_w(s);
+    after.ar_presented = s.ar_valid && !s.ar_ready;
+    after.aw_presented = s.aw_valid && !s.aw_ready;
+    after.w_presented = s.w_valid && !s.w_ready;
+    presented_w = s.w;
+  }
+  int aw_allowed = std::max(after.aw_presented ? 1 : 0, w_bursts_started - aw_before);
+  int ar_allowed = after.ar_presented ? 1 : 0;
+
+  // Check every transfer after it
+  bool first_w = true;
+  for (; index < log.size(); ++index) {
+    const PortSample& s = log[index];
+    if (s.ar_valid && s.ar_ready && ++after.ar > ar_allowed) {
+      h.check(false, where + "AR at " + hex(s.ar.addr) + " ID " + hex(s.ar.id) + " issued after the fence");
+    }
+    if (s.aw_valid && s.aw_ready) {
+      aw_beats.push_back(s.aw.beats());
+      if (++after.aw > aw_allowed) {
+        h.check(false, where + "AW at " + hex(s.aw.addr) + " ID " + hex(s.aw.id) + " issued after the fence");
+      }
+    }
+    if (s.w_valid && s.w_ready) {
+      ++after.w;
+      bool kept = first_w && after.w_presented && s.w.strb == presented_w.strb &&
+                  std::equal(s.w.data, s.w.data + 32, presented_w.data);
+      if (s.w.strb) {
+        ++after.w_strobed;
+        h.check(kept, where + "W beat " + std::to_string(after.w) + " after the fence carries strobes " +
+                          hex(s.w.strb));
+      }
+      first_w = false;
+      take_w(s);
+    }
+  }
+
+  // Check that the bursts are complete
+  h.check(w_beats_open == 0, where + "W burst left open after " + std::to_string(w_beats_open) + " beats");
+  h.check(w_burst_beats.size() == aw_beats.size(), where + std::to_string(aw_beats.size()) + " AW and " +
+                                                       std::to_string(w_burst_beats.size()) + " W bursts");
+  for (size_t burst = 0; burst < std::min(aw_beats.size(), w_burst_beats.size()); ++burst) {
+    h.check(aw_beats[burst] == w_burst_beats[burst],
+            where + "W burst " + std::to_string(burst) + " has " + std::to_string(w_burst_beats[burst]) +
+                " beats for an AW of " + std::to_string(aw_beats[burst]));
+  }
+  return after;
+}
+
+// Hold one burst of 64 beats of 8 bytes at a stopped subordinate until the fence answers it, then
+// let the subordinate take whatever is offered and check what reached it
+void discard_burst(Harness& h, int target, bool write, uint64_t offset) {
+  constexpr uint32_t kBeats = 64;
+  constexpr uint32_t kId = 4;
+  constexpr uint64_t kSettleCycles = 20;
+  constexpr uint64_t kDrainCycles = 600;
+  int node = first_compute(h.topo);
+  Subordinate& sub = *h.subordinates[target];
+  Rng rng(h.opt.seed * 31 + target);
+  std::string what = std::string("fence_port_discard: ") + (write ? "write" : "read") + " at the " +
+                     kind_name(h.topo.kind[target]) + " target of node " + std::to_string(target);
+  h.check(!h.irq(), what + ": irq_error high before the case");
+
+  // Stop the subordinate and send the burst
+  sub.port_log.clear();
+  sub.record_port = true;
+  sub.stopped = true;
+  sub.p_ready = 1.0;
+  sub.p_valid = 1.0;
+  sub.lat_min = 1;
+  sub.lat_max = 2;
+  h.model->disrupt_begin(target, h.tick);
+  TxnP txn = h.make(node, write, h.topo.target_base(target) + offset, kBeats - 1, 3, kIncr, kId, 0, rng);
+  h.send(txn);
+
+  // Wait for the fence and its answer
+  uint64_t irq_tick = wait_irq(h, 2000, what + ": fence");
+  h.wait_done({txn}, 2000, what + ": answer of the fenced burst");
+  check_resp(h, txn, kSlvErr, what);
+  h.run(kSettleCycles);
+
+  // Release the subordinate and let it take everything
+  sub.stopped = false;
+  h.run(kDrainCycles);
+  h.check(h.managers[node]->idle(), what + ": initiator not idle");
+  if (irq_tick == kNever) return;
+  uint64_t fence_tick = irq_tick - kFenceToIrq * h.noc_period();
+  uint64_t allowance = h.topo.has_cdc ? kPortFenceSyncCycles * h.port_period() : 0;
+  PortAfterFence after = check_port_fence(h, target, fence_tick, allowance);
+  std::printf("%s: presented at the fence AR %d AW %d W %d, taken after it %d AR, %d AW, %d W beats "
+              "(%d with strobes), %s\n",
+              what.c_str(), after.ar_presented, after.aw_presented, after.w_presented, after.ar, after.aw,
+              after.w, after.w_strobed, resp_name(write ? txn->b.resp : txn->r.front().resp));
+
+  // Check the stopped case exactly: the presented transfer completes and nothing else
+  h.check(after.ar_presented || after.aw_presented, what + ": no address presented when the fence was set");
+  h.check(after.ar == (after.ar_presented ? 1 : 0) && after.aw == (after.aw_presented ? 1 : 0),
+          what + ": the presented address did not complete alone");
+
+  // Clear the fence
+  sub.record_port = false;
+  h.reg_write(kRegFencedLo, 1u << target);
+  h.model->disrupt_end(target, h.tick);
+  h.run(8);
+  h.check(!fenced_bit(h, target), what + ": FENCED still set after the clear");
+  h.check(!h.irq(), what + ": irq_error high after the clear");
+}
+
+// A fence answers a stopped burst, and nothing it answered may reach the subordinate afterwards
+void test_fence_port_discard(Harness& h) {
+  constexpr uint32_t kLimit = 60;
+  bring_up(h);
+  h.reg_write(kRegStallLimit, kLimit);
+  h.reg_write(kRegIrqEnable, 0x3);
+  for (auto& manager : h.managers) {
+    if (!manager) continue;
+    manager->p_valid = 1.0;
+    manager->p_r_ready = 1.0;
+    manager->p_b_ready = 1.0;
+  }
+  int hbm = h.topo.kind_node(kHbm, 0);
+  int periph = h.topo.kind_node(kPeriph, 0);
+  discard_burst(h, hbm, true, 0x3000);
+  discard_burst(h, periph, false, 0x1000);
+  discard_burst(h, periph, true, 0x2000);
+  h.wait_idle(5000);
+}
+
 struct Case {
   const char* name;
   void (*run)(Harness&);
@@ -1973,6 +2177,7 @@ const Case kCases[] = {
     {"drain_status", test_drain_status},
     {"target_stall_no_fence", test_target_stall_no_fence},
     {"target_stall_full_rate", test_target_stall_full_rate},
+    {"fence_port_discard", test_fence_port_discard},
 };
 
 }  // namespace
