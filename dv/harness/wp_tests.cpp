@@ -1971,6 +1971,18 @@ uint64_t wait_irq(Harness& h, uint64_t max_cycles, const std::string& what) {
   return rise;
 }
 
+// Step for a number of cycles, or until irq_error first rises, and keep the tick of that edge
+void run_watch_irq(Harness& h, uint64_t cycles, uint64_t& first_irq) {
+  uint64_t end = h.noc_cycle + cycles;
+  while (h.noc_cycle < end) {
+    h.step();
+    if (first_irq == kNever && h.irq()) {
+      first_irq = h.tick;
+      return;
+    }
+  }
+}
+
 bool fenced_bit(Harness& h, int node) { return (h.reg_read(kRegFencedLo) >> node) & 1; }
 
 struct PortAfterFence {
@@ -2145,6 +2157,102 @@ void test_fence_port_discard(Harness& h) {
   h.wait_idle(5000);
 }
 
+// Peripheral subordinates that take every beat at once must never be fenced under wide traffic
+void test_fence_periph_wide_traffic(Harness& h) {
+  constexpr uint32_t kLimit = 150;
+  constexpr uint32_t kPerInitiator = 1000;
+  constexpr size_t kOutstanding = 48;
+  constexpr double kWriteShare = 0.3;
+  constexpr double kLatencyShare = 0.7;
+  constexpr uint64_t kReportEvery = 1000;
+  bring_up(h);
+  h.reg_write(kRegStallLimit, kLimit);
+  h.reg_write(kRegIrqEnable, 0x3);
+
+  // Set every peripheral subordinate to take each beat at once and answer one cycle later
+  std::vector<int> periphs;
+  for (int node = 0; node < h.topo.nodes(); ++node) {
+    if (h.topo.kind[node] != kPeriph) continue;
+    periphs.push_back(node);
+    Subordinate& sub = *h.subordinates[node];
+    sub.p_ready = 1.0;
+    sub.p_valid = 1.0;
+    sub.lat_min = 0;
+    sub.lat_max = 0;
+    sub.w_interval = 0;
+  }
+
+  // Keep INCR bursts of one to four 32-byte beats in flight from every wide initiator
+  // Two wide initiators keep 48 each, about as many as twelve initiators with eight each, so that
+  // request heads wait at the intake behind a long run of work.
+  std::vector<TxnP> sent;
+  auto halt = std::make_shared<bool>(false);
+  for (int node = 0; node < h.topo.nodes(); ++node) {
+    if (!h.managers[node] || h.topo.is_narrow(node)) continue;
+    Manager& manager = *h.managers[node];
+    manager.p_valid = 1.0;
+    manager.p_r_ready = 1.0;
+    manager.p_b_ready = 1.0;
+    auto count = std::make_shared<uint32_t>(0);
+    manager.generator = [&h, &sent, &periphs, count, halt](Manager& m) {
+      while (!*halt && *count < kPerInitiator && m.queued() + m.outstanding() < kOutstanding) {
+        Rng& rng = m.rng();
+        int target = periphs[rng.range(0, periphs.size() - 1)];
+        uint64_t addr = h.topo.target_base(target) + rng.range(0, 3) * 4096 + rng.range(0, 123) * 32;
+        uint32_t len = static_cast<uint32_t>(rng.range(0, 3));
+        uint32_t id = static_cast<uint32_t>(rng.range(0, 7));
+        uint32_t qos = static_cast<uint32_t>(rng.chance(kLatencyShare) ? rng.range(8, 15) : rng.range(0, 7));
+        TxnP txn = h.make(m.node(), rng.chance(kWriteShare), addr, len, 5, kIncr, id, qos, rng);
+        m.push(txn);
+        sent.push_back(txn);
+        ++*count;
+      }
+    };
+  }
+
+  // Run the load, reading FENCED as it goes
+  uint64_t first_irq = kNever;
+  uint64_t start = h.noc_cycle;
+  size_t total = 0;
+  for (int node = 0; node < h.topo.nodes(); ++node) total += h.managers[node] && !h.topo.is_narrow(node) ? kPerInitiator : 0;
+  bool finished = false;
+  while (!finished && h.noc_cycle < start + 100000) {
+    run_watch_irq(h, kReportEvery, first_irq);
+
+    // Stop the load at the first fence
+    if (first_irq != kNever && !*halt) {
+      size_t done = std::count_if(sent.begin(), sent.end(), [](const TxnP& txn) { return txn->done; });
+      h.check(false, "irq_error rose at cycle " + std::to_string(first_irq / h.noc_period()) + " after " +
+                         std::to_string(done) + " transactions, load stopped");
+      *halt = true;
+    }
+    size_t done = std::count_if(sent.begin(), sent.end(), [](const TxnP& txn) { return txn->done; });
+    uint32_t fenced = h.reg_read(kRegFencedLo);
+    std::printf("fence_periph_wide_traffic: %llu cycles, %zu of %zu transactions done, FENCED 0x%x\n",
+                static_cast<unsigned long long>(h.noc_cycle - start), done, sent.size(), fenced);
+    for (int node : periphs) {
+      h.check(((fenced >> node) & 1) == 0, "healthy peripheral target of node " + std::to_string(node) + " fenced");
+    }
+    finished = done == (*halt ? sent.size() : total);
+  }
+  h.check(finished, "wide traffic to the peripheral targets did not finish");
+
+  // Check every response
+  size_t errors = 0;
+  for (const TxnP& txn : sent) {
+    if (!txn->done) continue;
+    bool error = txn->write ? txn->b.resp != kOkay
+                            : std::any_of(txn->r.begin(), txn->r.end(), [](const RBeat& r) { return r.resp != kOkay; });
+    errors += error;
+  }
+  h.check(errors == 0, std::to_string(errors) + " transactions to healthy peripheral targets failed");
+  for (int node : periphs) {
+    std::printf("fence_periph_wide_traffic: node %d served %llu reads and %llu writes\n", node,
+                static_cast<unsigned long long>(h.subordinates[node]->reads_served),
+                static_cast<unsigned long long>(h.subordinates[node]->writes_served));
+  }
+}
+
 struct Case {
   const char* name;
   void (*run)(Harness&);
@@ -2178,6 +2286,7 @@ const Case kCases[] = {
     {"target_stall_no_fence", test_target_stall_no_fence},
     {"target_stall_full_rate", test_target_stall_full_rate},
     {"fence_port_discard", test_fence_port_discard},
+    {"fence_periph_wide_traffic", test_fence_periph_wide_traffic},
 };
 
 }  // namespace
