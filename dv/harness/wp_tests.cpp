@@ -53,11 +53,13 @@ struct Traffic {
   double decode_errors = 0.0;
   double error_pages = 0.0;
   int fixed_target = -1;
+  std::vector<int> targets;  // drawn from at random when not empty
   bool on = true;
 };
 
 int pattern_target(const Topology& topo, int node, const Traffic& traffic, Rng& rng) {
   if (traffic.fixed_target >= 0) return traffic.fixed_target;
+  if (!traffic.targets.empty()) return traffic.targets[rng.range(0, traffic.targets.size() - 1)];
   int x = node % topo.mesh_x;
   int y = node / topo.mesh_x;
   if (traffic.pattern == "bit-complement") return (topo.mesh_y - 1 - y) * topo.mesh_x + (topo.mesh_x - 1 - x);
@@ -2253,6 +2255,61 @@ void test_fence_periph_wide_traffic(Harness& h) {
   }
 }
 
+// Non-zero stall limits written over a limit of 0 in mid-traffic must not fence healthy targets
+void test_fence_limit_from_zero(Harness& h) {
+  constexpr int kWrites = 12;
+  constexpr uint32_t kFirstLimit = 0xA5796;
+  constexpr uint64_t kPhaseCycles = 400;
+  bring_up(h);
+  Rng rng(h.opt.seed * 131 + 7);
+  h.reg_write(kRegStallLimit, 0);
+  h.reg_write(kRegIrqEnable, 0x3);
+
+  // Load every wide target with subordinates that answer within a few cycles
+  auto traffic = std::make_shared<Traffic>();
+  traffic->rate = 0.6;
+  traffic->max_queue = 24;
+  for (int node = 0; node < h.topo.nodes(); ++node) {
+    if (!h.subordinates[node] || h.topo.is_narrow(node)) continue;
+    traffic->targets.push_back(node);
+    Subordinate& sub = *h.subordinates[node];
+    sub.lat_min = 1;
+    sub.lat_max = 4;
+    sub.p_ready = 0.8;
+    sub.p_valid = 0.9;
+  }
+  for (int node = 0; node < h.topo.nodes(); ++node) {
+    if (h.managers[node]) start_traffic(h, node, traffic);
+  }
+  uint64_t first_irq = kNever;
+  run_watch_irq(h, kPhaseCycles, first_irq);
+  h.check(first_irq == kNever, "irq_error rose with STALL_LIMIT 0");
+
+  // Write the limits, each followed by 0, and stop at the first fence
+  for (int write = 0; write < kWrites && first_irq == kNever; ++write) {
+    uint32_t limit = write == 0 ? kFirstLimit : static_cast<uint32_t>(rng.range(4096, 0xFFFFF));
+    for (uint32_t value : {limit, 0u}) {
+      h.reg_write(kRegStallLimit, value);
+      uint64_t written = h.noc_cycle;
+      run_watch_irq(h, kPhaseCycles, first_irq);
+      if (first_irq != kNever) {
+        h.check(false, "irq_error rose at cycle " + std::to_string(first_irq / h.noc_period()) + ", " +
+                           std::to_string(first_irq / h.noc_period() - written) + " cycles after STALL_LIMIT was written with " +
+                           hex(value));
+      }
+      uint32_t fenced = h.reg_read(kRegFencedLo);
+      std::printf("fence_limit_from_zero: write %d, STALL_LIMIT 0x%x at cycle %llu, FENCED 0x%x%s\n", write + 1,
+                  value, static_cast<unsigned long long>(written), fenced,
+                  first_irq != kNever ? ", irq_error has risen" : "");
+      h.check(fenced == 0, "target fenced after STALL_LIMIT was written with " + hex(value) + ", FENCED " + hex(fenced));
+      if (first_irq != kNever) break;
+    }
+  }
+  stop_traffic(h);
+  h.wait_idle(30000);
+  std::printf("fence_limit_from_zero: %zu transactions done\n", h.done_log.size());
+}
+
 struct Case {
   const char* name;
   void (*run)(Harness&);
@@ -2287,6 +2344,7 @@ const Case kCases[] = {
     {"target_stall_full_rate", test_target_stall_full_rate},
     {"fence_port_discard", test_fence_port_discard},
     {"fence_periph_wide_traffic", test_fence_periph_wide_traffic},
+    {"fence_limit_from_zero", test_fence_limit_from_zero},
 };
 
 }  // namespace
