@@ -17,7 +17,8 @@ HARNESS_CASES_2X2 := target_stall_no_fence target_stall_full_rate random_traffic
   firewall_write_midburst firewall_write_wstall firewall_read_held exclusive_pairs \
   reset_noc_idle reset_noc_tiles_traffic reset_tile_initiator reset_tile_target target_fence \
   registers outstanding_limits regulator_modes regulator_reset regulator_same_id_order \
-  drain_status fence_port_discard fence_periph_wide_traffic fence_limit_from_zero
+  drain_status fence_port_discard fence_periph_wide_traffic fence_limit_from_zero \
+  fence_clear_race
 HARNESS_CASES_6X6 := figure_hotspot figure_hotspot_no_escalation slow_target figure_uniform \
   figure_aggressor figure_aggressor_regulated same_id_reverse_hbm
 # The minimum build has no regulators, so the cases that configure them do not apply. The

@@ -2310,6 +2310,119 @@ void test_fence_limit_from_zero(Harness& h) {
   std::printf("fence_limit_from_zero: %zu transactions done\n", h.done_log.size());
 }
 
+// Sweep the FENCED clear across the trip of the no-progress count. After each trial the fence and
+// its status must agree.
+void test_fence_clear_race(Harness& h) {
+  constexpr uint32_t kLimit = 40;
+  constexpr int kSweep = 8;
+  constexpr uint64_t kReadAfter = 40;
+  constexpr uint64_t kTripToIrq = 5;
+  bring_up(h);
+  h.reg_write(kRegStallLimit, kLimit);
+  h.reg_write(kRegIrqEnable, 0x3);
+  int hbm = h.topo.kind_node(kHbm, 0);
+  int node = first_compute(h.topo);
+  Subordinate& sub = *h.subordinates[hbm];
+  sub.lat_min = 1;
+  sub.lat_max = 1;
+  sub.p_ready = 1.0;
+  sub.p_valid = 1.0;
+  Manager& manager = *h.managers[node];
+  manager.p_valid = 1.0;
+  manager.p_r_ready = 1.0;
+  manager.p_b_ready = 1.0;
+  Rng rng(h.opt.seed * 17 + 3);
+  const uint64_t period = h.noc_period();
+  uint64_t trip_after_ar = 0;
+  int trial = 0;
+  int standing = 0;
+
+  // Hold one read until the count trips, clear FENCED at an offset from the trip, then release the
+  // read. The first trial clears late and measures the trip.
+  auto run_trial = [&](bool calibrate, int offset) {
+    std::string what = "fence_clear_race: trial " + std::to_string(trial);
+    uint64_t addr = h.topo.target_base(hbm) + 0x10000 + (trial % 64) * 0x40;
+    ++trial;
+    h.model->disrupt_begin(hbm, h.tick, false);
+    sub.hold_responses = true;
+    uint64_t taken = sub.requests_taken;
+    TxnP held = h.make(node, false, addr, 1, 5, kIncr, 1, 0, rng);
+    h.send(held);
+    h.run_until([&] { return sub.requests_taken > taken; }, 500, what + ": AR at the subordinate");
+    uint64_t ar_tick = sub.last_transfer_tick;
+
+    // Place the clear
+    uint64_t clear_tick = 0;
+    bool cleared = false;
+    ApbDriver::Op op{true, kRegFencedLo, 1u << hbm, 0xF, [&](uint32_t, bool) {
+                       clear_tick = h.tick;
+                       cleared = true;
+                       sub.hold_responses = false;
+                     }};
+    int64_t relative = 0;
+    if (calibrate) {
+      uint64_t irq_tick = wait_irq(h, 2000, what + ": fence of the held read");
+      trip_after_ar = irq_tick - kTripToIrq * period - ar_tick;
+      h.run(10);
+      h.apb->push(op);
+      h.run_until([&] { return cleared; }, 200, what + ": clear");
+      relative = static_cast<int64_t>(clear_tick) - static_cast<int64_t>(irq_tick - kTripToIrq * period);
+    } else {
+      // The write takes effect at the third network edge after it is queued
+      uint64_t trip_tick = ar_tick + trip_after_ar;
+      uint64_t target = static_cast<uint64_t>(static_cast<int64_t>(trip_tick) + offset * static_cast<int64_t>(period));
+      h.run_until([&] { return h.tick % period == 0 && h.tick + 3 * period >= target; }, 500,
+                  what + ": placing the clear");
+      h.apb->push(op);
+      h.run_until([&] { return cleared; }, 200, what + ": clear");
+      relative = static_cast<int64_t>(clear_tick) - static_cast<int64_t>(trip_tick);
+    }
+
+    // Read the status, then send a new read
+    h.run(kReadAfter);
+    bool status = fenced_bit(h, hbm);
+    bool irq = h.irq();
+    uint64_t served = sub.reads_served;
+    TxnP fresh = h.make(node, false, addr + 0x20, 0, 5, kIncr, 2, 0, rng);
+    h.send(fresh);
+    h.wait_done({held, fresh}, 2000, what + ": reads");
+    bool fresh_served = sub.reads_served > served;
+    const char* fresh_resp = fresh->r.empty() ? "none" : resp_name(fresh->r.front().resp);
+    std::printf("%s: clear %+lld cycles from the trip, FENCED %d, irq_error %d, held read %s, new read %s%s\n",
+                what.c_str(), static_cast<long long>(relative / static_cast<int64_t>(period)), status, irq,
+                held->r.empty() ? "none" : resp_name(held->r.front().resp), fresh_resp,
+                fresh_served ? " from the subordinate" : "");
+
+    // Check that the status and the fence agree
+    if (status) {
+      ++standing;
+      h.check(irq, what + ": FENCED 1 with irq_error low");
+      h.check(!fresh_served, what + ": FENCED 1 but the new read reached the subordinate");
+      check_resp(h, fresh, kSlvErr, what + ": new read while FENCED reads 1");
+    } else {
+      h.check(!irq, what + ": FENCED 0 with irq_error high");
+      h.check(fresh_served, what + ": FENCED 0 but the new read did not reach the subordinate");
+      check_resp(h, fresh, kOkay, what + ": new read while FENCED reads 0");
+    }
+
+    // End a standing fence before the next trial
+    if (status || irq) {
+      h.reg_write(kRegFencedLo, 1u << hbm);
+      h.run(10);
+    }
+    h.model->disrupt_end(hbm, h.tick);
+    h.check(!fenced_bit(h, hbm) && !h.irq(), what + ": fence not cleared after the trial");
+    h.run(20);
+  };
+
+  run_trial(true, 0);
+  std::printf("fence_clear_race: the count trips %llu network cycles after the AR at the port\n",
+              static_cast<unsigned long long>(trip_after_ar / period));
+  for (int offset = -kSweep; offset <= kSweep; ++offset) run_trial(false, offset);
+  std::printf("fence_clear_race: %d trials, %d with FENCED reading 1 after the clear\n", trial, standing);
+  h.wait_idle(5000);
+}
+
 struct Case {
   const char* name;
   void (*run)(Harness&);
@@ -2345,6 +2458,7 @@ const Case kCases[] = {
     {"fence_port_discard", test_fence_port_discard},
     {"fence_periph_wide_traffic", test_fence_periph_wide_traffic},
     {"fence_limit_from_zero", test_fence_limit_from_zero},
+    {"fence_clear_race", test_fence_clear_race},
 };
 
 }  // namespace
