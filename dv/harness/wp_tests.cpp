@@ -2008,6 +2008,18 @@ PortAfterFence check_port_fence(Harness& h, int node, uint64_t fence_tick, uint6
   uint64_t edge = fence_tick + allowance;
   PortAfterFence after;
 
+  // Print the handshakes around the fence with --verbose
+  if (h.opt.verbose) {
+    for (const PortSample& s : log) {
+      if (s.tick + 8 * h.port_period() < fence_tick || s.tick > edge + 8 * h.port_period()) continue;
+      std::printf("  tick %llu%s: AR %d%d AW %d%d W %d%d strb %s%s\n", static_cast<unsigned long long>(s.tick),
+                  s.tick == fence_tick ? " fence" : (s.tick == edge ? " port" : ""), s.ar_valid, s.ar_ready,
+                  s.aw_valid, s.aw_ready, s.w_valid, s.w_ready, hex(s.w.strb).c_str(), s.w.last ? " last" : "");
+    }
+    std::printf("  fence at tick %llu, at the port by tick %llu\n", static_cast<unsigned long long>(fence_tick),
+                static_cast<unsigned long long>(edge));
+  }
+
   // Replay the transfers before the fence reached the port
   size_t index = 0;
   int aw_before = 0;
@@ -2080,18 +2092,26 @@ PortAfterFence check_port_fence(Harness& h, int node, uint64_t fence_tick, uint6
   return after;
 }
 
-// Hold one burst of 64 beats of 8 bytes at a stopped subordinate until the fence answers it, then
-// let the subordinate take whatever is offered and check what reached it
-void discard_burst(Harness& h, int target, bool write, uint64_t offset) {
+constexpr int64_t kReleaseAfterAnswer = INT64_MIN;
+
+// Hold one burst of 64 beats of 8 bytes at a stopped subordinate, release the subordinate and
+// check what reached its port. The stopped case releases it once the fence has answered the
+// burst, and returns the time from the first address at the port to the fence. A swept case
+// releases it a number of network cycles from the fence expected from that time.
+uint64_t discard_burst(Harness& h, int target, bool write, uint64_t offset, int64_t release,
+                       uint64_t address_to_fence) {
   constexpr uint32_t kBeats = 64;
   constexpr uint32_t kId = 4;
   constexpr uint64_t kSettleCycles = 20;
-  constexpr uint64_t kDrainCycles = 600;
+  constexpr uint64_t kDrainCycles = 400;
+  const bool stopped_case = release == kReleaseAfterAnswer;
+  const uint64_t period = h.noc_period();
   int node = first_compute(h.topo);
   Subordinate& sub = *h.subordinates[target];
-  Rng rng(h.opt.seed * 31 + target);
+  Rng rng(h.opt.seed * 31 + target + h.noc_cycle);
   std::string what = std::string("fence_port_discard: ") + (write ? "write" : "read") + " at the " +
                      kind_name(h.topo.kind[target]) + " target of node " + std::to_string(target);
+  if (!stopped_case) what += ", released " + std::to_string(release) + " cycles from the fence";
   h.check(!h.irq(), what + ": irq_error high before the case");
 
   // Stop the subordinate and send the burst
@@ -2102,46 +2122,78 @@ void discard_burst(Harness& h, int target, bool write, uint64_t offset) {
   sub.p_valid = 1.0;
   sub.lat_min = 1;
   sub.lat_max = 2;
-  h.model->disrupt_begin(target, h.tick);
+  h.model->disrupt_begin(target, h.tick, stopped_case);
   TxnP txn = h.make(node, write, h.topo.target_base(target) + offset, kBeats - 1, 3, kIncr, kId, 0, rng);
   h.send(txn);
+  uint64_t address_tick = kNever;
+  h.run_until(
+      [&] {
+        for (const PortSample& sample : sub.port_log) {
+          if (sample.ar_valid || sample.aw_valid) address_tick = sample.tick;
+          if (address_tick != kNever) break;
+        }
+        return address_tick != kNever;
+      },
+      1000, what + ": address at the port");
+  uint64_t irq_tick = kNever;
+  auto watch = [&] {
+    if (irq_tick == kNever && h.irq()) irq_tick = h.tick;
+  };
 
-  // Wait for the fence and its answer
-  uint64_t irq_tick = wait_irq(h, 2000, what + ": fence");
-  h.wait_done({txn}, 2000, what + ": answer of the fenced burst");
-  check_resp(h, txn, kSlvErr, what);
-  h.run(kSettleCycles);
+  // Wait for the fence and its answer, or for the release time
+  if (stopped_case) {
+    h.run_until([&] { watch(); return irq_tick != kNever; }, 2000, what + ": fence");
+    h.run_until([&] { watch(); return txn->done; }, 2000, what + ": answer of the fenced burst");
+    check_resp(h, txn, kSlvErr, what);
+    h.run(kSettleCycles);
+  } else if (address_tick != kNever) {
+    int64_t release_tick = static_cast<int64_t>(address_tick + address_to_fence) + release * static_cast<int64_t>(period);
+    h.run_until([&] { watch(); return static_cast<int64_t>(h.tick) >= release_tick; }, 2000, what + ": release");
+  }
 
   // Release the subordinate and let it take everything
   sub.stopped = false;
-  h.run(kDrainCycles);
+  uint64_t end = h.noc_cycle + kDrainCycles;
+  h.run_until([&] { watch(); return h.noc_cycle >= end; }, kDrainCycles + 1, what + ": drain");
+  h.check(txn->done, what + ": burst not answered");
   h.check(h.managers[node]->idle(), what + ": initiator not idle");
-  if (irq_tick == kNever) return;
-  uint64_t fence_tick = irq_tick - kFenceToIrq * h.noc_period();
+  sub.record_port = false;
+  if (irq_tick == kNever || address_tick == kNever) {
+    h.model->disrupt_end(target, h.tick);
+    std::printf("%s: not fenced, %s\n", what.c_str(),
+                !txn->done ? "no answer" : resp_name(write ? txn->b.resp : txn->r.front().resp));
+    return 0;
+  }
+  uint64_t fence_tick = irq_tick - kFenceToIrq * period;
   uint64_t allowance = h.topo.has_cdc ? kPortFenceSyncCycles * h.port_period() : 0;
   PortAfterFence after = check_port_fence(h, target, fence_tick, allowance);
   std::printf("%s: presented at the fence AR %d AW %d W %d, taken after it %d AR, %d AW, %d W beats "
               "(%d with strobes), %s\n",
               what.c_str(), after.ar_presented, after.aw_presented, after.w_presented, after.ar, after.aw,
-              after.w, after.w_strobed, resp_name(write ? txn->b.resp : txn->r.front().resp));
+              after.w, after.w_strobed, !txn->done ? "no answer" : resp_name(write ? txn->b.resp : txn->r.front().resp));
 
   // Check the stopped case exactly: the presented transfer completes and nothing else
-  h.check(after.ar_presented || after.aw_presented, what + ": no address presented when the fence was set");
-  h.check(after.ar == (after.ar_presented ? 1 : 0) && after.aw == (after.aw_presented ? 1 : 0),
-          what + ": the presented address did not complete alone");
+  if (stopped_case) {
+    h.check(after.ar_presented || after.aw_presented, what + ": no address presented when the fence was set");
+    h.check(after.ar == (after.ar_presented ? 1 : 0) && after.aw == (after.aw_presented ? 1 : 0),
+            what + ": the presented address did not complete alone");
+  }
 
   // Clear the fence
-  sub.record_port = false;
   h.reg_write(kRegFencedLo, 1u << target);
   h.model->disrupt_end(target, h.tick);
   h.run(8);
   h.check(!fenced_bit(h, target), what + ": FENCED still set after the clear");
   h.check(!h.irq(), what + ": irq_error high after the clear");
+  return fence_tick > address_tick ? fence_tick - address_tick : 0;
 }
 
-// A fence answers a stopped burst, and nothing it answered may reach the subordinate afterwards
+// A fence answers a stopped burst, and nothing it answered may reach the subordinate afterwards.
+// The release of the subordinate is then swept across the fence.
 void test_fence_port_discard(Harness& h) {
   constexpr uint32_t kLimit = 60;
+  constexpr int64_t kSweepFrom = -5;
+  constexpr int64_t kSweepTo = 6;
   bring_up(h);
   h.reg_write(kRegStallLimit, kLimit);
   h.reg_write(kRegIrqEnable, 0x3);
@@ -2153,9 +2205,24 @@ void test_fence_port_discard(Harness& h) {
   }
   int hbm = h.topo.kind_node(kHbm, 0);
   int periph = h.topo.kind_node(kPeriph, 0);
-  discard_burst(h, hbm, true, 0x3000);
-  discard_burst(h, periph, false, 0x1000);
-  discard_burst(h, periph, true, 0x2000);
+  struct Burst {
+    int target;
+    bool write;
+    uint64_t offset;
+  };
+  const Burst bursts[] = {{hbm, true, 0x3000}, {periph, false, 0x1000}, {periph, true, 0x2000}};
+
+  // Run the stopped cases, then sweep the release
+  std::vector<uint64_t> address_to_fence;
+  for (const Burst& burst : bursts) {
+    address_to_fence.push_back(discard_burst(h, burst.target, burst.write, burst.offset, kReleaseAfterAnswer, 0));
+  }
+  for (size_t index = 0; index < 3; ++index) {
+    for (int64_t release = kSweepFrom; release <= kSweepTo; ++release) {
+      const Burst& burst = bursts[index];
+      discard_burst(h, burst.target, burst.write, burst.offset + 0x200, release, address_to_fence[index]);
+    }
+  }
   h.wait_idle(5000);
 }
 
