@@ -2333,17 +2333,20 @@ void test_fence_limit_from_zero(Harness& h) {
   h.reg_write(kRegIrqEnable, 0x3);
 
   // Load every wide target with subordinates that answer within a few cycles
+  // They refuse half of what is offered, so that request heads wait at the intakes. Each phase
+  // is far shorter than the smallest limit written, so no count can reach it whatever the
+  // subordinates do.
   auto traffic = std::make_shared<Traffic>();
-  traffic->rate = 0.6;
-  traffic->max_queue = 24;
+  traffic->rate = 1.0;
+  traffic->max_queue = 48;
   for (int node = 0; node < h.topo.nodes(); ++node) {
     if (!h.subordinates[node] || h.topo.is_narrow(node)) continue;
     traffic->targets.push_back(node);
     Subordinate& sub = *h.subordinates[node];
     sub.lat_min = 1;
-    sub.lat_max = 4;
-    sub.p_ready = 0.8;
-    sub.p_valid = 0.9;
+    sub.lat_max = 6;
+    sub.p_ready = 0.5;
+    sub.p_valid = 0.7;
   }
   for (int node = 0; node < h.topo.nodes(); ++node) {
     if (h.managers[node]) start_traffic(h, node, traffic);
