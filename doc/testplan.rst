@@ -351,6 +351,48 @@ Cases
        delay the Target fence section gives for the intake count (plus 5 port
        cycles with clock crossing), of the last transfer at its port.
      - A healthy target under its own load is never fenced
+   * - ``fence_port_discard``
+     - 2x2
+     - At STALL_LIMIT 60 a compute initiator sends a 64-beat INCR burst of
+       8-byte beats (four chunks) to a stopped subordinate, as a write to the
+       HBM port and as a read and a write to the peripheral port. Once the
+       fence has answered the burst with SLVERR, the subordinate takes
+       whatever is offered. After the fence only the AR or AW presented at the
+       port when it was set may complete there, only the W beat presented then
+       may keep its strobes, every W burst must match its AW, and the
+       initiator must get one response. The release is then swept from 5
+       network cycles before to 6 after the fence. The fence cycle is the rise
+       of ``irq_error`` less the 3 cycles of the delay table, and with clock
+       crossing the port may see the fence up to 3 tile cycles later.
+     - Target fence: writes discarded, complete bursts at the subordinate
+   * - ``fence_periph_wide_traffic``
+     - 2x2
+     - The peripheral subordinate takes every AR, AW and W beat in the cycle
+       it is offered, returns B and the first R beat one cycle later and sends
+       R without gaps. At STALL_LIMIT 150 both wide initiators keep 48 INCR
+       bursts of one to four 32-byte beats in flight to it, 2,000 in all, with
+       30% writes and 70% in the latency class. FENCED must stay 0,
+       ``irq_error`` low and every response OKAY.
+     - Stall limit values: a subordinate with E of zero is never fenced
+   * - ``fence_limit_from_zero``
+     - 2x2
+     - With STALL_LIMIT 0 every initiator loads the three wide targets, whose
+       subordinates answer within six cycles and refuse half of what is
+       offered. STALL_LIMIT is then written twelve times with a value from
+       4,096 to 0xFFFFF (0xA5796 first), each kept for 400 cycles and followed
+       by 400 cycles at 0. No target may be fenced and ``irq_error`` must stay
+       low, because no count can reach the limit in 400 cycles.
+     - A stall limit of 0 disables both counts
+   * - ``fence_clear_race``
+     - 2x2
+     - At STALL_LIMIT 40 the HBM subordinate holds one read until the
+       no-progress count trips. Software writes 1 to the FENCED bit at every
+       network cycle from 8 before to 8 after the trip, which a first trial
+       measures, and the subordinate answers right after the write. 40 cycles
+       later either FENCED reads 1, ``irq_error`` is high and a new read is
+       answered with SLVERR, or FENCED reads 0, ``irq_error`` is low and the
+       new read reaches the subordinate.
+     - FENCED clear and fence trip in one order
    * - ``same_id_reverse_hbm``
      - 6x6
      - Same-ID reads to two HBM ports, the first 300 cycles slower, so the
