@@ -2406,6 +2406,8 @@ void test_fence_clear_race(Harness& h) {
   uint64_t trip_after_ar = 0;
   int trial = 0;
   int standing = 0;
+  int held_served = 0;
+  int held_answered = 0;
 
   // Hold one read until the count trips, clear FENCED at an offset from the trip, then release the
   // read. The first trial clears late and measures the trip.
@@ -2457,6 +2459,7 @@ void test_fence_clear_race(Harness& h) {
     h.send(fresh);
     h.wait_done({held, fresh}, 2000, what + ": reads");
     bool fresh_served = sub.reads_served > served;
+    if (!calibrate && !held->r.empty()) (held->r.front().resp == kOkay ? held_served : held_answered) += 1;
     const char* fresh_resp = fresh->r.empty() ? "none" : resp_name(fresh->r.front().resp);
     std::printf("%s: clear %+lld cycles from the trip, FENCED %d, irq_error %d, held read %s, new read %s%s\n",
                 what.c_str(), static_cast<long long>(relative / static_cast<int64_t>(period)), status, irq,
@@ -2490,6 +2493,11 @@ void test_fence_clear_race(Harness& h) {
               static_cast<unsigned long long>(trip_after_ar / period));
   for (int offset = -kSweep; offset <= kSweep; ++offset) run_trial(false, offset);
   std::printf("fence_clear_race: %d trials, %d with FENCED reading 1 after the clear\n", trial, standing);
+
+  // Check that the sweep crossed the trip
+  h.check(held_served > 0 && held_answered > 0,
+          "the sweep did not cross the trip: " + std::to_string(held_served) + " held reads served and " +
+              std::to_string(held_answered) + " answered by the fence");
   h.wait_idle(5000);
 }
 
