@@ -2218,10 +2218,12 @@ void test_fence_port_discard(Harness& h) {
     address_to_fence.push_back(discard_burst(h, burst.target, burst.write, burst.offset, kReleaseAfterAnswer, 0));
   }
   for (size_t index = 0; index < 3; ++index) {
+    int fenced = 0;
     for (int64_t release = kSweepFrom; release <= kSweepTo; ++release) {
       const Burst& burst = bursts[index];
-      discard_burst(h, burst.target, burst.write, burst.offset + 0x200, release, address_to_fence[index]);
+      fenced += discard_burst(h, burst.target, burst.write, burst.offset + 0x200, release, address_to_fence[index]) != 0;
     }
+    h.check(fenced > 0, "fence_port_discard: no swept release of burst " + std::to_string(index) + " was fenced");
   }
   h.wait_idle(5000);
 }
