@@ -2289,15 +2289,14 @@ void test_fence_periph_wide_traffic(Harness& h) {
   bool finished = false;
   while (!finished && h.noc_cycle < start + 100000) {
     run_watch_irq(h, kReportEvery, first_irq);
+    size_t done = std::count_if(sent.begin(), sent.end(), [](const TxnP& txn) { return txn->done; });
 
     // Stop the load at the first fence
     if (first_irq != kNever && !*halt) {
-      size_t done = std::count_if(sent.begin(), sent.end(), [](const TxnP& txn) { return txn->done; });
       h.check(false, "irq_error rose at cycle " + std::to_string(first_irq / h.noc_period()) + " after " +
                          std::to_string(done) + " transactions, load stopped");
       *halt = true;
     }
-    size_t done = std::count_if(sent.begin(), sent.end(), [](const TxnP& txn) { return txn->done; });
     uint32_t fenced = h.reg_read(kRegFencedLo);
     std::printf("fence_periph_wide_traffic: %llu cycles, %zu of %zu transactions done, FENCED 0x%x\n",
                 static_cast<unsigned long long>(h.noc_cycle - start), done, sent.size(), fenced);
