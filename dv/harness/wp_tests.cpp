@@ -1999,9 +1999,9 @@ struct PortAfterFence {
 
 // Check the request channels of a target port from its sample log against the fence. A
 // transfer at an edge up to fence_tick + allowance is not fenced yet. After that edge an AR or AW
-// handshake is allowed only for the one presented there, or for an AW whose W burst had already
-// started, and only the W beat presented there may keep its strobes. Over the whole log every W
-// burst must match an AW in order.
+// handshake is allowed only for the one presented there, or for an AW whose first W beat had been
+// presented ahead of it, and only the W beat presented there may keep its strobes. Over the whole
+// log every W burst must match an AW in order.
 PortAfterFence check_port_fence(Harness& h, int node, uint64_t fence_tick, uint64_t allowance) {
   const std::vector<PortSample>& log = h.subordinates[node]->port_log;
   std::string where = "target port of node " + std::to_string(node) + ": ";
@@ -2050,7 +2050,8 @@ PortAfterFence check_port_fence(Harness& h, int node, uint64_t fence_tick, uint6
     after.w_presented = s.w_valid && !s.w_ready;
     presented_w = s.w;
   }
-  int aw_allowed = std::max(after.aw_presented ? 1 : 0, w_bursts_started - aw_before);
+  int w_bursts_shown = w_bursts_started + (after.w_presented && !w_open ? 1 : 0);
+  int aw_allowed = std::max(after.aw_presented ? 1 : 0, w_bursts_shown - aw_before);
   int ar_allowed = after.ar_presented ? 1 : 0;
 
   // Check every transfer after it
