@@ -53,11 +53,13 @@ struct Traffic {
   double decode_errors = 0.0;
   double error_pages = 0.0;
   int fixed_target = -1;
+  std::vector<int> targets;  // drawn from at random when not empty
   bool on = true;
 };
 
 int pattern_target(const Topology& topo, int node, const Traffic& traffic, Rng& rng) {
   if (traffic.fixed_target >= 0) return traffic.fixed_target;
+  if (!traffic.targets.empty()) return traffic.targets[rng.range(0, traffic.targets.size() - 1)];
   int x = node % topo.mesh_x;
   int y = node / topo.mesh_x;
   if (traffic.pattern == "bit-complement") return (topo.mesh_y - 1 - y) * topo.mesh_x + (topo.mesh_x - 1 - x);
@@ -1998,6 +2000,18 @@ uint64_t wait_irq(Harness& h, uint64_t max_cycles, const std::string& what) {
   return rise;
 }
 
+// Step for a number of cycles, or until irq_error first rises, and keep the tick of that edge
+void run_watch_irq(Harness& h, uint64_t cycles, uint64_t& first_irq) {
+  uint64_t end = h.noc_cycle + cycles;
+  while (h.noc_cycle < end) {
+    h.step();
+    if (first_irq == kNever && h.irq()) {
+      first_irq = h.tick;
+      return;
+    }
+  }
+}
+
 bool fenced_bit(Harness& h, int node) { return (h.reg_read(kRegFencedLo) >> node) & 1; }
 
 struct PortAfterFence {
@@ -2242,6 +2256,280 @@ void test_fence_port_discard(Harness& h) {
   h.wait_idle(5000);
 }
 
+// Peripheral subordinates that take every beat at once must never be fenced under wide traffic
+void test_fence_periph_wide_traffic(Harness& h) {
+  constexpr uint32_t kLimit = 150;
+  constexpr uint32_t kPerInitiator = 1000;
+  constexpr size_t kOutstanding = 48;
+  constexpr double kWriteShare = 0.3;
+  constexpr double kLatencyShare = 0.7;
+  constexpr uint64_t kReportEvery = 1000;
+  bring_up(h);
+  h.reg_write(kRegStallLimit, kLimit);
+  h.reg_write(kRegIrqEnable, 0x3);
+
+  // Set every peripheral subordinate to take each beat at once and answer one cycle later
+  std::vector<int> periphs;
+  for (int node = 0; node < h.topo.nodes(); ++node) {
+    if (h.topo.kind[node] != kPeriph) continue;
+    periphs.push_back(node);
+    Subordinate& sub = *h.subordinates[node];
+    sub.p_ready = 1.0;
+    sub.p_valid = 1.0;
+    sub.lat_min = 0;
+    sub.lat_max = 0;
+    sub.w_interval = 0;
+  }
+
+  // Keep INCR bursts of one to four 32-byte beats in flight from every wide initiator
+  // Two wide initiators keep 48 each, about as many as twelve initiators with eight each, so that
+  // request heads wait at the intake behind a long run of work.
+  std::vector<TxnP> sent;
+  auto halt = std::make_shared<bool>(false);
+  for (int node = 0; node < h.topo.nodes(); ++node) {
+    if (!h.managers[node] || h.topo.is_narrow(node)) continue;
+    Manager& manager = *h.managers[node];
+    manager.p_valid = 1.0;
+    manager.p_r_ready = 1.0;
+    manager.p_b_ready = 1.0;
+    auto count = std::make_shared<uint32_t>(0);
+    manager.generator = [&h, &sent, &periphs, count, halt](Manager& m) {
+      while (!*halt && *count < kPerInitiator && m.queued() + m.outstanding() < kOutstanding) {
+        Rng& rng = m.rng();
+        int target = periphs[rng.range(0, periphs.size() - 1)];
+        uint64_t addr = h.topo.target_base(target) + rng.range(0, 3) * 4096 + rng.range(0, 123) * 32;
+        uint32_t len = static_cast<uint32_t>(rng.range(0, 3));
+        uint32_t id = static_cast<uint32_t>(rng.range(0, 7));
+        uint32_t qos = static_cast<uint32_t>(rng.chance(kLatencyShare) ? rng.range(8, 15) : rng.range(0, 7));
+        TxnP txn = h.make(m.node(), rng.chance(kWriteShare), addr, len, 5, kIncr, id, qos, rng);
+        m.push(txn);
+        sent.push_back(txn);
+        ++*count;
+      }
+    };
+  }
+
+  // Run the load, reading FENCED as it goes
+  uint64_t first_irq = kNever;
+  uint64_t start = h.noc_cycle;
+  size_t total = 0;
+  for (int node = 0; node < h.topo.nodes(); ++node) total += h.managers[node] && !h.topo.is_narrow(node) ? kPerInitiator : 0;
+  bool finished = false;
+  while (!finished && h.noc_cycle < start + 100000) {
+    run_watch_irq(h, kReportEvery, first_irq);
+    size_t done = std::count_if(sent.begin(), sent.end(), [](const TxnP& txn) { return txn->done; });
+
+    // Stop the load at the first fence
+    if (first_irq != kNever && !*halt) {
+      h.check(false, "irq_error rose at cycle " + std::to_string(first_irq / h.noc_period()) + " after " +
+                         std::to_string(done) + " transactions, load stopped");
+      *halt = true;
+    }
+    uint32_t fenced = h.reg_read(kRegFencedLo);
+    std::printf("fence_periph_wide_traffic: %llu cycles, %zu of %zu transactions done, FENCED 0x%x\n",
+                static_cast<unsigned long long>(h.noc_cycle - start), done, sent.size(), fenced);
+    for (int node : periphs) {
+      h.check(((fenced >> node) & 1) == 0, "healthy peripheral target of node " + std::to_string(node) + " fenced");
+    }
+    finished = done == (*halt ? sent.size() : total);
+  }
+  h.check(finished, "wide traffic to the peripheral targets did not finish");
+
+  // Check every response
+  size_t errors = 0;
+  for (const TxnP& txn : sent) {
+    if (!txn->done) continue;
+    bool error = txn->write ? txn->b.resp != kOkay
+                            : std::any_of(txn->r.begin(), txn->r.end(), [](const RBeat& r) { return r.resp != kOkay; });
+    errors += error;
+  }
+  h.check(errors == 0, std::to_string(errors) + " transactions to healthy peripheral targets failed");
+  for (int node : periphs) {
+    std::printf("fence_periph_wide_traffic: node %d served %llu reads and %llu writes\n", node,
+                static_cast<unsigned long long>(h.subordinates[node]->reads_served),
+                static_cast<unsigned long long>(h.subordinates[node]->writes_served));
+  }
+}
+
+// Non-zero stall limits written over a limit of 0 in mid-traffic must not fence healthy targets
+void test_fence_limit_from_zero(Harness& h) {
+  constexpr int kWrites = 12;
+  constexpr uint32_t kFirstLimit = 0xA5796;
+  constexpr uint64_t kPhaseCycles = 400;
+  bring_up(h);
+  Rng rng(h.opt.seed * 131 + 7);
+  h.reg_write(kRegStallLimit, 0);
+  h.reg_write(kRegIrqEnable, 0x3);
+
+  // Load every wide target with subordinates that answer within a few cycles
+  // They refuse half of what is offered, so that request heads wait at the intakes. Each phase
+  // is far shorter than the smallest limit written, so no count can reach it whatever the
+  // subordinates do.
+  auto traffic = std::make_shared<Traffic>();
+  traffic->rate = 1.0;
+  traffic->max_queue = 48;
+  for (int node = 0; node < h.topo.nodes(); ++node) {
+    if (!h.subordinates[node] || h.topo.is_narrow(node)) continue;
+    traffic->targets.push_back(node);
+    Subordinate& sub = *h.subordinates[node];
+    sub.lat_min = 1;
+    sub.lat_max = 6;
+    sub.p_ready = 0.5;
+    sub.p_valid = 0.7;
+  }
+  for (int node = 0; node < h.topo.nodes(); ++node) {
+    if (h.managers[node]) start_traffic(h, node, traffic);
+  }
+  uint64_t first_irq = kNever;
+  run_watch_irq(h, kPhaseCycles, first_irq);
+  h.check(first_irq == kNever, "irq_error rose with STALL_LIMIT 0");
+
+  // Write the limits, each followed by 0, and stop at the first fence
+  for (int write = 0; write < kWrites && first_irq == kNever; ++write) {
+    uint32_t limit = write == 0 ? kFirstLimit : static_cast<uint32_t>(rng.range(4096, 0xFFFFF));
+    for (uint32_t value : {limit, 0u}) {
+      h.reg_write(kRegStallLimit, value);
+      uint64_t written = h.noc_cycle;
+      run_watch_irq(h, kPhaseCycles, first_irq);
+      if (first_irq != kNever) {
+        h.check(false, "irq_error rose at cycle " + std::to_string(first_irq / h.noc_period()) + ", " +
+                           std::to_string(first_irq / h.noc_period() - written) + " cycles after STALL_LIMIT was written with " +
+                           hex(value));
+      }
+      uint32_t fenced = h.reg_read(kRegFencedLo);
+      std::printf("fence_limit_from_zero: write %d, STALL_LIMIT 0x%x at cycle %llu, FENCED 0x%x%s\n", write + 1,
+                  value, static_cast<unsigned long long>(written), fenced,
+                  first_irq != kNever ? ", irq_error has risen" : "");
+      h.check(fenced == 0, "target fenced after STALL_LIMIT was written with " + hex(value) + ", FENCED " + hex(fenced));
+      if (first_irq != kNever) break;
+    }
+  }
+  stop_traffic(h);
+  h.wait_idle(30000);
+  std::printf("fence_limit_from_zero: %zu transactions done\n", h.done_log.size());
+}
+
+// Sweep the FENCED clear across the trip of the no-progress count. After each trial the fence and
+// its status must agree.
+void test_fence_clear_race(Harness& h) {
+  constexpr uint32_t kLimit = 40;
+  constexpr int kSweep = 8;
+  constexpr uint64_t kReadAfter = 40;
+  constexpr uint64_t kTripToIrq = 5;
+  bring_up(h);
+  h.reg_write(kRegStallLimit, kLimit);
+  h.reg_write(kRegIrqEnable, 0x3);
+  int hbm = h.topo.kind_node(kHbm, 0);
+  int node = first_compute(h.topo);
+  Subordinate& sub = *h.subordinates[hbm];
+  sub.lat_min = 1;
+  sub.lat_max = 1;
+  sub.p_ready = 1.0;
+  sub.p_valid = 1.0;
+  Manager& manager = *h.managers[node];
+  manager.p_valid = 1.0;
+  manager.p_r_ready = 1.0;
+  manager.p_b_ready = 1.0;
+  Rng rng(h.opt.seed * 17 + 3);
+  const uint64_t period = h.noc_period();
+  uint64_t trip_after_ar = 0;
+  int trial = 0;
+  int standing = 0;
+  int held_served = 0;
+  int held_answered = 0;
+
+  // Hold one read until the count trips, clear FENCED at an offset from the trip, then release the
+  // read. The first trial clears late and measures the trip.
+  auto run_trial = [&](bool calibrate, int offset) {
+    std::string what = "fence_clear_race: trial " + std::to_string(trial);
+    uint64_t addr = h.topo.target_base(hbm) + 0x10000 + (trial % 64) * 0x40;
+    ++trial;
+    h.model->disrupt_begin(hbm, h.tick, false);
+    sub.hold_responses = true;
+    uint64_t taken = sub.requests_taken;
+    TxnP held = h.make(node, false, addr, 1, 5, kIncr, 1, 0, rng);
+    h.send(held);
+    h.run_until([&] { return sub.requests_taken > taken; }, 500, what + ": AR at the subordinate");
+    uint64_t ar_tick = sub.last_transfer_tick;
+
+    // Place the clear
+    uint64_t clear_tick = 0;
+    bool cleared = false;
+    ApbDriver::Op op{true, kRegFencedLo, 1u << hbm, 0xF, [&](uint32_t, bool) {
+                       clear_tick = h.tick;
+                       cleared = true;
+                       sub.hold_responses = false;
+                     }};
+    int64_t relative = 0;
+    if (calibrate) {
+      uint64_t irq_tick = wait_irq(h, 2000, what + ": fence of the held read");
+      trip_after_ar = irq_tick - kTripToIrq * period - ar_tick;
+      h.run(10);
+      h.apb->push(op);
+      h.run_until([&] { return cleared; }, 200, what + ": clear");
+      relative = static_cast<int64_t>(clear_tick) - static_cast<int64_t>(irq_tick - kTripToIrq * period);
+    } else {
+      // The write takes effect at the third network edge after it is queued
+      uint64_t trip_tick = ar_tick + trip_after_ar;
+      uint64_t target = static_cast<uint64_t>(static_cast<int64_t>(trip_tick) + offset * static_cast<int64_t>(period));
+      h.run_until([&] { return h.tick % period == 0 && h.tick + 3 * period >= target; }, 500,
+                  what + ": placing the clear");
+      h.apb->push(op);
+      h.run_until([&] { return cleared; }, 200, what + ": clear");
+      relative = static_cast<int64_t>(clear_tick) - static_cast<int64_t>(trip_tick);
+    }
+
+    // Read the status, then send a new read
+    h.run(kReadAfter);
+    bool status = fenced_bit(h, hbm);
+    bool irq = h.irq();
+    uint64_t served = sub.reads_served;
+    TxnP fresh = h.make(node, false, addr + 0x20, 0, 5, kIncr, 2, 0, rng);
+    h.send(fresh);
+    h.wait_done({held, fresh}, 2000, what + ": reads");
+    bool fresh_served = sub.reads_served > served;
+    if (!calibrate && !held->r.empty()) (held->r.front().resp == kOkay ? held_served : held_answered) += 1;
+    const char* fresh_resp = fresh->r.empty() ? "none" : resp_name(fresh->r.front().resp);
+    std::printf("%s: clear %+lld cycles from the trip, FENCED %d, irq_error %d, held read %s, new read %s%s\n",
+                what.c_str(), static_cast<long long>(relative / static_cast<int64_t>(period)), status, irq,
+                held->r.empty() ? "none" : resp_name(held->r.front().resp), fresh_resp,
+                fresh_served ? " from the subordinate" : "");
+
+    // Check that the status and the fence agree
+    if (status) {
+      ++standing;
+      h.check(irq, what + ": FENCED 1 with irq_error low");
+      h.check(!fresh_served, what + ": FENCED 1 but the new read reached the subordinate");
+      check_resp(h, fresh, kSlvErr, what + ": new read while FENCED reads 1");
+    } else {
+      h.check(!irq, what + ": FENCED 0 with irq_error high");
+      h.check(fresh_served, what + ": FENCED 0 but the new read did not reach the subordinate");
+      check_resp(h, fresh, kOkay, what + ": new read while FENCED reads 0");
+    }
+
+    // End a standing fence before the next trial
+    if (status || irq) {
+      h.reg_write(kRegFencedLo, 1u << hbm);
+      h.run(10);
+    }
+    h.model->disrupt_end(hbm, h.tick);
+    h.check(!fenced_bit(h, hbm) && !h.irq(), what + ": fence not cleared after the trial");
+    h.run(20);
+  };
+
+  run_trial(true, 0);
+  std::printf("fence_clear_race: the count trips %llu network cycles after the AR at the port\n",
+              static_cast<unsigned long long>(trip_after_ar / period));
+  for (int offset = -kSweep; offset <= kSweep; ++offset) run_trial(false, offset);
+  std::printf("fence_clear_race: %d trials, %d with FENCED reading 1 after the clear\n", trial, standing);
+
+  // Check that the sweep crossed the trip
+  h.check(held_served > 0 && held_answered > 0,
+          "the sweep did not cross the trip: " + std::to_string(held_served) + " held reads served and " +
+              std::to_string(held_answered) + " answered by the fence");
+  h.wait_idle(5000);
+}
+
 struct Case {
   const char* name;
   void (*run)(Harness&);
@@ -2276,6 +2564,9 @@ const Case kCases[] = {
     {"target_stall_no_fence", test_target_stall_no_fence},
     {"target_stall_full_rate", test_target_stall_full_rate},
     {"fence_port_discard", test_fence_port_discard},
+    {"fence_periph_wide_traffic", test_fence_periph_wide_traffic},
+    {"fence_limit_from_zero", test_fence_limit_from_zero},
+    {"fence_clear_race", test_fence_clear_race},
 };
 
 }  // namespace
