@@ -361,8 +361,13 @@ Results
 -------
 
 The buffer, bypass, delivery, order and hol tasks run k-induction at depth 1,
-so a pass is an unbounded proof. The delivery and order tasks use ``smtbmc``
-with bitwuzla and the other induction tasks ``smtbmc`` with yices. On this
+so a pass is an unbounded proof. The delivery and order tasks and the two
+tasks of ``make formal-ci`` use ``smtbmc`` with bitwuzla, and the other
+induction tasks ``smtbmc`` with yices. On the router of commit 2811e01
+bitwuzla took 112 s of processor time for the base case and the induction step
+of ``hol_row1x4_hop1`` where yices took 222 s, and 31 s for the induction step
+of ``buffer_mesh2x2_hop1`` where yices took 52 s, on the same models and
+machine load. On this
 router yices ran the induction step of ``delivery_row1x4_hop1`` for 11 minutes
 without a verdict, where bitwuzla passed it in 271 s on the same model.
 
@@ -472,7 +477,10 @@ These rows have not been run on the router as it stands:
        (1,099 s wall-clock time) and in 244 s in the ``make formal-ci``
        part of a per-landing run on the RTL of commit 7da7ef3. Proved last on the
        router of commit 6b32ae1 with the invariants of this page, in 669 s (model 464 s)
-       beside ``hol_row1x4_hop1`` at a load of 10 to 14
+       beside ``hol_row1x4_hop1`` at a load of 10 to 14, all with yices.
+       Proved on the router of commit 2811e01 with yices in 222 s of processor
+       time (model 164 s), and its induction step passed with bitwuzla on the
+       same model
      - 523 s
    * - ``buffer_row1x4_hop3``
      - 1x4
@@ -567,13 +575,15 @@ These rows have not been run on the router as it stands:
    * - ``hol_row1x4_hop1``
      - 1x4
      - 1
-     - k-induction
+     - k-induction, bitwuzla
      - 1
      - proved on the router before the link drivers in the
        ``make formal-ci`` part of a per-landing run on the RTL of commit
-       7da7ef3. Proved last on the router of commit 6b32ae1 with the invariants of this
+       7da7ef3, and on the router of commit 6b32ae1 with the invariants of this
        page, in 901 s (model 426 s) beside ``buffer_mesh2x2_hop1`` at a load
-       of 10 to 14
+       of 10 to 14, both with yices. Proved last on the router of commit
+       2811e01 with bitwuzla in 348 s of processor time (model 236 s), against
+       427 s (model 205 s) with yices on the same router at a load of 14 to 17
      - 381 s (914 s in an earlier run)
    * - ``hol_mesh2x2_hop1``
      - 2x2

@@ -38,9 +38,10 @@ FORMAL_SOURCES := rtl/wp_pkg.sv rtl/common/wp_fifo.sv rtl/common/wp_rr_arbiter.s
 # Proof tasks of the sby file, one per property group, size and hop limit
 FORMAL_TASKS := $(shell sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/s/ .*//p}' $(FORMAL_SBY))
 
-# Tasks of the per-landing run: the head-of-line bound on the 1x4 row (about 15 minutes) and
-# no flit at a full buffer on the 2x2 mesh (about 12 minutes), both at hop limit 1 and both
-# proved on the router as it stands. The head-of-line proof on the 2x2 mesh runs in make
+# Tasks of the per-landing run: the head-of-line bound on the 1x4 row (about 6 minutes of
+# processor time) and no flit at a full buffer on the 2x2 mesh (about 4 minutes), both at hop
+# limit 1 and both proved on the router as it stands. Both use bitwuzla, which solved their
+# induction steps in about half the time of yices. The head-of-line proof on the 2x2 mesh runs in make
 # formal only, because it has run past 25 minutes without a verdict.
 FORMAL_CI_TASKS ?= hol_row1x4_hop1 buffer_mesh2x2_hop1
 FORMAL_CI_JOBS ?= 2

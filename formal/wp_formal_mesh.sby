@@ -2,7 +2,7 @@
 
 [tasks]
 buffer_row1x4_hop1 buffer row1x4 hop1 prove yices
-buffer_mesh2x2_hop1 buffer mesh2x2 hop1 prove yices
+buffer_mesh2x2_hop1 buffer mesh2x2 hop1 prove bitwuzla
 buffer_row1x4_hop3 buffer row1x4 hop3 prove yices
 buffer_mesh2x2_hop3 buffer mesh2x2 hop3 prove yices
 delivery_row1x4_hop1 delivery row1x4 hop1 prove
@@ -15,7 +15,7 @@ order_row1x4_hop3 order row1x4 hop3 prove
 order_mesh2x2_hop3 order mesh2x2 hop3 prove
 bypass_row1x4_hop3 bypass row1x4 hop3 prove yices
 bypass_mesh2x2_hop3 bypass mesh2x2 hop3 prove yices
-hol_row1x4_hop1 hol row1x4 hop1 prove yices
+hol_row1x4_hop1 hol row1x4 hop1 prove bitwuzla
 hol_mesh2x2_hop1 hol mesh2x2 hop1 prove yices
 hol_row1x4_hop3 hol row1x4 hop3 prove yices proved
 hol_mesh2x2_hop3 hol mesh2x2 hop3 prove yices proved
@@ -51,6 +51,7 @@ holbmc: depth 49
 
 [engines]
 yices: smtbmc yices
+bitwuzla: smtbmc bitwuzla
 abcbmc: abc bmc3
 delivery: smtbmc bitwuzla
 order: smtbmc bitwuzla
