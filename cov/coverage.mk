@@ -5,7 +5,7 @@
 # the instrumentation out of a quick local run.
 COVERAGE ?= 1
 COV_DATA := $(CURDIR)/build/cov/data
-COV_FLAGS := --coverage-line --coverage-user
+COV_FLAGS := --coverage-line --coverage-user cov/wp_cov_scope.vlt
 ifeq ($(COVERAGE),1)
   VERILATOR_TB_FLAGS += $(COV_FLAGS)
   COV_SIM_ARG = +verilator+coverage+file+$$(mktemp -u -p $(COV_DATA))
