@@ -10,7 +10,10 @@ VERILATOR_TB_FLAGS ?= --assert --timing -Wno-fatal -Wno-lint -Wno-style \
 
 # Keep the formal wrapper out of the coverage data, which make coverage reads from the tests only.
 # Limited unrolling and no inlining halve the build of the wrapper, as they do for the mesh tests.
-FORMAL_TB_FLAGS = $(filter-out --coverage-line --coverage-user,$(VERILATOR_TB_FLAGS))
+# Its evaluation code is compiled with -O1, unlike the unit testbenches, because the random run
+# of the 1x4 row took 74 s of processor time unoptimized and 13 s at -O1, for 18 s more build.
+FORMAL_TB_FLAGS = $(filter-out --coverage-line --coverage-user,$(VERILATOR_TB_FLAGS)) \
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 FORMAL_SVA_VFLAGS := --unroll-count 4 --unroll-stmts 100 -fno-inline
 # A random run takes about 90 s alone. The limit allows for two cores shared with the tests.
 FORMAL_SVA_TIMEOUT ?= 900
