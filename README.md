@@ -169,46 +169,91 @@ These work and are tested in `make test`:
 | Setup path across three links, synthesized | no negative slack | -474 ps (-563 ps across four) | | `make synth-bypass` |
 | Nodes, synthesized and sized, worst path of each clock with the RAM macros | no negative slack | network clock +133 ps and tile clock +1,565 ps at compute, host and HBM nodes, +133 ps and +1,594 ps at peripheral nodes. Cells: compute and host 289,414 (387,654 before node storage moved into RAM macros), HBM 156,284 (438,207), peripheral 262,994 (359,460) | | `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph` |
 | Whole 6x6 mesh, sum of the blocks | | 13,070,194 cells (17.8 million before node storage moved into RAM macros) | | `make synth-router`, `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph`, `make synth-regs` |
-| RTL line and branch coverage of every test of both builds except the 6x6 harness and mesh runs, with the exclusions of `cov/exclusions.tsv` | 90% | 99.6% lines (94.8% without exclusions), 99.6% branch arms (94.8% without), 38 of 38 cover points, on commit 00d6572 | | `make coverage` |
+| RTL line and branch coverage of every test of both builds except the 6x6 harness and mesh runs, with the exclusions of `cov/exclusions.tsv` | 90% | 99.7% lines (95.0% without exclusions), 99.6% branch arms (95.0% without), 38 of 38 cover points, on commit 2811e01 | | `make coverage` |
 | Per-landing `.ci/run` on 8 cores, clean clone | about 30 minutes | 31 minutes (1,842 s), the CI run of the landed commit 6b32ae1 on an otherwise idle 8-core machine | | `.ci/run` |
-| Per-landing `.ci/run` on 2 cores, clean clone | under 90 minutes | missed: 104 minutes (6,260 s, 12,021 s of processor time) on commit 00d6572, and 112 minutes (6,722 s, 12,201 s of processor time) on commit 88ebf97 beside a heavily loaded machine, both with every step passing | | `.ci/run` under `taskset -c 6,7` |
+| Per-landing `.ci/run` on 2 cores, clean clone | under 90 minutes | 58 minutes (3,481 s, 6,626 s of processor time) on commit 2811e01, before the cuts below, with every step passing | | `.ci/run` under `taskset -c 6,7` |
 
-The two-core times were measured with `.ci/run` on a clean clone under
-`taskset -c 6,7` with an empty HOME, on a shared 8-core machine whose other six
-cores ran layouts, syntheses, proofs and builds. In both runs lint and
-elaboration of both builds were clean, `make test` passed every case with no
-known failure (270 cases on 00d6572, 265 on 88ebf97, whose tree no longer built
-the default build's hop-limit-1 row), coverage passed at 94.8% of lines and
-94.8% and 94.9% of branch arms without exclusions with all 38 cover points, and both proofs of
-`formal-ci` passed after the tests. Commit 88ebf97 adds the cuts below to the
-tree of 00d6572, and the other six cores ran at a load of 15 to 45 during its
-run, against less during the first, so its processor times grew where the work
-did not (the default build's top-level run took 3,695 s against 3,212 s).
+The two-core time was measured with `.ci/run` on a clean clone of commit
+2811e01 under `taskset -c 6,7` with an empty HOME, while the other six cores of
+the shared 8-core machine ran builds, simulations and proofs, and the machine
+ran at a load of 4 to 20. Lint and elaboration of both builds were clean,
+`make test` passed 271 cases, and `router_order_changed` failed in both builds
+as listed in the known failures. Coverage reached 95.0% of lines and branch
+arms without exclusions with all 38 cover points, and both proofs of
+`formal-ci` passed after the tests. The compiler cache reused 1,423 of 2,445
+compiles. Earlier runs took 104 and 112 minutes (12,021 s and 12,201 s of
+processor time, commits 00d6572 and 88ebf97) while the other cores were loaded
+more heavily, at a load of 15 to 45 during the second. Most jobs took about
+half the processor time of that run (test-top of the default build 1,785 s
+against 3,695 s), but the commits between the two were not compared job by
+job. Every cut below was therefore measured by running the job before and
+after side by side on cores 0 to 5.
 
-| Make job | Processor time, 00d6572 | Processor time, 88ebf97 | Wall time, 88ebf97 |
-|---|---|---|---|
-| test-top, default build | 3,212 s | 3,695 s | 4,586 s |
-| test-mesh, default build | 2,105 s | 1,998 s | 3,663 s |
-| test-mutants | 2,045 s | 1,890 s | 1,271 s |
-| test-top, minimum build | 720 s | 204 s | 330 s |
-| test-mesh, minimum build | 587 s | 688 s | 1,644 s |
-| The ten unit target runs, added | 533 s | 654 s | |
-| All test runs | 9,202 s | 9,129 s | |
-| Whole run | 12,021 s (6,260 s wall) | 12,201 s | 6,722 s |
+| Make job or step, commit 2811e01 | Processor time | Wall time |
+|---|---|---|
+| test-top, default build | 1,785 s | 2,044 s |
+| test-mutants | 1,151 s | 770 s |
+| test-mesh, default build | 927 s | 1,371 s |
+| test-mesh, minimum build | 274 s | 528 s |
+| test-top, minimum build | 95 s | 114 s |
+| The ten unit target runs, added | 386 s | |
+| All test runs | 4,618 s | |
+| `formal-ci` proofs, `hol_row1x4_hop1` and `buffer_mesh2x2_hop1` (yices) | 404 s and 253 s | 404 s and 264 s |
+| `formal-sva` random runs of the four wrappers, simulation only | 308 s | |
+| Lint, elaboration, the `formal-sva` builds and coverage | 1,043 s | |
+| Whole run | 6,626 s | 3,481 s |
 
-The rest of each run went to lint, elaboration, the `formal-sva` builds,
-coverage and the proofs. The cuts against 00d6572: the stopped-target case
-(`target_stall_no_fence`, 2^20 cycles on the fence counters that both builds
-share) runs on the default build only, the hop-limit-1 starvation cases run
-once, on the minimum build's 1x4 row, the Verilator lint runs without statement
-reordering (379 s to 258 s of processor time on the 6x6 default build, with the
-same warnings), and the mesh testbenches compile in two groups rather than one
-file per class (147 s to 120 s for one 1x4 row build). Mutant copies built
-without coverage took longer, because the first row of each unit then misses
-the compiler cache, so they stay instrumented. The 6x6 model holds one class per
-router unit and node kind, so no per-instance copies are left to remove. The
-wall-clock limits of single cases allow for a loaded two-core machine (3,600 s
-for a top-level case, 900 s for a unit or mesh case, 1,800 s for a mutant row).
+| Cut | Measured by | Before | After | Load |
+|---|---|---|---|---|
+| `hol_row1x4_hop1` proved with bitwuzla instead of yices | its SymbiYosys task, run as `make formal-ci` runs it | 427 s | 348 s | 14 to 17 |
+| `buffer_mesh2x2_hop1` proved with bitwuzla instead of yices | its induction step on the same model (the whole task passed in 258 s with bitwuzla at a load of 16, against 222 s with yices at a load of 4 to 11) | 52 s | 31 s | 15 to 17 |
+| `formal-sva` wrappers compiled with -O1 | `make formal-sva-row1x4_hop1` (random run 74.3 s before and 12.9 s after, build 18 s longer) | 168 s | 125 s | 15 to 17 |
+| Line and branch counters left out of `dv/` and `cov/` | `make test-router`, with the same RTL line, branch and cover property counts | 81.8 s | 78.0 s | about 17 |
+
+Applied to the two-core run, these cuts take about 110 s and 20 s off the proofs
+and about 180 s off the four `formal-sva` jobs (each run about 64 s shorter and
+each build about 18 s longer), which gives about 6,300 s of processor time for
+the whole run. That figure follows from the parts, and the two-core run was not
+repeated with the cuts. It leaves about 2,700 s below the 9,000 s aimed at for
+two cores. The 6x6 figure cases of 24,000 to 28,000 cycles took 174 s to 340 s
+of wall time each in that run. The coverage counters of the last cut save a few
+percent of the instrumented unit and mesh runs, which this estimate leaves out.
+
+These levers were measured and not kept, on cores 0 to 5 at a load of 8 to 17:
+
+- Coverage instrumentation takes 37% of the stopped-target case on the default
+  2x2 build (`target_stall_no_fence`, 50.4 s per 2^17 cycles with it and 31.8 s
+  without, 438 s and 284 s for the whole case). The builds were made with `make
+  build/default/harness/2x2/wp_harness` and `COVERAGE=0`, `HARNESS_VFLAGS` or
+  `HARNESS_MAKE_OPT` set, and the case was run alone at seed 1. With its
+  coverage kept, module inlining cut a step to 41.5 s and C++ -O2 to 48.1 s, but
+  the 2x2 harness build took 194 s and 243 s instead of 106 s to 138 s, and five
+  2x2 harness builds run per landing (two test builds and three mutant rows). At
+  -O0 the build took 91 s and the case ran at less than 40% of the speed.
+- The 1x4 row of the mesh tests at -O1 ran its 23 cases in 29 s instead of
+  147 s, but its build took 290 s instead of 67 s (`make test-mesh
+  MESH_VARIANTS=row1x4`, 318 s against 214 s).
+
+The 6x6 harness build took 754 s of processor time at -O1 (103 s of it in
+Verilator) at a load of 17 (`make build/default/harness/6x6/wp_harness`). The
+6x6 harness and mesh builds at other C++ optimization levels, the order of the
+make jobs on two cores and the compiler cache were not measured against
+alternatives. None of the figure runs was shortened. The per-landing proofs stop
+at the limits of the SymbiYosys file (1,800 s for `buffer_mesh2x2_hop1`, 3,600 s
+for `hol_row1x4_hop1`), and on fewer than four cores they start after the tests.
+
+Earlier cuts still in place: the stopped-target case (`target_stall_no_fence`,
+2^20 cycles on the fence counters that both builds share) runs on the default
+build only, the hop-limit-1 starvation cases run once, on the minimum build's
+1x4 row, the Verilator lint runs without statement reordering (379 s to 258 s
+of processor time on the 6x6 default build, with the same warnings), and the
+mesh testbenches compile in two groups rather than one file per class (147 s
+to 120 s for one 1x4 row build). Mutant copies built without coverage took
+longer, because the first row of each unit then misses the compiler cache, so
+they stay instrumented. The 6x6 model holds one class per router unit and node
+kind, so no per-instance copies are left to remove. The wall-clock limits of
+single cases allow for a loaded two-core machine (3,600 s for a top-level case,
+900 s for a unit or mesh case, 1,800 s for a mutant row).
 
 ## Known issues
 
@@ -232,7 +277,6 @@ Each line is a failing test, a missed target or a feature not built yet.
 - `make coverage` measures line and branch coverage only.
 - The cover points of review findings T1 and T2 rest on their unit and top-level cases alone, without a cover property, because the issue order of same-ID requests and the wait of a request at the intake are internal to the target interface's command queues.
 - The flat latch, loop and net check of `make elab` runs on the 2x2 mesh, which holds every module and node kind. On the 6x6 mesh Yosys reads and elaborates the whole design, but the flat check did not finish within 20 minutes.
-- The head-of-line proof on the 2x2 mesh at hop limit 1 (`hol_mesh2x2_hop1`, 936 s in its last proved run, and one later run stopped at 1,500 s without a verdict) left the per-landing CI to save time and runs in `make formal` only. In its place `make formal-ci` proves no flit at a full buffer on the 2x2 mesh (`buffer_mesh2x2_hop1`, proved on the router as it stands with 720 s of processor time), beside the head-of-line proof on the 1x4 row (`hol_row1x4_hop1`, 914 s). Per landing, the head-of-line bound on the 2x2 mesh is therefore checked only in simulation.
-- The per-landing CI on 2 cores misses its aim of 90 minutes. Its best whole run took 104 minutes (6,260 s) on commit 00d6572, and a run of commit 88ebf97 with the cuts of the measured results took 112 minutes (6,722 s, 12,201 s of processor time) while the other six cores of the machine ran at a load of 15 to 45, both under CI's limit of 120 minutes but with little margin. On 8 cores the CI run of commit 6b32ae1 took 31 minutes. Most of the processor time goes to the default build's top-level run (the 6x6 build, the 6x6 figure runs and the 2^20-cycle stopped-target case on the coverage-instrumented 2x2 build), the mesh builds and the mutant rows, whose copies are built with coverage so that they reuse the compiler cache of the tests. None of the figure runs was shortened. The 6x6 harness and mesh builds at other C++ optimization levels were not measured, because the machine was too loaded to compare them. The per-landing proofs stop at the limits of the SymbiYosys file (1,800 s for `buffer_mesh2x2_hop1`, 3,600 s for `hol_row1x4_hop1`), and on fewer than four cores they start after the tests.
-- The 6x6 harness cases of the minimum build (`figure_uniform`, `figure_aggressor`, `slow_target`, `same_id_reverse_hbm`) are left out of `make test` to save CI time, because their figure targets apply to the default build, which runs the same cases. `make test-top-6x6-min` runs them. The minimum build's zero-load figure (20 cycles) is still measured by test-mesh. `make coverage` leaves out the 6x6 harness and mesh runs, which are built without coverage (`COV_6X6=1` puts them back); the other runs keep 94.8% of lines and branch arms without exclusions and hit all 38 cover points.
+- The head-of-line proof on the 2x2 mesh at hop limit 1 (`hol_mesh2x2_hop1`, 936 s in its last proved run, and one later run stopped at 1,500 s without a verdict) left the per-landing CI to save time and runs in `make formal` only. In its place `make formal-ci` proves no flit at a full buffer on the 2x2 mesh (`buffer_mesh2x2_hop1`, proved on the router as it stands), beside the head-of-line proof on the 1x4 row (`hol_row1x4_hop1`). Both are proved with bitwuzla, and took 253 s and 404 s of processor time with yices in the two-core CI run of commit 2811e01. Per landing, the head-of-line bound on the 2x2 mesh is therefore checked only in simulation.
+- The 6x6 harness cases of the minimum build (`figure_uniform`, `figure_aggressor`, `slow_target`, `same_id_reverse_hbm`) are left out of `make test` to save CI time, because their figure targets apply to the default build, which runs the same cases. `make test-top-6x6-min` runs them. The minimum build's zero-load figure (20 cycles) is still measured by test-mesh. `make coverage` leaves out the 6x6 harness and mesh runs, which are built without coverage (`COV_6X6=1` puts them back); the other runs keep 95.0% of lines and branch arms without exclusions (commit 2811e01) and hit all 38 cover points.
 - At peripheral nodes the width converter keeps at most four reads and four writes outstanding per direction, and a FIXED read wider than 8 bytes waits until no other read is outstanding.
