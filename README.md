@@ -210,6 +210,11 @@ after side by side on cores 0 to 5.
 | `formal-sva` wrappers compiled with -O1 | `make formal-sva-row1x4_hop1` (random run 74.3 s before and 12.9 s after, build 18 s longer) | 168 s | 125 s | 15 to 17 |
 | Line and branch counters left out of `dv/` and `cov/` | `make test-router`, with the same RTL line, branch and cover property counts | 81.8 s | 78.0 s | about 17 |
 
+With the cuts, `make formal-ci JOBS=2` on cores 0 to 5 at a load of 3 to 9
+passed all seven of its verdicts. Its two proofs took 335 s and 257 s of
+processor time and its four random runs 61 s, against 308 s for those runs in
+the two-core CI run.
+
 Applied to the two-core run, these cuts take about 110 s and 20 s off the proofs
 and about 180 s off the four `formal-sva` jobs (each run about 64 s shorter and
 each build about 18 s longer), which gives about 6,300 s of processor time for
@@ -238,9 +243,12 @@ The 6x6 harness build took 754 s of processor time at -O1 (103 s of it in
 Verilator) at a load of 17 (`make build/default/harness/6x6/wp_harness`). The
 6x6 harness and mesh builds at other C++ optimization levels, the order of the
 make jobs on two cores and the compiler cache were not measured against
-alternatives. None of the figure runs was shortened. The per-landing proofs stop
-at the limits of the SymbiYosys file (1,800 s for `buffer_mesh2x2_hop1`, 3,600 s
-for `hol_row1x4_hop1`), and on fewer than four cores they start after the tests.
+alternatives. The run of commit 2811e01 kept both cores busy for 95% of its wall
+time (6,626 s of processor time in 3,481 s), so a new order of the make jobs
+could save at most about 170 s of it. None of the figure runs was shortened. The
+per-landing proofs stop at the limits of the SymbiYosys file (1,800 s for
+`buffer_mesh2x2_hop1`, 3,600 s for `hol_row1x4_hop1`), and on fewer than four
+cores they start after the tests.
 
 Earlier cuts still in place: the stopped-target case (`target_stall_no_fence`,
 2^20 cycles on the fence counters that both builds share) runs on the default
