@@ -241,14 +241,17 @@ These levers were measured and not kept, on cores 0 to 5 at a load of 8 to 17:
 
 The 6x6 harness build took 754 s of processor time at -O1 (103 s of it in
 Verilator) at a load of 17 (`make build/default/harness/6x6/wp_harness`). The
-6x6 harness and mesh builds at other C++ optimization levels, the order of the
-make jobs on two cores and the compiler cache were not measured against
-alternatives. The run of commit 2811e01 kept both cores busy for 95% of its wall
-time (6,626 s of processor time in 3,481 s), so a new order of the make jobs
-could save at most about 170 s of it. None of the figure runs was shortened. The
-per-landing proofs stop at the limits of the SymbiYosys file (1,800 s for
-`buffer_mesh2x2_hop1`, 3,600 s for `hol_row1x4_hop1`), and on fewer than four
-cores they start after the tests.
+6x6 harness and mesh builds at other C++ optimization levels and the order of
+the make jobs on two cores were not measured. With the compiler cache of the
+router tests in place, a router mutant row recompiled only the six files of its
+mutated module (`make mutant-55`, 6 of 68 compiles, 18 s of processor time), and
+20 of 68 for a fault that holds a register at a constant (`make mutant-54`,
+45 s). The run of commit 2811e01 kept both cores busy for 95%
+of its wall time (6,626 s of processor time in 3,481 s), so a new order of the
+make jobs could save at most about 170 s of it. None of the figure runs was
+shortened. The per-landing proofs stop at the limits of the SymbiYosys file
+(1,800 s for `buffer_mesh2x2_hop1`, 3,600 s for `hol_row1x4_hop1`), and on fewer
+than four cores they start after the tests.
 
 Earlier cuts still in place: the stopped-target case (`target_stall_no_fence`,
 2^20 cycles on the fence counters that both builds share) runs on the default
