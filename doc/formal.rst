@@ -479,8 +479,7 @@ These rows have not been run on the router as it stands:
        router of commit 6b32ae1 with the invariants of this page, in 669 s (model 464 s)
        beside ``hol_row1x4_hop1`` at a load of 10 to 14, all with yices.
        Proved on the router of commit 2811e01 with yices in 222 s of processor
-       time (model 164 s), and its induction step passed with bitwuzla on the
-       same model
+       time (model 164 s), and with bitwuzla in 257 s in ``make formal-ci``
      - 523 s
    * - ``buffer_row1x4_hop3``
      - 1x4
@@ -583,7 +582,8 @@ These rows have not been run on the router as it stands:
        page, in 901 s (model 426 s) beside ``buffer_mesh2x2_hop1`` at a load
        of 10 to 14, both with yices. Proved last on the router of commit
        2811e01 with bitwuzla in 348 s of processor time (model 236 s), against
-       427 s (model 205 s) with yices on the same router at a load of 14 to 17
+       427 s (model 205 s) with yices on the same router at a load of 14 to
+       17, and with bitwuzla in 335 s in ``make formal-ci`` at a load of 3 to 9
      - 381 s (914 s in an earlier run)
    * - ``hol_mesh2x2_hop1``
      - 2x2
