@@ -10,7 +10,10 @@ VERILATOR_TB_FLAGS ?= --assert --timing -Wno-fatal -Wno-lint -Wno-style \
 
 # Keep the formal wrapper out of the coverage data, which make coverage reads from the tests only.
 # Limited unrolling and no inlining halve the build of the wrapper, as they do for the mesh tests.
-FORMAL_TB_FLAGS = $(filter-out --coverage-line --coverage-user,$(VERILATOR_TB_FLAGS))
+# Its evaluation code is compiled with -O1, unlike the unit testbenches, because the random run
+# of the 1x4 row took 74 s of processor time unoptimized and 13 s at -O1, for 18 s more build.
+FORMAL_TB_FLAGS = $(filter-out --coverage-line --coverage-user,$(VERILATOR_TB_FLAGS)) \
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 FORMAL_SVA_VFLAGS := --unroll-count 4 --unroll-stmts 100 -fno-inline
 # A random run takes about 90 s alone. The limit allows for two cores shared with the tests.
 FORMAL_SVA_TIMEOUT ?= 900
@@ -38,9 +41,10 @@ FORMAL_SOURCES := rtl/wp_pkg.sv rtl/common/wp_fifo.sv rtl/common/wp_rr_arbiter.s
 # Proof tasks of the sby file, one per property group, size and hop limit
 FORMAL_TASKS := $(shell sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/s/ .*//p}' $(FORMAL_SBY))
 
-# Tasks of the per-landing run: the head-of-line bound on the 1x4 row (about 15 minutes) and
-# no flit at a full buffer on the 2x2 mesh (about 12 minutes), both at hop limit 1 and both
-# proved on the router as it stands. The head-of-line proof on the 2x2 mesh runs in make
+# Tasks of the per-landing run: the head-of-line bound on the 1x4 row (about 6 minutes of
+# processor time) and no flit at a full buffer on the 2x2 mesh (about 4 minutes), both at hop
+# limit 1 and both proved on the router as it stands. Both use bitwuzla, which solved their
+# induction steps in about half the time of yices. The head-of-line proof on the 2x2 mesh runs in make
 # formal only, because it has run past 25 minutes without a verdict.
 FORMAL_CI_TASKS ?= hol_row1x4_hop1 buffer_mesh2x2_hop1
 FORMAL_CI_JOBS ?= 2
