@@ -700,9 +700,14 @@ target is fenced, with the matching ``IRQ_ENABLE`` bit set.
 ``ERR_COUNT`` includes the first error, so it reads 1 after one error. An
 error or counter event in the same cycle as a clear is counted after the clear.
 ``FENCED`` bits are set when a target becomes fenced, not while it stays fenced,
-and writing 1 to a bit pulses the fence clear even when the bit reads 0. Status
-inputs are registered, so an event is visible to a read two cycles later. Node
-blocks of nodes beyond the mesh and unaligned addresses return PSLVERR.
+and writing 1 to a bit pulses the fence clear even when the bit reads 0. The
+clear reaches the target interface in the cycle after the write's access cycle.
+A fence that the target shows (the first row of the table under Target fence)
+in or before that cycle is ended by the clear and never sets the bit, so it
+raises no interrupt. A fence that would first show in the next cycle does not
+start, and one that first shows later stands and sets the bit. Status inputs
+are registered, so an event is visible to a read two cycles later. Node blocks
+of nodes beyond the mesh and unaligned addresses return PSLVERR.
 
 The counters of a class count transactions of that class completed at the
 node's initiator port, the sum and maximum of their latencies (network cycles

@@ -823,3 +823,8 @@ node, indexed by node number. Its outputs are registered.
 Parameters: ``MESH_X``, ``MESH_Y``, ``NODE_TABLE``, ``HOP_LIMIT``,
 ``HAS_REGULATORS``, ``HAS_CDC``. Inputs of nodes without an initiator are tied
 to zero at the top.
+
+A ``FENCED`` bit is set on the rise of the registered ``tgt_regs_fenced``. A
+rise seen in the cycle of a clear write or in the two cycles after it is
+dropped, because it belongs to a fence that the clear pulse has already ended
+in the target interface.

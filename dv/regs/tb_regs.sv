@@ -47,6 +47,7 @@ module tb_regs #(
   err_event_t [NUM_NODES-1:0] ni_regs_err = '0;
   ini_stat_t [NUM_NODES-1:0] ni_regs_stat = '0;
   logic [NUM_NODES-1:0] tgt_regs_fenced = '0;
+  logic [NUM_NODES-1:0] fenced_input;
   logic irq_error;
 
   always #5 clk_noc = ~clk_noc;
@@ -72,7 +73,7 @@ module tb_regs #(
       .ni_regs_drain_busy(ni_regs_drain_busy),
       .ni_regs_err(ni_regs_err),
       .ni_regs_stat(ni_regs_stat),
-      .tgt_regs_fenced(tgt_regs_fenced),
+      .tgt_regs_fenced(fenced_input),
       .irq_error(irq_error)
   );
 
@@ -87,6 +88,21 @@ module tb_regs #(
       if (regs_tgt_fence_clear[n]) fence_clear_pulses[n]++;
     end
   end
+
+  // Fence of a target interface, driven by a trip and ended by the clear pulse, which wins
+  // when both come in the same cycle
+  bit target_fence_on = 1'b0;
+  logic [NUM_NODES-1:0] target_trip = '0;
+  logic [NUM_NODES-1:0] target_fenced = '0;
+
+  always @(posedge clk_noc) begin
+    for (int n = 0; n < NUM_NODES; n++) begin
+      if (regs_tgt_fence_clear[n]) target_fenced[n] <= 1'b0;
+      else if (target_trip[n]) target_fenced[n] <= 1'b1;
+    end
+  end
+
+  assign fenced_input = target_fence_on ? target_fenced : tgt_regs_fenced;
 
   task automatic report_error(string text);
     errors++;
@@ -702,6 +718,71 @@ module tb_regs #(
       finish_case("regs_fence", start_errors);
     endtask
 
+    // A clear written while a fence is on its way. The trip reaches the target some cycles
+    // before or after the clear pulse does, and the status must end in agreement with the fence.
+    task case_fence_clear_race();
+      int unsigned start_errors = errors;
+      int unsigned outcomes[2] = '{0, 0};
+      case_errors = 0;
+      $display("running regs_fence_clear_race");
+      target_fence_on = 1'b1;
+      do_write(16'h0014, 32'h3, 4'hF);
+      for (int unsigned trial = 0; trial < 40; trial++) begin
+        int unsigned node;
+        logic [15:0] addr;
+        int offset = int'(trial % 10) - 5;
+        int unsigned setup = 6;
+        int unsigned trip = 6 + 1 + offset + 1;
+        int unsigned last = (trip > setup + 2) ? trip : setup + 2;
+        bit stands;
+        do node = $urandom_range(NUM_NODES - 1); while (!kind_has_target(NODE_TABLE[node]));
+        addr = (node < 32) ? 16'h0030 : 16'h0034;
+
+        // Drive the clear write and the trip cycle by cycle
+        for (int unsigned step = 0; step <= last; step++) begin
+          @(negedge clk_noc);
+          apb_req.psel = (step == setup || step == setup + 1);
+          apb_req.penable = (step == setup + 1);
+          apb_req.pwrite = 1'b1;
+          apb_req.paddr = addr;
+          apb_req.pwdata = 32'(1) << (node % 32);
+          apb_req.pstrb = 4'hF;
+          target_trip[node] = (step == trip);
+        end
+        @(negedge clk_noc);
+        apb_req.psel = 1'b0;
+        apb_req.penable = 1'b0;
+        target_trip = '0;
+        model.model_write(addr, 32'(1) << (node % 32), 4'hF);
+
+        // The write's clear reaches the target one cycle after its access cycle
+        stands = (trip > setup + 2);
+        if (target_fenced[node] !== stands) begin
+          report_error($sformatf("trip %0d cycles after the write: target fence %b, expected %b",
+                                 offset + 1, target_fenced[node], stands));
+        end
+        model.fenced[node] = target_fenced[node];
+        outcomes[target_fenced[node]]++;
+        cycles(6);
+        check_read(addr, $sformatf("trip %0d cycles after the clear write", offset + 1));
+        if (irq_error !== target_fenced[node]) begin
+          report_error($sformatf("trip %0d cycles after the clear write: irq_error %b, fence %b",
+                                 offset + 1, irq_error, target_fenced[node]));
+        end
+
+        // Clear again, so a bit left behind does not spill into the next trial
+        do_write(addr, 32'(1) << (node % 32), 4'hF);
+        cycles(6);
+        check_read(addr, "fence cleared after the race");
+      end
+      if (outcomes[0] == 0 || outcomes[1] == 0) begin
+        report_error($sformatf("%0d fences ended and %0d stood, both orders must occur", outcomes[0],
+                               outcomes[1]));
+      end
+      target_fence_on = 1'b0;
+      finish_case("regs_fence_clear_race", start_errors);
+    endtask
+
     task case_drain();
       int unsigned start_errors = errors;
       case_errors = 0;
@@ -855,6 +936,7 @@ module tb_regs #(
     test.case_error_log();
     test.case_irq();
     test.case_fence();
+    test.case_fence_clear_race();
     test.case_drain();
     test.case_fw_written();
     test.case_counters();

@@ -98,6 +98,8 @@ module wp_regs #(
   logic [NUM_NODES-1:0] fenced_q;
   logic [NUM_NODES-1:0] fenced_clear;
   logic [NUM_NODES-1:0] fence_clear_q;
+  logic [NUM_NODES-1:0] fence_clear_late_q;
+  logic [NUM_NODES-1:0] fenced_rise;
   logic [NUM_NODES-1:0] err_pending;
   logic irq_q;
   word_t node_read_data[NUM_NODES];
@@ -270,13 +272,21 @@ module wp_regs #(
     end
   end
 
+  // A clear reaches the target one cycle after its write, and a fence reaches the rise detect
+  // two cycles after the target sets it. Drop a rise seen within two cycles of a clear write,
+  // because the clear has already ended that fence in the target.
+  assign fenced_rise = fenced_in_q & ~fenced_prev_q &
+      ~(fenced_clear | fence_clear_q | fence_clear_late_q);
+
   always_ff @(posedge clk_noc or negedge rst_noc_n) begin
     if (!rst_noc_n) begin
       fenced_q <= '0;
       fence_clear_q <= '0;
+      fence_clear_late_q <= '0;
     end else begin
-      fenced_q <= (fenced_q & ~fenced_clear) | (fenced_in_q & ~fenced_prev_q);
+      fenced_q <= (fenced_q & ~fenced_clear) | fenced_rise;
       fence_clear_q <= fenced_clear;
+      fence_clear_late_q <= fence_clear_q;
     end
   end
 
