@@ -566,8 +566,16 @@ the handshake and its requirements.
 network domain.
 
 In the minimum build the tile port connects directly to the network side and
-the tile runs on the network clock. ``tile_rst_n`` still resets the tile side
-and passes through ``wp_rst_sync``.
+the tile runs on the network clock. ``tile_rst_n`` passes through
+``wp_rst_sync`` and then through a ``wp_sync`` of two flops, which synchronizes
+its assertion as well as its release. The output of that ``wp_sync``
+(``direct_tile_live``) is the ``tile_rst_sync_n`` of both interfaces, resets the
+width converter and gates every VALID and READY that enters the network side
+from the tile. The VALID and READY outputs toward the tile are also gated by
+the ``wp_rst_sync`` output, so they fall at once when ``tile_rst_n`` falls. The
+interfaces see the reset from the second ``clk_noc`` edge after ``tile_rst_n``
+falls, and the ports open again at the fourth edge after it rises if the
+interfaces have finished their flush.
 
 Width converter
 ---------------

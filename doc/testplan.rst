@@ -259,6 +259,14 @@ Cases
      - A tile reset of the HBM port with transactions outstanding. SLVERR
        answers during the reset, normal answers after it.
      - Tile reset at a target
+   * - ``reset_tile_edge``
+     - 2x2
+     - Each node's tile reset dropped a quarter, half or three quarters of a
+       network cycle after an edge, under traffic. Until the next edge neither
+       interface's ``tile_rst_sync_n``, the tile's VALID and READY as the
+       interfaces see them, nor the width converter's resets may change. Then
+       the reset completes and the tile rejoins the traffic.
+     - Tile reset between two network edges
    * - ``target_fence``
      - 2x2
      - The HBM subordinate stops accepting. The target is fenced after the

@@ -15,7 +15,7 @@ HARNESS_MAKE_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # The longest 2x2 case goes first, so it does not run alone at the end
 HARNESS_CASES_2X2 := target_stall_no_fence target_stall_full_rate random_traffic decode_error_order \
   firewall_write_midburst firewall_write_wstall firewall_read_held exclusive_pairs \
-  reset_noc_idle reset_noc_tiles_traffic reset_tile_initiator reset_tile_target target_fence \
+  reset_noc_idle reset_noc_tiles_traffic reset_tile_initiator reset_tile_target reset_tile_edge target_fence \
   registers outstanding_limits regulator_modes regulator_reset regulator_same_id_order \
   drain_status
 HARNESS_CASES_6X6 := figure_hotspot figure_hotspot_no_escalation slow_target figure_uniform \

@@ -5,6 +5,7 @@
 
 #include "Vwp_noc.h"
 #include "verilated.h"
+#include "verilated_syms.h"
 #include "wp_harness.h"
 #include "wp_probe.h"
 
@@ -268,6 +269,46 @@ void Harness::set_tile_reset(int node, bool asserted) {
     model->disrupt_end(node, tick);
   }
   eval();
+}
+
+// Drive one tile reset input low and evaluate, leaving the agents as they are, so that only
+// the design can react before the next edge
+void Harness::drop_tile_reset_pin(int node) {
+  top_->tile_rst_n &= ~(1ull << node);
+  eval();
+}
+
+// Signals through which the interfaces of a node see its tile's reset and handshakes
+std::vector<std::pair<std::string, std::vector<uint8_t>>> Harness::tile_gate_state(int node) {
+  static const std::vector<std::pair<std::string, std::vector<std::string>>> kWatched = {
+      {"g_init.u_ni_init", {"tile_rst_sync_n", "tile_ni_axi_req"}},
+      {"g_targ.u_ni_targ", {"tile_rst_sync_n", "tile_ni_axi_rsp"}},
+      {"g_dwc.u_dwc", {"rst_ini_n", "rst_tgt_n"}},
+  };
+  std::vector<std::pair<std::string, std::vector<uint8_t>>> state;
+  std::string base = "TOP.wp_noc.g_node[" + std::to_string(node) + "].u_node.";
+  bool narrow = topo.is_narrow(node);
+  for (const auto& unit : kWatched) {
+    if (unit.first == "g_init.u_ni_init" && !topo.has_initiator(node)) continue;
+    if (unit.first == "g_dwc.u_dwc" && !narrow) continue;
+    std::string scope_name = base + unit.first;
+    const VerilatedScope* scope = context_->scopeFind(scope_name.c_str());
+    if (!scope) {
+      model->mismatch("no scope " + scope_name);
+      continue;
+    }
+    for (const auto& name : unit.second) {
+      const VerilatedVar* var = scope->varFind(name.c_str());
+      if (!var) {
+        model->mismatch("no signal " + scope_name + "." + name);
+        continue;
+      }
+      const uint8_t* data = static_cast<const uint8_t*>(var->datap());
+      std::vector<uint8_t> bytes(data, data + (var->entBits() + 7) / 8);
+      state.emplace_back(unit.first + "." + name, std::move(bytes));
+    }
+  }
+  return state;
 }
 
 // Registers

@@ -500,6 +500,8 @@ class Harness {
   void report_probe();
   void set_noc_reset(bool asserted);
   void set_tile_reset(int node, bool asserted);
+  void drop_tile_reset_pin(int node);
+  std::vector<std::pair<std::string, std::vector<uint8_t>>> tile_gate_state(int node);
   bool noc_in_reset() const { return noc_reset_; }
   bool port_in_reset(int node) const { return noc_reset_ || tile_reset_[node]; }
   bool port_quiet_required(int node) const;

@@ -29,3 +29,11 @@ public_flat_rd -module "wp_node_inject" -var "credit_available"
 public_flat_rd -module "wp_node_inject" -var "inject_grant"
 public_flat_rd -module "wp_node_eject" -var "eject_pop_valid"
 public_flat_rd -module "wp_node_eject" -var "eject_pop_ready"
+
+// Tile reset and handshakes as the interfaces of a node see them
+public_flat_rd -module "wp_ni_init" -var "tile_rst_sync_n"
+public_flat_rd -module "wp_ni_init" -var "tile_ni_axi_req"
+public_flat_rd -module "wp_ni_targ" -var "tile_rst_sync_n"
+public_flat_rd -module "wp_ni_targ" -var "tile_ni_axi_rsp"
+public_flat_rd -module "wp_axi_dwc" -var "rst_ini_n"
+public_flat_rd -module "wp_axi_dwc" -var "rst_tgt_n"

@@ -630,6 +630,53 @@ void test_reset_tile_target(Harness& h) {
   check_resp(h, after, kOkay, "read after the target reset");
 }
 
+// Drop each node's tile reset between two network edges under traffic. Until the next edge the
+// node's interfaces must see neither the reset nor any change of the tile's handshakes.
+void test_reset_tile_edge(Harness& h) {
+  bring_up(h);
+  Rng rng(h.opt.seed);
+  backpressure(h, 0.2);
+  auto traffic = std::make_shared<Traffic>();
+  traffic->rate = 0.4;
+  for (int n = 0; n < h.topo.nodes(); ++n) {
+    if (h.managers[n]) start_traffic(h, n, traffic);
+  }
+  h.run(1000);
+  int dropped = 0;
+  for (int node = 0; node < h.topo.nodes(); ++node) {
+    if (h.topo.kind[node] == kNone) continue;
+    if (h.managers[node]) h.managers[node]->generator = nullptr;
+
+    // Stop a quarter, half or three quarters of a network cycle after an edge
+    uint64_t phase = 3 * rng.range(1, 3);
+    while (h.tick % 12 != phase) h.step();
+    auto before = h.tile_gate_state(node);
+    h.drop_tile_reset_pin(node);
+    auto after = h.tile_gate_state(node);
+    h.check(!before.empty() && before.size() == after.size(),
+            "node " + std::to_string(node) + ": interface signals not found");
+    for (size_t i = 0; i < before.size() && i < after.size(); ++i) {
+      h.check(before[i].second == after[i].second,
+              "node " + std::to_string(node) + ": " + before[i].first +
+                  " changed with the tile reset input before the next network edge");
+    }
+    std::printf("reset_tile_edge: node %d reset %llu ticks after an edge, %zu signals watched\n", node,
+                static_cast<unsigned long long>(phase), before.size());
+    ++dropped;
+
+    // Finish the reset as usual, then bring the tile back under traffic
+    h.set_tile_reset(node, true);
+    h.run(30);
+    h.set_tile_reset(node, false);
+    h.run(200);
+    if (h.managers[node]) start_traffic(h, node, traffic);
+    h.run(300);
+  }
+  h.check(dropped > 0, "no node with an interface");
+  stop_traffic(h);
+  h.wait_idle(20000);
+}
+
 void test_target_fence(Harness& h) {
   bring_up(h);
   h.reg_write(kRegStallLimit, 300);
@@ -1957,6 +2004,7 @@ const Case kCases[] = {
     {"reset_noc_tiles_traffic", test_reset_noc_tiles_traffic},
     {"reset_tile_initiator", test_reset_tile_initiator},
     {"reset_tile_target", test_reset_tile_target},
+    {"reset_tile_edge", test_reset_tile_edge},
     {"target_fence", test_target_fence},
     {"registers", test_registers},
     {"outstanding_limits", test_outstanding_limits},

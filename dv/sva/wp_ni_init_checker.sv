@@ -60,25 +60,27 @@ module wp_ni_init_checker
   logic live;
   assign live = rst_noc_n && tile_rst_sync_n;
 
-  // Manager channels: valid held until ready, payload stable
+  // Manager channels: valid held until ready, payload stable. A tile that enters reset drops
+  // its valids at once, and without clock crossing the interface sees that reset up to two
+  // cycles later, so each hold is checked two cycles late and a hold broken by a tile reset
+  // that follows is excused.
+  localparam int unsigned TILE_RESET_LAG = 2;
+
   ar_stable :
   assert property (@(posedge clk_noc) disable iff (!live)
-    tile_ni_axi_req.ar_valid && !ni_tile_axi_rsp.ar_ready |=>
-      tile_ni_axi_req.ar_valid && $stable(
-      tile_ni_axi_req.ar
-  ));
+    $past(live && tile_ni_axi_req.ar_valid && !ni_tile_axi_rsp.ar_ready, TILE_RESET_LAG + 1) |->
+      $past(tile_ni_axi_req.ar_valid, TILE_RESET_LAG) &&
+      $past(tile_ni_axi_req.ar, TILE_RESET_LAG) == $past(tile_ni_axi_req.ar, TILE_RESET_LAG + 1));
   aw_stable :
   assert property (@(posedge clk_noc) disable iff (!live)
-    tile_ni_axi_req.aw_valid && !ni_tile_axi_rsp.aw_ready |=>
-      tile_ni_axi_req.aw_valid && $stable(
-      tile_ni_axi_req.aw
-  ));
+    $past(live && tile_ni_axi_req.aw_valid && !ni_tile_axi_rsp.aw_ready, TILE_RESET_LAG + 1) |->
+      $past(tile_ni_axi_req.aw_valid, TILE_RESET_LAG) &&
+      $past(tile_ni_axi_req.aw, TILE_RESET_LAG) == $past(tile_ni_axi_req.aw, TILE_RESET_LAG + 1));
   w_stable :
   assert property (@(posedge clk_noc) disable iff (!live)
-    tile_ni_axi_req.w_valid && !ni_tile_axi_rsp.w_ready |=>
-      tile_ni_axi_req.w_valid && $stable(
-      tile_ni_axi_req.w
-  ));
+    $past(live && tile_ni_axi_req.w_valid && !ni_tile_axi_rsp.w_ready, TILE_RESET_LAG + 1) |->
+      $past(tile_ni_axi_req.w_valid, TILE_RESET_LAG) &&
+      $past(tile_ni_axi_req.w, TILE_RESET_LAG) == $past(tile_ni_axi_req.w, TILE_RESET_LAG + 1));
 
   // Subordinate channels driven by the interface
   r_stable :

@@ -81,19 +81,22 @@ module wp_ni_targ_checker
       ni_tile_axi_req.w
   ));
 
-  // Subordinate channels hold until accepted
+  // Subordinate channels hold until accepted. A tile that enters reset drops its valids at
+  // once, and without clock crossing the interface sees that reset up to two cycles later, so
+  // each hold is checked two cycles late and a hold broken by a tile reset that follows is
+  // excused.
+  localparam int unsigned TILE_RESET_LAG = 2;
+
   assert_r_hold :
   assert property (@(posedge clk_noc) disable iff (!live)
-      tile_ni_axi_rsp.r_valid && !ni_tile_axi_req.r_ready |=>
-      tile_ni_axi_rsp.r_valid && $stable(
-      tile_ni_axi_rsp.r
-  ));
+      $past(live && tile_ni_axi_rsp.r_valid && !ni_tile_axi_req.r_ready, TILE_RESET_LAG + 1) |->
+      $past(tile_ni_axi_rsp.r_valid, TILE_RESET_LAG) &&
+      $past(tile_ni_axi_rsp.r, TILE_RESET_LAG) == $past(tile_ni_axi_rsp.r, TILE_RESET_LAG + 1));
   assert_b_hold :
   assert property (@(posedge clk_noc) disable iff (!live)
-      tile_ni_axi_rsp.b_valid && !ni_tile_axi_req.b_ready |=>
-      tile_ni_axi_rsp.b_valid && $stable(
-      tile_ni_axi_rsp.b
-  ));
+      $past(live && tile_ni_axi_rsp.b_valid && !ni_tile_axi_req.b_ready, TILE_RESET_LAG + 1) |->
+      $past(tile_ni_axi_rsp.b_valid, TILE_RESET_LAG) &&
+      $past(tile_ni_axi_rsp.b, TILE_RESET_LAG) == $past(tile_ni_axi_rsp.b, TILE_RESET_LAG + 1));
 
   // No valid toward the tile while it is in reset
   assert_no_valid_in_reset :

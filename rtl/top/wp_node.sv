@@ -214,6 +214,7 @@ module wp_node #(
   wp_axi_pkg::tgt64_req_t dwc_tile_tgt_req;
   wp_axi_pkg::tgt64_rsp_t tile_dwc_tgt_rsp;
   logic direct_tile_rst_sync_n;
+  logic direct_tile_live;
   logic direct_port_enable;
   logic tile_side_rst_n;
 
@@ -226,8 +227,9 @@ module wp_node #(
     logic unused_direct;
 
     assign direct_tile_rst_sync_n = 1'b0;
+    assign direct_tile_live = 1'b0;
     assign direct_port_enable = 1'b0;
-    assign unused_direct = ^{direct_tile_rst_sync_n, direct_port_enable};
+    assign unused_direct = ^{direct_tile_rst_sync_n, direct_tile_live, direct_port_enable};
   end else begin : g_sync
     logic unused_tile_clk;
 
@@ -237,8 +239,22 @@ module wp_node #(
         .rst_sync_n (direct_tile_rst_sync_n)
     );
 
-    // Hold every handshake low while either side is in reset
-    assign direct_port_enable = rst_noc_n && direct_tile_rst_sync_n;
+    // Synchronize the assertion too, because the output above falls with the raw input and
+    // flops that sample it could split one handshake. Logic behind the ports sees the tile
+    // reset only through these flops, as the crossing gives it in the asynchronous build.
+    wp_sync #(
+        .WIDTH(1),
+        .STAGES(2),
+        .RESET_VALUE(1'b0)
+    ) u_tile_live_sync (
+        .clk       (clk_noc),
+        .rst_n     (rst_noc_n),
+        .data_async(direct_tile_rst_sync_n),
+        .data_sync (direct_tile_live)
+    );
+
+    // Close the port outputs at once in either reset, and open them with the interfaces
+    assign direct_port_enable = rst_noc_n && direct_tile_rst_sync_n && direct_tile_live;
     assign unused_tile_clk = ^{tile_clk, tile_side_rst_n};
   end
 
@@ -265,11 +281,11 @@ module wp_node #(
     end else begin : g_direct
       always_comb begin
         tile_ni_ini_req = ini_wide_req;
-        tile_ni_ini_req.aw_valid = ini_wide_req.aw_valid && direct_port_enable;
-        tile_ni_ini_req.w_valid = ini_wide_req.w_valid && direct_port_enable;
-        tile_ni_ini_req.b_ready = ini_wide_req.b_ready && direct_port_enable;
-        tile_ni_ini_req.ar_valid = ini_wide_req.ar_valid && direct_port_enable;
-        tile_ni_ini_req.r_ready = ini_wide_req.r_ready && direct_port_enable;
+        tile_ni_ini_req.aw_valid = ini_wide_req.aw_valid && direct_tile_live;
+        tile_ni_ini_req.w_valid = ini_wide_req.w_valid && direct_tile_live;
+        tile_ni_ini_req.b_ready = ini_wide_req.b_ready && direct_tile_live;
+        tile_ni_ini_req.ar_valid = ini_wide_req.ar_valid && direct_tile_live;
+        tile_ni_ini_req.r_ready = ini_wide_req.r_ready && direct_tile_live;
         ini_wide_rsp = ni_tile_ini_rsp;
         ini_wide_rsp.aw_ready = ni_tile_ini_rsp.aw_ready && direct_port_enable;
         ini_wide_rsp.w_ready = ni_tile_ini_rsp.w_ready && direct_port_enable;
@@ -278,7 +294,7 @@ module wp_node #(
         ini_wide_rsp.r_valid = ni_tile_ini_rsp.r_valid && direct_port_enable;
       end
 
-      assign ini_tile_rst_sync_n = direct_tile_rst_sync_n;
+      assign ini_tile_rst_sync_n = direct_tile_live;
     end
   end else begin : g_no_ini_wide
     logic unused_ini_wide;
@@ -310,11 +326,11 @@ module wp_node #(
     end else begin : g_direct
       always_comb begin
         tile_dwc_ini_req = ini_narrow_req;
-        tile_dwc_ini_req.aw_valid = ini_narrow_req.aw_valid && direct_port_enable;
-        tile_dwc_ini_req.w_valid = ini_narrow_req.w_valid && direct_port_enable;
-        tile_dwc_ini_req.b_ready = ini_narrow_req.b_ready && direct_port_enable;
-        tile_dwc_ini_req.ar_valid = ini_narrow_req.ar_valid && direct_port_enable;
-        tile_dwc_ini_req.r_ready = ini_narrow_req.r_ready && direct_port_enable;
+        tile_dwc_ini_req.aw_valid = ini_narrow_req.aw_valid && direct_tile_live;
+        tile_dwc_ini_req.w_valid = ini_narrow_req.w_valid && direct_tile_live;
+        tile_dwc_ini_req.b_ready = ini_narrow_req.b_ready && direct_tile_live;
+        tile_dwc_ini_req.ar_valid = ini_narrow_req.ar_valid && direct_tile_live;
+        tile_dwc_ini_req.r_ready = ini_narrow_req.r_ready && direct_tile_live;
         ini_narrow_rsp = dwc_tile_ini_rsp;
         ini_narrow_rsp.aw_ready = dwc_tile_ini_rsp.aw_ready && direct_port_enable;
         ini_narrow_rsp.w_ready = dwc_tile_ini_rsp.w_ready && direct_port_enable;
@@ -323,7 +339,7 @@ module wp_node #(
         ini_narrow_rsp.r_valid = dwc_tile_ini_rsp.r_valid && direct_port_enable;
       end
 
-      assign ini_tile_rst_sync_n = direct_tile_rst_sync_n;
+      assign ini_tile_rst_sync_n = direct_tile_live;
     end
   end else begin : g_no_ini_narrow
     logic unused_ini_narrow;
@@ -363,14 +379,14 @@ module wp_node #(
         tgt_wide_req.ar_valid = ni_tile_tgt_req.ar_valid && direct_port_enable;
         tgt_wide_req.r_ready = ni_tile_tgt_req.r_ready && direct_port_enable;
         tile_ni_tgt_rsp = tgt_wide_rsp;
-        tile_ni_tgt_rsp.aw_ready = tgt_wide_rsp.aw_ready && direct_port_enable;
-        tile_ni_tgt_rsp.w_ready = tgt_wide_rsp.w_ready && direct_port_enable;
-        tile_ni_tgt_rsp.b_valid = tgt_wide_rsp.b_valid && direct_port_enable;
-        tile_ni_tgt_rsp.ar_ready = tgt_wide_rsp.ar_ready && direct_port_enable;
-        tile_ni_tgt_rsp.r_valid = tgt_wide_rsp.r_valid && direct_port_enable;
+        tile_ni_tgt_rsp.aw_ready = tgt_wide_rsp.aw_ready && direct_tile_live;
+        tile_ni_tgt_rsp.w_ready = tgt_wide_rsp.w_ready && direct_tile_live;
+        tile_ni_tgt_rsp.b_valid = tgt_wide_rsp.b_valid && direct_tile_live;
+        tile_ni_tgt_rsp.ar_ready = tgt_wide_rsp.ar_ready && direct_tile_live;
+        tile_ni_tgt_rsp.r_valid = tgt_wide_rsp.r_valid && direct_tile_live;
       end
 
-      assign tgt_tile_rst_sync_n = direct_tile_rst_sync_n;
+      assign tgt_tile_rst_sync_n = direct_tile_live;
     end
   end else begin : g_no_tgt_wide
     logic unused_tgt_wide;
@@ -408,14 +424,14 @@ module wp_node #(
         tgt_narrow_req.ar_valid = dwc_tile_tgt_req.ar_valid && direct_port_enable;
         tgt_narrow_req.r_ready = dwc_tile_tgt_req.r_ready && direct_port_enable;
         tile_dwc_tgt_rsp = tgt_narrow_rsp;
-        tile_dwc_tgt_rsp.aw_ready = tgt_narrow_rsp.aw_ready && direct_port_enable;
-        tile_dwc_tgt_rsp.w_ready = tgt_narrow_rsp.w_ready && direct_port_enable;
-        tile_dwc_tgt_rsp.b_valid = tgt_narrow_rsp.b_valid && direct_port_enable;
-        tile_dwc_tgt_rsp.ar_ready = tgt_narrow_rsp.ar_ready && direct_port_enable;
-        tile_dwc_tgt_rsp.r_valid = tgt_narrow_rsp.r_valid && direct_port_enable;
+        tile_dwc_tgt_rsp.aw_ready = tgt_narrow_rsp.aw_ready && direct_tile_live;
+        tile_dwc_tgt_rsp.w_ready = tgt_narrow_rsp.w_ready && direct_tile_live;
+        tile_dwc_tgt_rsp.b_valid = tgt_narrow_rsp.b_valid && direct_tile_live;
+        tile_dwc_tgt_rsp.ar_ready = tgt_narrow_rsp.ar_ready && direct_tile_live;
+        tile_dwc_tgt_rsp.r_valid = tgt_narrow_rsp.r_valid && direct_tile_live;
       end
 
-      assign tgt_tile_rst_sync_n = direct_tile_rst_sync_n;
+      assign tgt_tile_rst_sync_n = direct_tile_live;
     end
   end else begin : g_no_tgt_narrow
     logic unused_tgt_narrow;
