@@ -513,7 +513,7 @@ bind wp_regs_node wp_cover_regs_node u_cover_points (
 
 bind wp_regs wp_cover_regs u_cover_points (
     .clk_noc  (clk_noc),
-    .rst_noc_n(rst_noc_n),
+    .rst_noc_n(rst_regs_n),
     .irq_error(irq_error)
 );
 
@@ -528,7 +528,7 @@ bind wp_router wp_cover_router #(
     .HOP_LIMIT(HOP_LIMIT)
 ) u_cover_points (
     .clk_noc                     (clk_noc),
-    .rst_noc_n                   (rst_noc_n),
+    .rst_noc_n                   (rst_router_n),
     .router_x                    (router_x),
     .router_y                    (router_y),
     .link_rtr_flit               (link_rtr_flit),

@@ -47,8 +47,9 @@ Units
    * - ``wp_axi_cdc``
      - Clock crossing of one AXI4 port (five asynchronous FIFOs)
      - network and tile
-   * - ``wp_async_fifo``, ``wp_sync``, ``wp_rst_sync``
-     - Gray-code FIFO, two-flop synchronizer wrapper, reset synchronizer
+   * - ``wp_async_fifo``, ``wp_sync``, ``wp_rst_sync``, ``wp_rst_stage``
+     - Gray-code FIFO, two-flop synchronizer wrapper, reset synchronizer, block
+       reset stage
      - any
    * - ``wp_ram_1r1w``
      - One-read one-write RAM wrapper (reorder buffer data array, read chunk
@@ -562,8 +563,13 @@ the handshake and its requirements.
 
 ``wp_rst_sync`` (``clk``, ``rst_async_n``, ``rst_sync_n``, parameter
 ``STAGES``) asserts asynchronously and releases after ``STAGES`` clock edges.
-``wp_noc`` passes ``rst_noc_n`` through one such synchronizer for the whole
-network domain.
+``wp_noc`` passes ``rst_noc_n`` through one such synchronizer (``u_rst_sync``)
+and feeds its output to the ``rst_noc_n`` input of every router, node and the
+register block. Each of these blocks releases its own flops from a
+``wp_rst_stage`` (``u_rst_stage``), one flop that asserts with its input and
+releases one edge after it. Every block therefore leaves reset at the same
+edge, the third ``clk_noc`` edge after ``rst_noc_n`` rises, and no reset
+release path runs from one block into another.
 
 In the minimum build the tile port connects directly to the network side and
 the tile runs on the network clock. ``tile_rst_n`` passes through

@@ -278,6 +278,20 @@ declares them as asynchronous clock groups. The resets are asynchronous and
 are not timed before the reset tree exists, and recovery and removal checks
 are switched off for the same reason.
 
+Every router, node and the register block releases its flops from a reset
+stage of its own on ``clk_noc``. The stage is the instance ``u_rst_stage`` of
+``wp_rst_stage``, whose single flop ``u_rst_stage.stage_q`` is cleared by the
+block's ``rst_noc_n`` input and releases one cycle after it. Its output net is
+``rst_router_n`` in ``wp_router``, ``rst_node_n`` in ``wp_node`` and
+``rst_regs_n`` in ``wp_regs``. It drives the reset pins of the block's flops,
+apart from the flops of a node that the synchronizers of its clock crossings
+release. Those synchronizers, and the flops that carry the tile reset to the
+interfaces in the minimum build (``u_tile_live_sync``), are themselves reset by
+the stage. The synchronizer
+of ``wp_noc`` (``u_rst_sync``, net ``rst_noc_sync_n``) drives only the stage
+flops, so the recovery and removal of every network flop can be timed inside
+its block from ``u_rst_stage.stage_q``.
+
 A signal that crosses a block boundary gets a maximum output delay at its
 source and a maximum input delay at its sink that add up to one cycle plus a
 wire allowance. The wire allowance is 5 percent of the network cycle

@@ -112,7 +112,7 @@ module tb_formal_mesh;
 
   // Retire a queued packet once its node sends it
   always @(posedge clk_noc) begin
-    if (rst_noc_n && directed) begin
+    if (u_formal.rst_env_n && directed) begin
       for (int unsigned n = 0; n < NUM_NODES; n++) begin
         if (u_formal.inject_send[n]) void'(node_queue[n].pop_front());
       end
@@ -130,14 +130,14 @@ module tb_formal_mesh;
   initial passes = 0;
 
   always @(posedge clk_noc) begin
-    if (rst_noc_n) passes += $countones(router_pass);
+    if (u_formal.rst_env_n) passes += $countones(router_pass);
   end
 
   // Count the flits ejected per node and VC
   int unsigned ejected[NUM_NODES][NUM_VCS];
 
   always @(posedge clk_noc) begin
-    if (rst_noc_n) begin
+    if (u_formal.rst_env_n) begin
       for (int unsigned n = 0; n < NUM_NODES; n++) begin
         if (u_formal.rtr_node_flit[n].valid) ejected[n][u_formal.rtr_node_flit[n].flit.vc]++;
       end

@@ -6,7 +6,7 @@ bind wp_router wp_formal_router_checker #(
     .HOP_LIMIT(HOP_LIMIT)
 ) u_formal_checker (
     .clk_noc              (clk_noc),
-    .rst_noc_n            (rst_noc_n),
+    .rst_noc_n            (rst_router_n),
     .router_x             (router_x),
     .router_y             (router_y),
     .regs_rtr_cfg         (regs_rtr_cfg),
@@ -32,7 +32,7 @@ bind wp_router wp_formal_order_inv #(
     .MESH_Y(MESH_Y)
 ) u_formal_order (
     .clk_noc  (clk_noc),
-    .rst_noc_n(rst_noc_n),
+    .rst_noc_n(rst_router_n),
     .router_x (router_x),
     .router_y (router_y)
 );

@@ -68,6 +68,15 @@ module wp_formal_mesh
       .node_rtr_credit(node_rtr_credit)
   );
 
+  // Release the node environment from a reset stage, in the same cycle as the routers
+  logic rst_env_n;
+
+  wp_rst_stage u_rst_stage (
+      .clk        (clk_noc),
+      .rst_async_n(rst_noc_n),
+      .rst_stage_n(rst_env_n)
+  );
+
   // Injection state per node and VC
   count_t [NUM_NODES-1:0][NUM_VCS-1:0] inject_credit_q;
   count_t [NUM_NODES-1:0][NUM_VCS-1:0] packet_left_q;
@@ -133,8 +142,8 @@ module wp_formal_mesh
     end
   end
 
-  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
-    if (!rst_noc_n) begin
+  always_ff @(posedge clk_noc or negedge rst_env_n) begin
+    if (!rst_env_n) begin
       for (int unsigned n = 0; n < NUM_NODES; n++) begin
         for (int unsigned v = 0; v < NUM_VCS; v++) begin
           inject_credit_q[n][v] <= count_t'(VC_DEPTH);
@@ -174,8 +183,8 @@ module wp_formal_mesh
     end
   end
 
-  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
-    if (!rst_noc_n) begin
+  always_ff @(posedge clk_noc or negedge rst_env_n) begin
+    if (!rst_env_n) begin
       eject_held_q   <= '0;
       eject_return_q <= '0;
     end else begin
@@ -207,8 +216,8 @@ module wp_formal_mesh
     end
   end
 
-  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
-    if (!rst_noc_n) begin
+  always_ff @(posedge clk_noc or negedge rst_env_n) begin
+    if (!rst_env_n) begin
       watch_used_q   <= 1'b0;
       watch_src_q    <= '0;
       watch_dst_q    <= '0;
@@ -478,7 +487,7 @@ module wp_formal_mesh
   end
 
   always_comb begin
-    if (rst_noc_n) begin
+    if (rst_env_n) begin
 `ifndef WP_BOUND_ONLY
       assert (links_ok);
 `endif
@@ -496,7 +505,7 @@ module wp_formal_mesh
   // Concurrent forms for simulation
   for (genvar n = 0; n < NUM_NODES; n++) begin : g_node
     eject_watch_in_order :
-    assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
+    assert property (@(posedge clk_noc) disable iff (!rst_env_n)
         eject_watch[n] |->
         watch_used_q && node_t'(n) == watch_dst_q &&
         rtr_node_flit[n].flit.vc == watch_vc_q &&
@@ -504,16 +513,16 @@ module wp_formal_mesh
         rtr_node_flit[n].flit.head == (eject_next_q == '0) &&
         rtr_node_flit[n].flit.tail == (eject_next_q + index_t'(1) == watch_length_q));
     eject_watch_contiguous :
-    assert property (@(posedge clk_noc) disable iff (!rst_noc_n) !(eject_other[n] && eject_open));
+    assert property (@(posedge clk_noc) disable iff (!rst_env_n) !(eject_other[n] && eject_open));
   end
 
   eject_watch_single :
-  assert property (@(posedge clk_noc) disable iff (!rst_noc_n) (eject_watch & (eject_watch - 1'b1)) == '0);
+  assert property (@(posedge clk_noc) disable iff (!rst_env_n) (eject_watch & (eject_watch - 1'b1)) == '0);
 
   link_credits_balance :
-  assert property (@(posedge clk_noc) disable iff (!rst_noc_n) links_ok);
+  assert property (@(posedge clk_noc) disable iff (!rst_env_n) links_ok);
   link_packets_open :
-  assert property (@(posedge clk_noc) disable iff (!rst_noc_n) link_packets_ok);
+  assert property (@(posedge clk_noc) disable iff (!rst_env_n) link_packets_ok);
 `endif
 
 endmodule

@@ -426,7 +426,7 @@ bind wp_router wp_formal_progress_inv #(
     .HOP_LIMIT(HOP_LIMIT)
 ) u_formal_progress (
     .clk_noc           (clk_noc),
-    .rst_noc_n         (rst_noc_n),
+    .rst_noc_n         (rst_router_n),
     .router_x          (router_x),
     .router_y          (router_y),
     .regs_rtr_cfg      (regs_rtr_cfg),

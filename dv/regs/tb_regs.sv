@@ -890,11 +890,14 @@ module tb_regs #(
         cycles(2);
         #3;
         if (apb_rsp.pready) report_error("PREADY high in reset");
-        // Start the setup phase in the first cycle after release
+        // Release, then start the setup phase in the first cycle after the block's own reset
+        // stage has released it, one cycle later
         @(negedge clk_noc);
         rst_noc_n = 1'b1;
         model.reset();
         model.drain = ni_regs_drain_busy;
+        @(negedge clk_noc);
+        if (apb_rsp.pready) report_error("PREADY high before the reset stage released");
         apb_req.psel = 1'b1;
         apb_req.penable = 1'b0;
         apb_req.pwrite = (trial == 1);

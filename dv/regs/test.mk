@@ -3,7 +3,7 @@
 TEST_TARGETS += test-regs
 
 REGS_BUILD := $(BUILD_DIR)/regs
-REGS_SOURCES := rtl/wp_pkg.sv rtl/wp_axi_pkg.sv $(shell cat rtl/regs/regs.f) \
+REGS_SOURCES := rtl/wp_pkg.sv rtl/wp_axi_pkg.sv rtl/common/wp_rst_stage.sv $(shell cat rtl/regs/regs.f) \
   dv/sva/wp_regs_checker.sv dv/sva/wp_regs_bind.sv $(COV_POINTS)
 
 .PHONY: test-regs

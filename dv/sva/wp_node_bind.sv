@@ -2,7 +2,7 @@
 
 bind wp_node wp_node_checker u_node_checker (
     .clk_noc            (clk_noc),
-    .rst_noc_n          (rst_noc_n),
+    .rst_noc_n          (rst_node_n),
     .node_rtr_flit      (node_rtr_flit),
     .rtr_node_credit    (rtr_node_credit),
     .rtr_node_flit      (rtr_node_flit),

@@ -4,7 +4,7 @@ bind wp_router wp_router_checker #(
     .HOP_LIMIT(HOP_LIMIT)
 ) u_router_checker (
     .clk_noc                  (clk_noc),
-    .rst_noc_n                (rst_noc_n),
+    .rst_noc_n                (rst_router_n),
     .regs_rtr_cfg             (regs_rtr_cfg),
     .link_rtr_flit            (link_rtr_flit),
     .rtr_link_credit          (rtr_link_credit),

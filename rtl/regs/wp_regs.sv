@@ -70,6 +70,7 @@ module wp_regs #(
     logic error_log;
   } irq_enable_t;
 
+  logic rst_regs_n;
   wp_axi_pkg::apb_req_t apb;
   logic [31:0] write_mask;
   logic unused_pprot;
@@ -108,6 +109,13 @@ module wp_regs #(
   logic [VECTOR_W-1:0] fenced_vector;
   logic [VECTOR_W-1:0] fenced_write;
 
+  // Release the register block from a stage of its own
+  wp_rst_stage u_rst_stage (
+      .clk        (clk_noc),
+      .rst_async_n(rst_noc_n),
+      .rst_stage_n(rst_regs_n)
+  );
+
   // New value of a field at bit lsb under the byte strobes
   function automatic logic [31:0] written(logic [31:0] old_field, int unsigned lsb);
     logic [31:0] old_word;
@@ -145,8 +153,8 @@ module wp_regs #(
   assign write_en = apb.psel && apb.penable && apb.pwrite && pready_q;
 
   // Global settings
-  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
-    if (!rst_noc_n) begin
+  always_ff @(posedge clk_noc or negedge rst_regs_n) begin
+    if (!rst_regs_n) begin
       fw_cfg_q <= '0;
       fw_cfg_q.enable <= 1'b1;
       rtr_cfg_q.aging_threshold[CLASS_LATENCY] <= AGING_LATENCY_RESET;
@@ -204,8 +212,8 @@ module wp_regs #(
   end
 
   // Pulse on every firewall write
-  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
-    if (!rst_noc_n) begin
+  always_ff @(posedge clk_noc or negedge rst_regs_n) begin
+    if (!rst_regs_n) begin
       fw_written_q <= 1'b0;
     end else begin
       fw_written_q <= write_en && (apb.paddr == OFFSET_FW_CTRL || region_sel);
@@ -224,7 +232,7 @@ module wp_regs #(
           .HAS_REGULATORS(HAS_REGULATORS)
       ) u_node (
           .clk_noc(clk_noc),
-          .rst_noc_n(rst_noc_n),
+          .rst_noc_n(rst_regs_n),
           .write_en(write_en && node_sel && node_index == 8'(n)),
           .write_offset(node_offset),
           .write_data(apb.pwdata),
@@ -247,8 +255,8 @@ module wp_regs #(
   end
 
   // Status inputs, registered because they arrive from across the mesh
-  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
-    if (!rst_noc_n) begin
+  always_ff @(posedge clk_noc or negedge rst_regs_n) begin
+    if (!rst_regs_n) begin
       drain_q <= '0;
       fenced_in_q <= '0;
       fenced_prev_q <= '0;
@@ -278,8 +286,8 @@ module wp_regs #(
   assign fenced_rise = fenced_in_q & ~fenced_prev_q &
       ~(fenced_clear | fence_clear_q | fence_clear_late_q);
 
-  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
-    if (!rst_noc_n) begin
+  always_ff @(posedge clk_noc or negedge rst_regs_n) begin
+    if (!rst_regs_n) begin
       fenced_q <= '0;
       fence_clear_q <= '0;
       fence_clear_late_q <= '0;
@@ -293,8 +301,8 @@ module wp_regs #(
   assign regs_tgt_fence_clear = fence_clear_q;
 
   // Interrupt
-  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
-    if (!rst_noc_n) begin
+  always_ff @(posedge clk_noc or negedge rst_regs_n) begin
+    if (!rst_regs_n) begin
       irq_q <= 1'b0;
     end else begin
       irq_q <= (irq_enable_q.error_log && (|err_pending)) || (irq_enable_q.fence && (|fenced_q));
@@ -348,8 +356,8 @@ module wp_regs #(
     endcase
   end
 
-  always_ff @(posedge clk_noc or negedge rst_noc_n) begin
-    if (!rst_noc_n) begin
+  always_ff @(posedge clk_noc or negedge rst_regs_n) begin
+    if (!rst_regs_n) begin
       pready_q <= 1'b0;
       read_data_q <= '0;
       slverr_q <= 1'b0;

@@ -1,3 +1,4 @@
+rtl/common/wp_rst_stage.sv
 rtl/common/wp_reg_array.sv
 rtl/common/wp_link_buf.sv
 rtl/router/wp_router_prio_arb.sv

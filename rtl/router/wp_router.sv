@@ -24,6 +24,15 @@ module wp_router
     input  hint_t    [ NUM_DIRS-1:0][HOP_LIMIT-1:0] link_rtr_hint
 );
 
+  logic rst_router_n;
+
+  // Release the router from a stage of its own
+  wp_rst_stage u_rst_stage (
+      .clk        (clk_noc),
+      .rst_async_n(rst_noc_n),
+      .rst_stage_n(rst_router_n)
+  );
+
   // Allocation and setup stages
   rtr_front_t [NUM_PORTS-1:0][NUM_VCS-1:0] input_alloc_front_setup;
   rtr_front_t [NUM_PORTS-1:0][NUM_VCS-1:0] input_alloc_ahead;
@@ -129,7 +138,7 @@ module wp_router
         .PLAN_AHEAD(HOP_LIMIT > 1 && port < NUM_DIRS)
     ) u_input (
         .clk_noc                (clk_noc),
-        .rst_noc_n              (rst_noc_n),
+        .rst_noc_n              (rst_router_n),
         .router_x               (router_x),
         .router_y               (router_y),
         .link_input_flit        (link_write_flit[port]),
@@ -152,7 +161,7 @@ module wp_router
       .HOP_LIMIT(HOP_LIMIT)
   ) u_alloc (
       .clk_noc                   (clk_noc),
-      .rst_noc_n                 (rst_noc_n),
+      .rst_noc_n                 (rst_router_n),
       .input_alloc_front_setup   (input_alloc_front_setup),
       .input_alloc_ahead         (input_alloc_ahead),
       .credit_alloc_avail_setup  (credit_alloc_avail_setup),
@@ -176,7 +185,7 @@ module wp_router
       .HOP_LIMIT(HOP_LIMIT)
   ) u_setup (
       .clk_noc                     (clk_noc),
-      .rst_noc_n                   (rst_noc_n),
+      .rst_noc_n                   (rst_router_n),
       .regs_rtr_cfg                (regs_rtr_cfg),
       .input_alloc_front_setup     (input_alloc_front_setup),
       .input_setup_head_q          (input_setup_head_q),
@@ -209,7 +218,7 @@ module wp_router
         .HOP_LIMIT(HOP_LIMIT)
     ) u_bypass (
         .clk_noc                     (clk_noc),
-        .rst_noc_n                   (rst_noc_n),
+        .rst_noc_n                   (rst_router_n),
         .router_x                    (router_x),
         .router_y                    (router_y),
         .link_rtr_ssr                (link_rtr_ssr),
@@ -287,7 +296,7 @@ module wp_router
       .HOP_LIMIT(HOP_LIMIT)
   ) u_credit (
       .clk_noc                   (clk_noc),
-      .rst_noc_n                 (rst_noc_n),
+      .rst_noc_n                 (rst_router_n),
       .link_rtr_credit           (link_rtr_credit),
       .link_rtr_token            (link_rtr_token),
       .alloc_credit_spend_setup  (alloc_credit_spend_setup),

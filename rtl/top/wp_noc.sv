@@ -65,7 +65,8 @@ module wp_noc #(
   wp_pkg::ini_stat_t [NUM_NODES-1:0] ni_regs_stat;
   logic [NUM_NODES-1:0] tgt_regs_fenced;
 
-  // Release the network reset on the network clock
+  // Release the network reset on the network clock. It drives only the reset stage of each
+  // router, node and the register block, which release their flops one cycle later.
   wp_rst_sync u_rst_sync (
       .clk        (clk_noc),
       .rst_async_n(rst_noc_n),

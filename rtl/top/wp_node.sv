@@ -47,6 +47,15 @@ module wp_node #(
   localparam int unsigned WR_ENTRIES = (KIND == wp_pkg::KIND_HBM) ? 32 : 16;
   localparam int unsigned NUM_CLASSES = wp_pkg::NUM_CLASSES;
 
+  logic rst_node_n;
+
+  // Release the node from a stage of its own
+  wp_rst_stage u_rst_stage (
+      .clk        (clk_noc),
+      .rst_async_n(rst_noc_n),
+      .rst_stage_n(rst_node_n)
+  );
+
   // Flit streams between the node and its interfaces
   logic [NUM_CLASSES-1:0] init_node_req_valid;
   wp_pkg::flit_t [NUM_CLASSES-1:0] init_node_req_flit;
@@ -91,7 +100,7 @@ module wp_node #(
   end else begin : g_local
     wp_node_eject u_eject (
         .clk_noc            (clk_noc),
-        .rst_noc_n          (rst_noc_n),
+        .rst_noc_n          (rst_node_n),
         .rtr_node_flit      (rtr_node_flit),
         .node_rtr_credit    (node_rtr_credit),
         .node_targ_req_valid(node_targ_req_valid),
@@ -104,7 +113,7 @@ module wp_node #(
 
     wp_node_inject u_inject (
         .clk_noc            (clk_noc),
-        .rst_noc_n          (rst_noc_n),
+        .rst_noc_n          (rst_node_n),
         .init_node_req_valid(init_node_req_valid),
         .init_node_req_flit (init_node_req_flit),
         .node_init_req_ready(node_init_req_ready),
@@ -125,7 +134,7 @@ module wp_node #(
         .HAS_REGULATORS(HAS_REGULATORS)
     ) u_ni_init (
         .clk_noc           (clk_noc),
-        .rst_noc_n         (rst_noc_n),
+        .rst_noc_n         (rst_node_n),
         .node_id           (node_id),
         .tile_rst_sync_n   (ini_tile_rst_sync_n),
         .tile_ni_axi_req   (tile_ni_ini_req),
@@ -181,7 +190,7 @@ module wp_node #(
         .WR_ENTRIES(WR_ENTRIES)
     ) u_ni_targ (
         .clk_noc            (clk_noc),
-        .rst_noc_n          (rst_noc_n),
+        .rst_noc_n          (rst_node_n),
         .node_id            (node_id),
         .tile_rst_sync_n    (tgt_tile_rst_sync_n),
         .ni_tile_axi_req    (ni_tile_tgt_req),
@@ -220,7 +229,7 @@ module wp_node #(
 
   // The network reset also clears the tile half of every crossing, so the tile ports close
   // at once. The crossing releases it again on the tile clock.
-  assign tile_side_rst_n = tile_rst_n && rst_noc_n;
+  assign tile_side_rst_n = tile_rst_n && rst_node_n;
 
   // Tile reset in the synchronous build
   if (HAS_CDC) begin : g_async
@@ -248,13 +257,13 @@ module wp_node #(
         .RESET_VALUE(1'b0)
     ) u_tile_live_sync (
         .clk       (clk_noc),
-        .rst_n     (rst_noc_n),
+        .rst_n     (rst_node_n),
         .data_async(direct_tile_rst_sync_n),
         .data_sync (direct_tile_live)
     );
 
     // Close the port outputs at once in either reset, and open them with the interfaces
-    assign direct_port_enable = rst_noc_n && direct_tile_rst_sync_n && direct_tile_live;
+    assign direct_port_enable = rst_node_n && direct_tile_rst_sync_n && direct_tile_live;
     assign unused_tile_clk = ^{tile_clk, tile_side_rst_n};
   end
 
@@ -272,7 +281,7 @@ module wp_node #(
           .mgr_req       (ini_wide_req),
           .mgr_rsp       (ini_wide_rsp),
           .sub_clk       (clk_noc),
-          .sub_rst_n     (rst_noc_n),
+          .sub_rst_n     (rst_node_n),
           .sub_req       (tile_ni_ini_req),
           .sub_rsp       (ni_tile_ini_rsp),
           .mgr_peer_rst_n(unused_peer_rst_n),
@@ -317,7 +326,7 @@ module wp_node #(
           .mgr_req       (ini_narrow_req),
           .mgr_rsp       (ini_narrow_rsp),
           .sub_clk       (clk_noc),
-          .sub_rst_n     (rst_noc_n),
+          .sub_rst_n     (rst_node_n),
           .sub_req       (tile_dwc_ini_req),
           .sub_rsp       (dwc_tile_ini_rsp),
           .mgr_peer_rst_n(unused_peer_rst_n),
@@ -360,7 +369,7 @@ module wp_node #(
           .rsp_t(wp_axi_pkg::tgt256_rsp_t)
       ) u_cdc (
           .mgr_clk       (clk_noc),
-          .mgr_rst_n     (rst_noc_n),
+          .mgr_rst_n     (rst_node_n),
           .mgr_req       (ni_tile_tgt_req),
           .mgr_rsp       (tile_ni_tgt_rsp),
           .sub_clk       (tile_clk),
@@ -405,7 +414,7 @@ module wp_node #(
           .rsp_t(wp_axi_pkg::tgt64_rsp_t)
       ) u_cdc (
           .mgr_clk       (clk_noc),
-          .mgr_rst_n     (rst_noc_n),
+          .mgr_rst_n     (rst_node_n),
           .mgr_req       (dwc_tile_tgt_req),
           .mgr_rsp       (tile_dwc_tgt_rsp),
           .sub_clk       (tile_clk),
@@ -447,8 +456,8 @@ module wp_node #(
     logic dwc_ini_rst_n;
     logic dwc_tgt_rst_n;
 
-    assign dwc_ini_rst_n = rst_noc_n && ini_tile_rst_sync_n;
-    assign dwc_tgt_rst_n = rst_noc_n && tgt_tile_rst_sync_n;
+    assign dwc_ini_rst_n = rst_node_n && ini_tile_rst_sync_n;
+    assign dwc_tgt_rst_n = rst_node_n && tgt_tile_rst_sync_n;
 
     wp_axi_dwc u_dwc (
         .clk_noc         (clk_noc),
