@@ -53,7 +53,8 @@ construction rather than by assumptions:
 * Edge links are tied off inside ``wp_mesh``.
 * The aging thresholds are 2 (latency class) and 3 (bulk class) and do not
   change.
-* Reset is asserted in the first cycle only.
+* Reset is asserted in the first cycle only. The routers and the node
+  environment leave it one cycle later, each through a reset stage of its own.
 
 The payload is abstracted to the bits that a router or a property reads. A head
 carries its destination and urgency, and every other head field is zero. A data
@@ -242,6 +243,10 @@ has lent.
        buffered. Every slot freed on a mesh input returns exactly one credit or
        refilling token, and a landing slot in use keeps its flit in the head
        register until a grant frees a slot.
+   * - ``stages_agree``
+     - all
+     - the reset stage of every router and that of the node environment hold
+       the same value, so they leave reset in the same cycle
    * - ``link_credits_balance``
      - all
      - at every node the injection credits and the ejection buffer agree with
@@ -381,13 +386,14 @@ bound:
      - Required depth
      - Reason
    * - claim
-     - 48
-     - aging, four lost claims of at least two cycles each and a final window
-   * - holbmc
      - 49
-     - a front flit is first eligible two cycles after reset, and a violation
-       of ``vc_loss_bound`` needs ``T(c) + 44 = 47`` consecutive lost cycles
-       in the bulk class
+     - the cycle of the routers' reset stage, aging, four lost claims of at
+       least two cycles each and a final window
+   * - holbmc
+     - 50
+     - a front flit is first eligible three cycles after reset, one of them in
+       the routers' reset stage, and a violation of ``vc_loss_bound`` needs
+       ``T(c) + 44 = 47`` consecutive lost cycles in the bulk class
 
 Note that BMC from reset covers only a violation whose window opens within the
 first few cycles, which limits what these depths show. A task that stops before
@@ -610,7 +616,7 @@ These rows have not been run on the router as it stands:
      - 1x4
      - 3
      - BMC, abc
-     - 49
+     - 50
      - bounded at 15 on the router as it stands. Frames 0 to 14 passed in
        99 s of solving, and frame 15 had no answer after 16 minutes, when the
        run was stopped. Fails.
@@ -619,7 +625,7 @@ These rows have not been run on the router as it stands:
      - 2x2
      - 3
      - BMC, abc
-     - 49
+     - 50
      - bounded at 14 on the router as it stands. Frames 0 to 13 passed in
        368 s of solving, and the run was stopped 7 minutes into the solving.
        Fails.
@@ -628,7 +634,7 @@ These rows have not been run on the router as it stands:
      - 1x4
      - 1
      - BMC, abc
-     - 48
+     - 49
      - bounded at 16 on the router as it stands. Frames 0 to 15 passed in
        159 s of solving, and frame 16 had no answer after 22 minutes, when the
        run was stopped. Fails. With yices an earlier router was bounded at 5.
@@ -637,14 +643,14 @@ These rows have not been run on the router as it stands:
      - 2x2
      - 1
      - BMC, abc
-     - 48
+     - 49
      - not run
      - none
    * - ``claim_row1x4_hop3``
      - 1x4
      - 3
      - BMC, abc
-     - 48
+     - 49
      - bounded at 16 on the router as it stands. Frames 0 to 15 passed in
        149 s of solving, and frame 16 had no answer after 12 minutes, when the
        run was stopped. Fails.
@@ -653,7 +659,7 @@ These rows have not been run on the router as it stands:
      - 2x2
      - 3
      - BMC, abc
-     - 48
+     - 49
      - bounded at 16 on the router as it stands. Frames 0 to 15 passed in
        64 s of solving, and frame 16 had no answer after 5 minutes, when the
        run was stopped. Fails.
@@ -779,13 +785,13 @@ converter and top-level tests.
 Not proved
 ----------
 
-The claim group is bounded, and no claim task reaches its required depth of 48.
+The claim group is bounded, and no claim task reaches its required depth of 49.
 With yices a BMC run of this size reached only 5 to 10 steps in 900 s. With
 ``abc bmc3`` and only the claim property asserted, ``claim_row1x4_hop3`` and
 ``claim_row1x4_hop1`` pass frames 0 to 15 in 149 s and 159 s of solving, and
 frame 16 had no answer after 12 and 22 minutes. ``claim_mesh2x2_hop3`` also
 stops at frame 16 (Results). The time per frame grew from seconds to minutes at
-frame 15, so a longer run is not expected to reach 48. Making the group
+frame 15, so a longer run is not expected to reach 49. Making the group
 inductive needs invariants over the round-robin pointers of the input and
 output arbiters. A shorter row has not been tried. Fewer VCs would check a
 weaker rule, because the other VCs of a router compete with the waiting head
@@ -796,7 +802,7 @@ limit of 3 it is argued on the Router design page (Head-of-line bound) and
 checked in simulation, by the random runs of the concurrent forms and by the
 directed case ``hol_pending_candidate``. The bounded form
 ``holbmc_row1x4_hop3`` passes frames 0 to 14 in 99 s of solving, and frame 15
-had no answer after 16 minutes, against a required depth of 49. On the 2x2 mesh
+had no answer after 16 minutes, against a required depth of 50. On the 2x2 mesh
 ``holbmc_mesh2x2_hop3`` passes frames 0 to 13.
 
 The ranking invariant of ``progress_state`` at a hop limit of 3 is written

@@ -46,8 +46,8 @@ claim: timeout 3600
 prove: mode prove
 prove: depth 1
 long: mode bmc
-claim: depth 48
-holbmc: depth 49
+claim: depth 49
+holbmc: depth 50
 
 [engines]
 yices: smtbmc yices

@@ -459,6 +459,14 @@ module wp_formal_mesh
   assign links_ok = (&node_link_ok) && (&mesh_link_ok);
   assign link_packets_ok = (&node_packet_ok) && (&mesh_packet_ok);
 
+  // Every router leaves reset with the environment. The proofs need this invariant, because the
+  // induction otherwise starts from states in which the reset stages disagree.
+  logic [NUM_NODES-1:0] stage_agrees;
+
+  for (genvar n = 0; n < NUM_NODES; n++) begin : g_stage
+    assign stage_agrees[n] = u_mesh.gen_node[n].u_router.rst_router_n == rst_env_n;
+  end
+
 `ifdef FORMAL
   // Reset in the first cycle only
   logic reset_done_q = 1'b0;
@@ -467,6 +475,7 @@ module wp_formal_mesh
 
   always_comb begin
     assume (rst_noc_n == reset_done_q);
+    assert (&stage_agrees);
   end
 
   // Immediate form for the proofs, one assertion for the ejection checks
@@ -518,6 +527,9 @@ module wp_formal_mesh
 
   eject_watch_single :
   assert property (@(posedge clk_noc) disable iff (!rst_env_n) (eject_watch & (eject_watch - 1'b1)) == '0);
+
+  stages_agree :
+  assert property (@(posedge clk_noc) disable iff (!rst_noc_n) &stage_agrees);
 
   link_credits_balance :
   assert property (@(posedge clk_noc) disable iff (!rst_env_n) links_ok);
