@@ -371,6 +371,12 @@ with bitwuzla and the other induction tasks ``smtbmc`` with yices. On this
 router yices ran the induction step of ``delivery_row1x4_hop1`` for 11 minutes
 without a verdict, where bitwuzla passed it in 271 s on the same model.
 
+The rows below were measured before the routers had their reset stage. With
+the stage, ``make formal-ci`` proves ``hol_row1x4_hop1`` in 489 s and
+``buffer_mesh2x2_hop1`` in 325 s, and its four ``formal-sva`` runs and
+``hol_pending_candidate`` pass. The other tasks have not been run with the
+stage.
+
 The claim and holbmc tasks run BMC with ``abc bmc3``. They are built with
 ``WP_BOUND_ONLY``, which asserts only the property of the task and leaves out
 the invariants, because the induction tasks prove those and their logic slows
