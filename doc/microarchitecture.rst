@@ -53,8 +53,9 @@ Units
    * - ``wp_port_fence_sync``
      - Clock, reset release and handshake synchronizers of the port fence
      - network and tile
-   * - ``wp_async_fifo``, ``wp_sync``, ``wp_rst_sync``
-     - Gray-code FIFO, two-flop synchronizer wrapper, reset synchronizer
+   * - ``wp_async_fifo``, ``wp_sync``, ``wp_rst_sync``, ``wp_rst_stage``
+     - Gray-code FIFO, two-flop synchronizer wrapper, reset synchronizer, block
+       reset stage
      - any
    * - ``wp_ram_1r1w``
      - One-read one-write RAM wrapper (reorder buffer data array, read chunk
@@ -589,12 +590,25 @@ the handshake and its requirements.
 
 ``wp_rst_sync`` (``clk``, ``rst_async_n``, ``rst_sync_n``, parameter
 ``STAGES``) asserts asynchronously and releases after ``STAGES`` clock edges.
-``wp_noc`` passes ``rst_noc_n`` through one such synchronizer for the whole
-network domain.
+``wp_noc`` passes ``rst_noc_n`` through one such synchronizer (``u_rst_sync``)
+and feeds its output to the ``rst_noc_n`` input of every router, node and the
+register block. Each of these blocks releases its own flops from a
+``wp_rst_stage`` (``u_rst_stage``), one flop that asserts with its input and
+releases one edge after it. Every block therefore leaves reset at the same
+edge, the third ``clk_noc`` edge after ``rst_noc_n`` rises, and no reset
+release path runs from one block into another.
 
 In the minimum build the tile port connects directly to the network side and
-the tile runs on the network clock. ``tile_rst_n`` still resets the tile side
-and passes through ``wp_rst_sync``.
+the tile runs on the network clock. ``tile_rst_n`` passes through
+``wp_rst_sync`` and then through a ``wp_sync`` of two flops, which synchronizes
+its assertion as well as its release. The output of that ``wp_sync``
+(``direct_tile_live``) is the ``tile_rst_sync_n`` of both interfaces, resets the
+width converter and gates every VALID and READY that enters the network side
+from the tile. The VALID and READY outputs toward the tile are also gated by
+the ``wp_rst_sync`` output, so they fall at once when ``tile_rst_n`` falls. The
+interfaces see the reset from the second ``clk_noc`` edge after ``tile_rst_n``
+falls, and the ports open again at the fourth edge after it rises if the
+interfaces have finished their flush.
 
 Width converter
 ---------------
@@ -857,3 +871,8 @@ node, indexed by node number. Its outputs are registered.
 Parameters: ``MESH_X``, ``MESH_Y``, ``NODE_TABLE``, ``HOP_LIMIT``,
 ``HAS_REGULATORS``, ``HAS_CDC``. Inputs of nodes without an initiator are tied
 to zero at the top.
+
+A ``FENCED`` bit is set on the rise of the registered ``tgt_regs_fenced``. A
+rise seen in the cycle of a clear write or in the two cycles after it is
+dropped, because it belongs to a fence that the clear pulse has already ended
+in the target interface.

@@ -47,6 +47,15 @@ module wp_node #(
   localparam int unsigned WR_ENTRIES = (KIND == wp_pkg::KIND_HBM) ? 32 : 16;
   localparam int unsigned NUM_CLASSES = wp_pkg::NUM_CLASSES;
 
+  logic rst_node_n;
+
+  // Release the node from a stage of its own
+  wp_rst_stage u_rst_stage (
+      .clk        (clk_noc),
+      .rst_async_n(rst_noc_n),
+      .rst_stage_n(rst_node_n)
+  );
+
   // Flit streams between the node and its interfaces
   logic [NUM_CLASSES-1:0] init_node_req_valid;
   wp_pkg::flit_t [NUM_CLASSES-1:0] init_node_req_flit;
@@ -97,7 +106,7 @@ module wp_node #(
   end else begin : g_local
     wp_node_eject u_eject (
         .clk_noc            (clk_noc),
-        .rst_noc_n          (rst_noc_n),
+        .rst_noc_n          (rst_node_n),
         .rtr_node_flit      (rtr_node_flit),
         .node_rtr_credit    (node_rtr_credit),
         .node_targ_req_valid(node_targ_req_valid),
@@ -110,7 +119,7 @@ module wp_node #(
 
     wp_node_inject u_inject (
         .clk_noc            (clk_noc),
-        .rst_noc_n          (rst_noc_n),
+        .rst_noc_n          (rst_node_n),
         .init_node_req_valid(init_node_req_valid),
         .init_node_req_flit (init_node_req_flit),
         .node_init_req_ready(node_init_req_ready),
@@ -131,7 +140,7 @@ module wp_node #(
         .HAS_REGULATORS(HAS_REGULATORS)
     ) u_ni_init (
         .clk_noc           (clk_noc),
-        .rst_noc_n         (rst_noc_n),
+        .rst_noc_n         (rst_node_n),
         .node_id           (node_id),
         .tile_rst_sync_n   (ini_tile_rst_sync_n),
         .tile_ni_axi_req   (tile_ni_ini_req),
@@ -187,7 +196,7 @@ module wp_node #(
         .WR_ENTRIES(WR_ENTRIES)
     ) u_ni_targ (
         .clk_noc            (clk_noc),
-        .rst_noc_n          (rst_noc_n),
+        .rst_noc_n          (rst_node_n),
         .node_id            (node_id),
         .tile_rst_sync_n    (tgt_tile_rst_sync_n),
         .ni_tile_axi_req    (ni_tile_tgt_req),
@@ -233,20 +242,22 @@ module wp_node #(
   wp_axi_pkg::tgt64_req_t dwc_tile_tgt_req;
   wp_axi_pkg::tgt64_rsp_t tile_dwc_tgt_rsp;
   logic direct_tile_rst_sync_n;
+  logic direct_tile_live;
   logic direct_port_enable;
   logic tile_side_rst_n;
 
   // The network reset also clears the tile half of every crossing, so the tile ports close
   // at once. The crossing releases it again on the tile clock.
-  assign tile_side_rst_n = tile_rst_n && rst_noc_n;
+  assign tile_side_rst_n = tile_rst_n && rst_node_n;
 
   // Tile reset in the synchronous build
   if (HAS_CDC) begin : g_async
     logic unused_direct;
 
     assign direct_tile_rst_sync_n = 1'b0;
+    assign direct_tile_live = 1'b0;
     assign direct_port_enable = 1'b0;
-    assign unused_direct = ^{direct_tile_rst_sync_n, direct_port_enable};
+    assign unused_direct = ^{direct_tile_rst_sync_n, direct_tile_live, direct_port_enable};
   end else begin : g_sync
     logic unused_tile_clk;
 
@@ -256,8 +267,22 @@ module wp_node #(
         .rst_sync_n (direct_tile_rst_sync_n)
     );
 
-    // Hold every handshake low while either side is in reset
-    assign direct_port_enable = rst_noc_n && direct_tile_rst_sync_n;
+    // Synchronize the assertion too, because the output above falls with the raw input and
+    // flops that sample it could split one handshake. Logic behind the ports sees the tile
+    // reset only through these flops, as the crossing gives it in the asynchronous build.
+    wp_sync #(
+        .WIDTH(1),
+        .STAGES(2),
+        .RESET_VALUE(1'b0)
+    ) u_tile_live_sync (
+        .clk       (clk_noc),
+        .rst_n     (rst_node_n),
+        .data_async(direct_tile_rst_sync_n),
+        .data_sync (direct_tile_live)
+    );
+
+    // Close the port outputs at once in either reset, and open them with the interfaces
+    assign direct_port_enable = rst_node_n && direct_tile_rst_sync_n && direct_tile_live;
     assign unused_tile_clk = ^{tile_clk, tile_side_rst_n};
   end
 
@@ -276,7 +301,7 @@ module wp_node #(
           .mgr_req       (ini_wide_req),
           .mgr_rsp       (ini_wide_rsp),
           .sub_clk       (clk_noc),
-          .sub_rst_n     (rst_noc_n),
+          .sub_rst_n     (rst_node_n),
           .sub_req       (tile_ni_ini_req),
           .sub_rsp       (ni_tile_ini_rsp),
           .mgr_peer_rst_n(unused_peer_rst_n),
@@ -286,11 +311,11 @@ module wp_node #(
     end else begin : g_direct
       always_comb begin
         tile_ni_ini_req = ini_wide_req;
-        tile_ni_ini_req.aw_valid = ini_wide_req.aw_valid && direct_port_enable;
-        tile_ni_ini_req.w_valid = ini_wide_req.w_valid && direct_port_enable;
-        tile_ni_ini_req.b_ready = ini_wide_req.b_ready && direct_port_enable;
-        tile_ni_ini_req.ar_valid = ini_wide_req.ar_valid && direct_port_enable;
-        tile_ni_ini_req.r_ready = ini_wide_req.r_ready && direct_port_enable;
+        tile_ni_ini_req.aw_valid = ini_wide_req.aw_valid && direct_tile_live;
+        tile_ni_ini_req.w_valid = ini_wide_req.w_valid && direct_tile_live;
+        tile_ni_ini_req.b_ready = ini_wide_req.b_ready && direct_tile_live;
+        tile_ni_ini_req.ar_valid = ini_wide_req.ar_valid && direct_tile_live;
+        tile_ni_ini_req.r_ready = ini_wide_req.r_ready && direct_tile_live;
         ini_wide_rsp = ni_tile_ini_rsp;
         ini_wide_rsp.aw_ready = ni_tile_ini_rsp.aw_ready && direct_port_enable;
         ini_wide_rsp.w_ready = ni_tile_ini_rsp.w_ready && direct_port_enable;
@@ -299,7 +324,7 @@ module wp_node #(
         ini_wide_rsp.r_valid = ni_tile_ini_rsp.r_valid && direct_port_enable;
       end
 
-      assign ini_tile_rst_sync_n = direct_tile_rst_sync_n;
+      assign ini_tile_rst_sync_n = direct_tile_live;
     end
   end else begin : g_no_ini_wide
     logic unused_ini_wide;
@@ -323,7 +348,7 @@ module wp_node #(
           .mgr_req       (ini_narrow_req),
           .mgr_rsp       (ini_narrow_rsp),
           .sub_clk       (clk_noc),
-          .sub_rst_n     (rst_noc_n),
+          .sub_rst_n     (rst_node_n),
           .sub_req       (tile_dwc_ini_req),
           .sub_rsp       (dwc_tile_ini_rsp),
           .mgr_peer_rst_n(unused_peer_rst_n),
@@ -333,11 +358,11 @@ module wp_node #(
     end else begin : g_direct
       always_comb begin
         tile_dwc_ini_req = ini_narrow_req;
-        tile_dwc_ini_req.aw_valid = ini_narrow_req.aw_valid && direct_port_enable;
-        tile_dwc_ini_req.w_valid = ini_narrow_req.w_valid && direct_port_enable;
-        tile_dwc_ini_req.b_ready = ini_narrow_req.b_ready && direct_port_enable;
-        tile_dwc_ini_req.ar_valid = ini_narrow_req.ar_valid && direct_port_enable;
-        tile_dwc_ini_req.r_ready = ini_narrow_req.r_ready && direct_port_enable;
+        tile_dwc_ini_req.aw_valid = ini_narrow_req.aw_valid && direct_tile_live;
+        tile_dwc_ini_req.w_valid = ini_narrow_req.w_valid && direct_tile_live;
+        tile_dwc_ini_req.b_ready = ini_narrow_req.b_ready && direct_tile_live;
+        tile_dwc_ini_req.ar_valid = ini_narrow_req.ar_valid && direct_tile_live;
+        tile_dwc_ini_req.r_ready = ini_narrow_req.r_ready && direct_tile_live;
         ini_narrow_rsp = dwc_tile_ini_rsp;
         ini_narrow_rsp.aw_ready = dwc_tile_ini_rsp.aw_ready && direct_port_enable;
         ini_narrow_rsp.w_ready = dwc_tile_ini_rsp.w_ready && direct_port_enable;
@@ -346,7 +371,7 @@ module wp_node #(
         ini_narrow_rsp.r_valid = dwc_tile_ini_rsp.r_valid && direct_port_enable;
       end
 
-      assign ini_tile_rst_sync_n = direct_tile_rst_sync_n;
+      assign ini_tile_rst_sync_n = direct_tile_live;
     end
   end else begin : g_no_ini_narrow
     logic unused_ini_narrow;
@@ -361,6 +386,8 @@ module wp_node #(
   if (HAS_TARGET && !IS_NARROW) begin : g_tgt_wide
     wp_axi_pkg::tgt256_req_t fence_req;
     wp_axi_pkg::tgt256_rsp_t fence_rsp;
+    wp_axi_pkg::tgt256_req_t port_req;
+    wp_axi_pkg::tgt256_rsp_t port_rsp;
     logic port_clk;
     logic port_rst_n;
     logic port_fence_request;
@@ -375,7 +402,7 @@ module wp_node #(
           .rsp_t(wp_axi_pkg::tgt256_rsp_t)
       ) u_cdc (
           .mgr_clk       (clk_noc),
-          .mgr_rst_n     (rst_noc_n),
+          .mgr_rst_n     (rst_node_n),
           .mgr_req       (ni_tile_tgt_req),
           .mgr_rsp       (tile_ni_tgt_rsp),
           .sub_clk       (tile_clk),
@@ -391,20 +418,20 @@ module wp_node #(
     end else begin : g_direct
       always_comb begin
         fence_req = ni_tile_tgt_req;
-        fence_req.aw_valid = ni_tile_tgt_req.aw_valid && direct_port_enable;
-        fence_req.w_valid = ni_tile_tgt_req.w_valid && direct_port_enable;
-        fence_req.b_ready = ni_tile_tgt_req.b_ready && direct_port_enable;
-        fence_req.ar_valid = ni_tile_tgt_req.ar_valid && direct_port_enable;
-        fence_req.r_ready = ni_tile_tgt_req.r_ready && direct_port_enable;
+        fence_req.aw_valid = ni_tile_tgt_req.aw_valid && direct_tile_live;
+        fence_req.w_valid = ni_tile_tgt_req.w_valid && direct_tile_live;
+        fence_req.b_ready = ni_tile_tgt_req.b_ready && direct_tile_live;
+        fence_req.ar_valid = ni_tile_tgt_req.ar_valid && direct_tile_live;
+        fence_req.r_ready = ni_tile_tgt_req.r_ready && direct_tile_live;
         tile_ni_tgt_rsp = fence_rsp;
-        tile_ni_tgt_rsp.aw_ready = fence_rsp.aw_ready && direct_port_enable;
-        tile_ni_tgt_rsp.w_ready = fence_rsp.w_ready && direct_port_enable;
-        tile_ni_tgt_rsp.b_valid = fence_rsp.b_valid && direct_port_enable;
-        tile_ni_tgt_rsp.ar_ready = fence_rsp.ar_ready && direct_port_enable;
-        tile_ni_tgt_rsp.r_valid = fence_rsp.r_valid && direct_port_enable;
+        tile_ni_tgt_rsp.aw_ready = fence_rsp.aw_ready && direct_tile_live;
+        tile_ni_tgt_rsp.w_ready = fence_rsp.w_ready && direct_tile_live;
+        tile_ni_tgt_rsp.b_valid = fence_rsp.b_valid && direct_tile_live;
+        tile_ni_tgt_rsp.ar_ready = fence_rsp.ar_ready && direct_tile_live;
+        tile_ni_tgt_rsp.r_valid = fence_rsp.r_valid && direct_tile_live;
       end
 
-      assign tgt_tile_rst_sync_n = direct_tile_rst_sync_n;
+      assign tgt_tile_rst_sync_n = direct_tile_live;
       assign port_ni_idle = 1'b1;
     end
 
@@ -412,7 +439,7 @@ module wp_node #(
         .HAS_CDC(HAS_CDC)
     ) u_port_sync (
         .clk_noc           (clk_noc),
-        .rst_noc_n         (rst_noc_n),
+        .rst_noc_n         (rst_node_n),
         .tile_clk          (tile_clk),
         .tile_side_rst_n   (tile_side_rst_n),
         .tile_rst_sync_n   (tgt_tile_rst_sync_n),
@@ -434,9 +461,31 @@ module wp_node #(
         .fence_active (port_fence_active),
         .mgr_req      (fence_req),
         .mgr_rsp      (fence_rsp),
-        .sub_req      (tgt_wide_req),
-        .sub_rsp      (tgt_wide_rsp)
+        .sub_req      (port_req),
+        .sub_rsp      (port_rsp)
     );
+
+    // Close the port at once in a tile reset, and take nothing from the tile until the
+    // interfaces see the reset through their synchronizer
+    if (HAS_CDC) begin : g_port_cdc
+      assign tgt_wide_req = port_req;
+      assign port_rsp = tgt_wide_rsp;
+    end else begin : g_port_direct
+      always_comb begin
+        tgt_wide_req = port_req;
+        tgt_wide_req.aw_valid = port_req.aw_valid && direct_port_enable;
+        tgt_wide_req.w_valid = port_req.w_valid && direct_port_enable;
+        tgt_wide_req.b_ready = port_req.b_ready && direct_port_enable;
+        tgt_wide_req.ar_valid = port_req.ar_valid && direct_port_enable;
+        tgt_wide_req.r_ready = port_req.r_ready && direct_port_enable;
+        port_rsp = tgt_wide_rsp;
+        port_rsp.aw_ready = tgt_wide_rsp.aw_ready && direct_tile_live;
+        port_rsp.w_ready = tgt_wide_rsp.w_ready && direct_tile_live;
+        port_rsp.b_valid = tgt_wide_rsp.b_valid && direct_tile_live;
+        port_rsp.ar_ready = tgt_wide_rsp.ar_ready && direct_tile_live;
+        port_rsp.r_valid = tgt_wide_rsp.r_valid && direct_tile_live;
+      end
+    end
   end else begin : g_no_tgt_wide
     logic unused_tgt_wide;
 
@@ -448,6 +497,8 @@ module wp_node #(
   if (HAS_TARGET && IS_NARROW) begin : g_tgt_narrow
     wp_axi_pkg::tgt64_req_t fence_req;
     wp_axi_pkg::tgt64_rsp_t fence_rsp;
+    wp_axi_pkg::tgt64_req_t port_req;
+    wp_axi_pkg::tgt64_rsp_t port_rsp;
     logic port_clk;
     logic port_rst_n;
     logic port_fence_request;
@@ -466,7 +517,7 @@ module wp_node #(
           .rsp_t(wp_axi_pkg::tgt64_rsp_t)
       ) u_cdc (
           .mgr_clk       (clk_noc),
-          .mgr_rst_n     (rst_noc_n),
+          .mgr_rst_n     (rst_node_n),
           .mgr_req       (dwc_tile_tgt_req),
           .mgr_rsp       (tile_dwc_tgt_rsp),
           .sub_clk       (tile_clk),
@@ -482,20 +533,20 @@ module wp_node #(
     end else begin : g_direct
       always_comb begin
         fence_req = dwc_tile_tgt_req;
-        fence_req.aw_valid = dwc_tile_tgt_req.aw_valid && direct_port_enable;
-        fence_req.w_valid = dwc_tile_tgt_req.w_valid && direct_port_enable;
-        fence_req.b_ready = dwc_tile_tgt_req.b_ready && direct_port_enable;
-        fence_req.ar_valid = dwc_tile_tgt_req.ar_valid && direct_port_enable;
-        fence_req.r_ready = dwc_tile_tgt_req.r_ready && direct_port_enable;
+        fence_req.aw_valid = dwc_tile_tgt_req.aw_valid && direct_tile_live;
+        fence_req.w_valid = dwc_tile_tgt_req.w_valid && direct_tile_live;
+        fence_req.b_ready = dwc_tile_tgt_req.b_ready && direct_tile_live;
+        fence_req.ar_valid = dwc_tile_tgt_req.ar_valid && direct_tile_live;
+        fence_req.r_ready = dwc_tile_tgt_req.r_ready && direct_tile_live;
         tile_dwc_tgt_rsp = fence_rsp;
-        tile_dwc_tgt_rsp.aw_ready = fence_rsp.aw_ready && direct_port_enable;
-        tile_dwc_tgt_rsp.w_ready = fence_rsp.w_ready && direct_port_enable;
-        tile_dwc_tgt_rsp.b_valid = fence_rsp.b_valid && direct_port_enable;
-        tile_dwc_tgt_rsp.ar_ready = fence_rsp.ar_ready && direct_port_enable;
-        tile_dwc_tgt_rsp.r_valid = fence_rsp.r_valid && direct_port_enable;
+        tile_dwc_tgt_rsp.aw_ready = fence_rsp.aw_ready && direct_tile_live;
+        tile_dwc_tgt_rsp.w_ready = fence_rsp.w_ready && direct_tile_live;
+        tile_dwc_tgt_rsp.b_valid = fence_rsp.b_valid && direct_tile_live;
+        tile_dwc_tgt_rsp.ar_ready = fence_rsp.ar_ready && direct_tile_live;
+        tile_dwc_tgt_rsp.r_valid = fence_rsp.r_valid && direct_tile_live;
       end
 
-      assign tgt_tile_rst_sync_n = direct_tile_rst_sync_n;
+      assign tgt_tile_rst_sync_n = direct_tile_live;
       assign port_ni_idle = dwc_idle;
     end
 
@@ -503,7 +554,7 @@ module wp_node #(
         .HAS_CDC(HAS_CDC)
     ) u_port_sync (
         .clk_noc           (clk_noc),
-        .rst_noc_n         (rst_noc_n),
+        .rst_noc_n         (rst_node_n),
         .tile_clk          (tile_clk),
         .tile_side_rst_n   (tile_side_rst_n),
         .tile_rst_sync_n   (tgt_tile_rst_sync_n),
@@ -525,9 +576,31 @@ module wp_node #(
         .fence_active (port_fence_active),
         .mgr_req      (fence_req),
         .mgr_rsp      (fence_rsp),
-        .sub_req      (tgt_narrow_req),
-        .sub_rsp      (tgt_narrow_rsp)
+        .sub_req      (port_req),
+        .sub_rsp      (port_rsp)
     );
+
+    // Close the port at once in a tile reset, and take nothing from the tile until the
+    // interfaces see the reset through their synchronizer
+    if (HAS_CDC) begin : g_port_cdc
+      assign tgt_narrow_req = port_req;
+      assign port_rsp = tgt_narrow_rsp;
+    end else begin : g_port_direct
+      always_comb begin
+        tgt_narrow_req = port_req;
+        tgt_narrow_req.aw_valid = port_req.aw_valid && direct_port_enable;
+        tgt_narrow_req.w_valid = port_req.w_valid && direct_port_enable;
+        tgt_narrow_req.b_ready = port_req.b_ready && direct_port_enable;
+        tgt_narrow_req.ar_valid = port_req.ar_valid && direct_port_enable;
+        tgt_narrow_req.r_ready = port_req.r_ready && direct_port_enable;
+        port_rsp = tgt_narrow_rsp;
+        port_rsp.aw_ready = tgt_narrow_rsp.aw_ready && direct_tile_live;
+        port_rsp.w_ready = tgt_narrow_rsp.w_ready && direct_tile_live;
+        port_rsp.b_valid = tgt_narrow_rsp.b_valid && direct_tile_live;
+        port_rsp.ar_ready = tgt_narrow_rsp.ar_ready && direct_tile_live;
+        port_rsp.r_valid = tgt_narrow_rsp.r_valid && direct_tile_live;
+      end
+    end
   end else begin : g_no_tgt_narrow
     logic unused_tgt_narrow;
 
@@ -542,8 +615,8 @@ module wp_node #(
     logic dwc_ini_rst_n;
     logic dwc_tgt_rst_n;
 
-    assign dwc_ini_rst_n = rst_noc_n && ini_tile_rst_sync_n;
-    assign dwc_tgt_rst_n = rst_noc_n && tgt_tile_rst_sync_n;
+    assign dwc_ini_rst_n = rst_node_n && ini_tile_rst_sync_n;
+    assign dwc_tgt_rst_n = rst_node_n && tgt_tile_rst_sync_n;
 
     wp_axi_dwc u_dwc (
         .clk_noc         (clk_noc),
