@@ -160,17 +160,17 @@ These work and are tested in `make test`:
 | Figure | Target | Default build | Minimum build | Measured by |
 |---|---|---|---|---|
 | Zero load, (0,0) to (5,5), router to router from the write into the source router | 8 cycles (default), 20 (min) | missed: 9 cycles against 8 | 20 cycles | `make test` (test-mesh), or `make test-mesh MESH_VARIANTS=mesh6x6 MESH_CASES_mesh6x6=zero_load_6x6` for the case alone |
-| Uniform random saturation throughput | at least 0.35 flits per node per cycle | 0.355 | 0.381 (the target applies to the default build) | `make test` (test-top), and `make test-top-6x6-min` for the minimum build (last run before the restated target fence) |
-| Isolation, victim 99th percentile above unloaded | at most 16 cycles | 9 cycles, 10 with regulators | 5 cycles | `make test` (test-top), and `make test-top-6x6-min` for the minimum build (last run before the restated target fence) |
-| Hotspot, worst deviation from the configured share | at most 10% | 6.3% (5.7% without escalation) with rates at 1.05 times the port, and missed at 33.3% with rates at 1.27 times | no regulators | `make test` (test-top), `figure_hotspot` and `figure_hotspot_oversubscribed` |
-| Slow target, other tenant's worst latency beside it, stall limit 300 | at most its unloaded worst plus 4 x 300 + 256 cycles (a limit of the figure; the bound that follows from the specification is the unloaded worst plus 176,484) | 687 cycles (99 alone, limit 1,555, derived bound 176,583) | 672 cycles (76 alone, limit 1,532, derived bound 176,450) | `make test` (test-top), and `make test-top-6x6-min` for the minimum build |
+| Uniform random saturation throughput | at least 0.35 flits per node per cycle | 0.352 | 0.381 (the target applies to the default build) | `make test` (test-top), and `make test-top-6x6-min` for the minimum build (last run before the restated target fence) |
+| Isolation, victim 99th percentile above unloaded | at most 16 cycles | 8 cycles, 10 with regulators | 5 cycles | `make test` (test-top), and `make test-top-6x6-min` for the minimum build (last run before the restated target fence) |
+| Hotspot, worst deviation from the configured share | at most 10% | 5.8% (5.2% without escalation) with rates at 1.05 times the port, and missed at 32.5% with rates at 1.27 times | no regulators | `make test` (test-top), `figure_hotspot` and `figure_hotspot_oversubscribed` |
+| Slow target, other tenant's worst latency beside it, stall limit 300 | at most its unloaded worst plus 4 x 300 + 256 cycles (a limit of the figure; the bound that follows from the specification is the unloaded worst plus 176,484) | 683 cycles (102 alone, limit 1,558, derived bound 176,586) | 672 cycles (76 alone, limit 1,532, derived bound 176,450) | `make test` (test-top), and `make test-top-6x6-min` for the minimum build |
 | One VC streaming through a row of routers | 1 flit per cycle | 1.000 | 1.000 | `make test` (test-mesh) |
 | Router, ASAP7 slow corner, 2,222 ps, synthesized and sized without placement | no negative slack | -520 ps synthesized and -358 ps sized, 102,735 cells with clock-gated input buffers and link drivers | -389 ps synthesized and -202 ps sized, 94,659 cells, on the path from the grant register to the credit counters | `make synth-router`, `make size-router`, `make synth-router_min` |
 | Four-link traversal with 348 um links, synthesized | no negative slack | +246 ps (-568 ps before the link drivers) | | `make synth-bypass` |
 | Setup path across three links, synthesized | no negative slack | -474 ps (-563 ps across four) | | `make synth-bypass` |
 | Nodes, synthesized and sized, worst path of each clock with the RAM macros | no negative slack | network clock +133 ps and tile clock +1,565 ps at compute, host and HBM nodes, +133 ps and +1,594 ps at peripheral nodes. Cells: compute and host 289,414 (387,654 before node storage moved into RAM macros), HBM 156,284 (438,207), peripheral 262,994 (359,460) | | `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph` |
 | Whole 6x6 mesh, sum of the blocks | | 13,070,194 cells (17.8 million before node storage moved into RAM macros) | | `make synth-router`, `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph`, `make synth-regs` |
-| RTL line and branch coverage of every test of both builds except the 6x6 harness and mesh runs, with the exclusions of `cov/exclusions.tsv` | 90% | 99.7% lines (95.0% without exclusions), 99.6% branch arms (95.0% without), 38 of 38 cover points, on commit 2811e01 | | `make coverage` |
+| RTL line and branch coverage of every test of both builds except the 6x6 harness and mesh runs, with the exclusions of `cov/exclusions.tsv` | 90% | 99.7% lines (95.2% without exclusions), 99.6% branch arms (95.2% without), 38 of 38 cover points, on commit 2aba078 | | `make coverage` |
 | Per-landing `.ci/run` on 8 cores, clean clone | about 30 minutes | 31 minutes (1,842 s), the CI run of the landed commit 6b32ae1 on an otherwise idle 8-core machine | | `.ci/run` |
 | Per-landing `.ci/run` on 2 cores, clean clone | under 90 minutes | 58 minutes (3,481 s, 6,626 s of processor time) on commit 2811e01, before the cuts below, with every step passing | | `.ci/run` under `taskset -c 6,7` |
 
@@ -272,7 +272,7 @@ single cases allow for a loaded two-core machine (3,600 s for a top-level case,
 Each line is a failing test, a missed target or a feature not built yet.
 
 - The router misses the 450 MHz network clock by 520 ps as synthesized and 358 ps after gate sizing without placement (`make synth-router`), and the router of the minimum build by 389 ps and 202 ps (`make synth-router_min`). The worst path runs from the grant register through the candidate check, the offered flit, both arbitration stages and the rotation keep logic. After sizing, the setup-request outputs miss by 239 ps on the path from an incoming token and the flit feedthrough by 1 ps, while the flit launch meets its budget by 1 ps (`make size-router`), and the setup path across three links misses by 474 ps as synthesized (`make synth-bypass`). The link drivers took the four-link traversal from -568 ps to +246 ps (`make synth-bypass`, unsized). A pipeline that allocates from registered offers with order bits per pair of input VCs and masked tiers, and qualifies setup requests from flops, is planned and reviewed (router document, Pipeline for the network clock, and design review, ninth review, six findings all fixed in the plan). It was built twice, and neither build is in the RTL. The first met zero load (8 and 20 cycles), one VC streaming (1.000), the hotspot share (5.7%) and isolation (10 cycles) and passed every router, mesh and 2x2 harness case, but gave a uniform saturation of 0.348 and timing worse than the router as built (-877 ps synthesized and -620 ps sized, 117,276 cells). The second forms the allocation requests for both values of the late bits, registers the output VC check with the candidate, ranks by urgency in the order bits and keeps no injection time in the buffer entries. It is the best timing reached: -196 ps synthesized and -161 ps sized (allocation -86 ps and -57 ps, the setup request output -161 ps), -131 ps synthesized for the minimum build's router, and -136 ps and -166 ps on the setup path across three and four links (`make synth-router`, `make synth-router_min`, `make synth-bypass`), at 122,931 cells. It passed every router case in both builds and 47 of 51 default-build mesh cases on an earlier commit of it (the other four passed when rerun alone after a time-out on the loaded machine), but its minimum-build mesh cases and 2x2 harness cases were not run on its last commit. On the 6x6 harness it gave a uniform saturation of 0.348 like the first build, a hotspot deviation of 5.7% and an isolation of 10 cycles (`make test-top HARNESS_SIZES=6x6`, seed 1; router document, Second build). After sizing, its allocation still reaches the input arbiter about 390 ps after the budget, because of the buffer trees of the late selects, and the setup request gates every field with the qualified bit. The Murphi bypass model checks the planned pipeline with the registered output VC check of the second build (`make model-bypass`) beside the router as built (`make model-bypass-qualify-at-setup`).
-- Uniform random saturation meets its target with little margin, at 0.355 flits per node per cycle for seed 1 (`make test`, test-top). It was 0.347 before node storage moved into RAM wrappers, which changed the timing of both interfaces. The router did not change, and how the interface timing raised the figure has not been analysed. The breakdown that `figure_uniform` prints places the remaining losses in the routers: node injection waits for a router credit in 37% of node cycles, while an interface holds back ejection in 0.4%. The east and west links carry 0.37 to 0.39 flits per cycle against 0.42 on north and south, and in 3 to 4% of their setup cycles they stay idle while an eligible flit for them waits at an input without a candidate (no candidate at all 1.7%, bulk flits kept out by a latency hint 0.8%, a candidate without credit or token 0.8%, a candidate behind an unqualified one 0.4%). Offering nothing behind a candidate without its resource gave 0.345 in a scratch build.
+- Uniform random saturation meets its target with little margin, at 0.352 flits per node per cycle for seed 1 on commit 2aba078 (`make test`, test-top), 0.355 on the tree before the port fence and the block reset stages. It was 0.347 before node storage moved into RAM wrappers, which changed the timing of both interfaces. The router did not change, and how the interface timing raised the figure has not been analysed. The breakdown that `figure_uniform` prints places the remaining losses in the routers: node injection waits for a router credit in 37% of node cycles, while an interface holds back ejection in 0.4%. The east and west links carry 0.37 to 0.39 flits per cycle against 0.42 on north and south, and in 3 to 4% of their setup cycles they stay idle while an eligible flit for them waits at an input without a candidate (no candidate at all 1.7%, bulk flits kept out by a latency hint 0.8%, a candidate without credit or token 0.8%, a candidate behind an unqualified one 0.4%). Offering nothing behind a candidate without its resource gave 0.345 in a scratch build.
 - The router is 102,735 cells against an estimate of about 60,000, 2,088 of them link buffers (`make synth-router`). Clock-gating every input buffer entry in synthesis took it from 153,532. Most of the rest is the read multiplexers of the input units and the arbiters.
 - Of the `make pnr` blocks, `tgt_issue` (+60.1 ps) and `tgt_wr_table` (+12.7 ps) meet timing at the WC corner, with every net routed and no DRC violation, with the measured unit port budgets less a fixed 50 ps allowance per port for the port buffers and clock spread of a unit layout (synthesis document, Budgets of the unit ports; `make pnr-tgt_issue`, `make pnr-tgt_wr_table`). `tgt_wgen` (+7.7 ps) and `router_credit` (+92.8 ps) met in earlier runs, before the allowance, with fragments that have not changed since, and were not rerun. Every port budget of a unit is now taken from one instance in one netlist, the instance whose budgets leave the unit least time, because merging them port by port across instances gave `ini_rd_chunk` a path from `req[7]` to `req_ready` that no instance has (its routed miss of 83.2 ps at the WC corner in the run before that change). The fragments of twelve blocks changed with it. `node_inject` ran again with its new fragment and meets timing with +112.5 ps at WC and +285.2 ps at BC, hold met, every net routed and no DRC violation (`make pnr-node_inject`). With that change `ini_rd_chunk` routes whole with no DRC violation and misses setup by 6.1 ps at the WC corner (+101.1 ps at BC, hold met at both), on the path from the read pointer of a chunk queue, which drives 40 loads, to `chunk[109]` (`make pnr-ini_rd_chunk`, second run). The fix is a copy of that pointer in the RTL of the unit, which has not been made. `regs` (28,774 cells) met setup and hold after global routing, and its detailed router was stopped by the kernel when the machine ran out of memory, at 7.5 GB and within the job's limit of 12 GB. `tgt_inject` now places its pins on two layers each way at 35% utilization (synthesis document) and has not run with that setting. `tgt_rdata`, `rob_ram`, the other node units, `cdc` and `dwc` have not been laid out, and the router units cannot meet their budgets while the router misses timing as synthesized, so the mesh has no layout figures and no tile-clock check after layout. `make gate` passes on the routed netlists of `tgt_issue`, `tgt_wr_table`, `ini_rd_chunk` and `node_inject` (`make gate-<block>`). Block timing of `make synth` is taken on synthesized netlists, sized without placement.
 - Only the routers have run a top-level test at gate level. `make gate-top` passes `random_traffic` (seed 1, 1,156 transactions) on the 2x2 minimum build with the synthesized router (80,228 cells with its link drivers) in all four positions and the nodes and register block in RTL, and seeds 2 and 3 pass too. The netlist is synthesized, not laid out, and its flops and clock gates run on Verilator models of the three sequential cells (`make gate-cells`), because with the PDK models Verilator 5.052 lets a flop take the new value of the flop in front of it at the same edge. The whole 2x2 top could not be synthesized here, because the machine ran out of memory and the kernel stopped Yosys after 12 minutes at 3 GB (synthesis document, Top-level test on a netlist).
@@ -280,8 +280,8 @@ Each line is a failing test, a missed target or a feature not built yet.
 - With a hop limit above 1 the head-of-line bound (T(c) + 43 lost cycles, router document) is argued and checked in simulation (`hol_pending_candidate` of `make formal-ci` and the random runs), not proved. The hol tasks at hop limit 3 now carry invariants for allocation one cycle ahead and a ranking of an aged VC against the rotation pointer (formal document, Not proved), and their induction step still fails on the router as it stands: `hol_row1x4_hop3` fails the ranking in 1,842 s, and `hol_mesh2x2_hop3` gave no verdict within its limit of 3,600 s with an earlier form of the ranking. The last counterexample is a weakness of the allocator, shown from an induction state and not from reset: an aged VC that is eligible only through a landing token returning in the setup cycle is left out of the rotation, because allocation reads the registered token, and the rotation pointer moves past it. The ranking also has no term for a cycle in which a head of another input claims the aged head's output VC, so it would not cover a router with five inputs. The bounded form `holbmc_row1x4_hop3` (abc bmc3, required depth 49) passes frames 0 to 14, and frame 15 had no answer after 16 minutes. On the 2x2 mesh it passes frames 0 to 13. Before allocation applied only the effects of candidates at the front of their VC, that directed case broke the bound.
 - An aged head loses no output VC claim to passing packets (router document, Lost claims). The limit of four claims that it can lose to the heads of other inputs of its own router is tested in the router and mesh cases at every hop limit, not proved. The claim tasks of `make formal` run BMC with abc bmc3 on the claim property alone. On the 1x4 row at hop limits 1 and 3 and on the 2x2 mesh at hop limit 3 they pass frames 0 to 15 of the 48 they need, and frame 16 had no answer after 5 to 22 minutes. `claim_mesh2x2_hop1` has not run (formal document, Not proved).
 - The Murphi bypass model injects at most four flits per run and follows the planned pipeline with the output VC check registered with the candidate, as in its second build, which is not in the RTL (`make model-bypass`, 106,815 states, run by hand with its options because generation took 26 minutes on the loaded machine); the router as built is modelled by `make model-bypass-qualify-at-setup`. It models the order of offered flits only at the input stage of allocation, as a free choice among known orders with the unknown-order rule kept, and counts no cycles, so the head-of-line bound itself rests on `hol_pending_candidate` and the random runs (models document). Its reset run is cut down to two packets of three flits. The planted faults B1, B1c, B2, B5, B7, B8, B9, B13, B18 and B19 were not rerun on it. `make model-bypass` passed in 150 s with no other model job running and reached its five-minute limit once beside two other model runs. The registered front bit of the allocator is compared with the allocator's own front check only by a simulation run outside the testbench (design review, sixth review).
-- The slow-target limit (the other tenant's unloaded worst plus 4 x stall limit + 256 cycles) does not follow from the specification. The bound that does, which `slow_target` prints, is the unloaded worst plus 176,484 cycles, because the intake count of the target fence falls in every cycle in which the subordinate moves, and a waiting head of the other tenant can lose up to T(c) + 6 claims at the shared router before it is aged (test plan, Slow-target bound). The specification has no rule that limits the moving cycles of one wait. The case measures 687 cycles against the limit of 1,555 and checks the limit (`make test`, test-top).
-- The hotspot share misses its target at a mix whose bulk rates exceed the HBM port's data rate by 27%. With RATE 9, 18 and 27 (DEPTH 1,024) summing to 1.27 times the port, the worst deviation from the configured share is 33.3% against 10% (`make test`, test-top, `figure_hotspot_oversubscribed`, listed in `dv/known_failures.txt`). The RATE 9 initiators receive their whole rate (0.556 bytes per cycle against 0.5625), and the shortfall falls on the RATE 18 and RATE 27 initiators, which receive 87% and 67% of their rates. Nothing divides the port's capacity by RATE once the rates exceed it. The mix of `figure_hotspot`, at 1.05 times the port, passes at 6.3%.
+- The slow-target limit (the other tenant's unloaded worst plus 4 x stall limit + 256 cycles) does not follow from the specification. The bound that does, which `slow_target` prints, is the unloaded worst plus 176,484 cycles, because the intake count of the target fence falls in every cycle in which the subordinate moves, and a waiting head of the other tenant can lose up to T(c) + 6 claims at the shared router before it is aged (test plan, Slow-target bound). The specification has no rule that limits the moving cycles of one wait. The case measures 683 cycles against the limit of 1,558 on commit 2aba078 and checks the limit (`make test`, test-top).
+- The hotspot share misses its target at a mix whose bulk rates exceed the HBM port's data rate by 27%. With RATE 9, 18 and 27 (DEPTH 1,024) summing to 1.27 times the port, the worst deviation from the configured share is 32.5% against 10% on commit 2aba078 (33.3% on the tree before the port fence; `make test`, test-top, `figure_hotspot_oversubscribed`, listed in `dv/known_failures.txt`). The RATE 9 initiators receive their whole rate (0.556 bytes per cycle against 0.5625), and the shortfall falls on the RATE 18 and RATE 27 initiators, which receive 87% and 67% of their rates. Nothing divides the port's capacity by RATE once the rates exceed it. The mix of `figure_hotspot`, at 1.05 times the port, passes at 5.8%.
 - Zero-load latency misses its target in the default build, at 9 cycles against 8 from the write into the source router to the write at the destination router (`make test-mesh`, `zero_load_6x6`, listed in `dv/known_failures.txt`). The flit from the node is allocated in the cycle after its write and takes part in setup one cycle later, and every later stop takes two cycles. The minimum build takes 20 cycles, its target.
 - `router_order_changed` (`make test-router`) fails on the router as built in both builds (8 of 24 trials at hop limits 4 and 3, 12 of 12 at hop limit 1), and is listed in `dv/known_failures.txt`. The mutant rows leave the listed failures out of their verdict, so that the router rows are still decided by the other cases. It checks the rule of the planned pipeline that a VC whose offered packet changed ranks after every VC of known order, where the router as built compares injection times in allocation and does not offer a candidate again in the cycle after it was not sent. It passes on both builds of the planned pipeline.
 - `pipe_withheld_head_pass` on the 1x6 row at hop limit 3 fails at seed 5 (`make test-mesh SEED=5`) on both builds of the planned pipeline, because its stimulus never forms the scenario it checks. No router check fires, seed 1 passes, and seed 5 was not run on the router as built.
