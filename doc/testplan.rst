@@ -463,7 +463,7 @@ Cases
        (DEPTH 1,024, limit mode, escalation time 32), so the rates sum to 432
        bytes per 16 cycles, 27 bytes per cycle or 1.27 times the port's data
        rate. The same 10% target applies over 20,000 cycles. Default build
-       only. It fails at 33.3%, because the RATE 9 initiators receive their
+       only. It fails at about 33%, because the RATE 9 initiators receive their
        whole rate and the shortfall falls on the others.
      - Hotspot share with the port oversubscribed
    * - ``slow_target``
