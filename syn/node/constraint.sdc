@@ -7,9 +7,16 @@ set tile_period 3333
 create_clock -name clk_noc -period $clk_period [get_ports clk_noc]
 create_clock -name tile_clk -period $tile_period [get_ports tile_clk]
 
-# The two clocks are asynchronous and meet only in the Gray-code FIFOs and two-flop
-# synchronizers of the clock crossing, so no path between them is timed.
-set_clock_groups -asynchronous -group clk_noc -group tile_clk
+# The two clocks are asynchronous and meet only in the clock crossing: a Gray pointer or phase
+# flop into the first flop of its synchronizer, and FIFO storage into the pop side. Bound each
+# of these paths by one period of the faster clock without clock latency, which keeps the skew
+# of a pointer bus within a cycle of either clock and lets a cleared pointer reach its
+# synchronizer within a cycle of the phase that follows it. Hold has no edge to check against.
+foreach {launch capture} {clk_noc tile_clk tile_clk clk_noc} {
+  set_max_delay -ignore_clock_latency $clk_period -from [get_clocks $launch] \
+    -to [get_clocks $capture]
+  set_false_path -hold -from [get_clocks $launch] -to [get_clocks $capture]
+}
 
 # Link budget, shared with the router and register block constraints
 set link_wire [expr $clk_period * 0.05]
@@ -59,8 +66,20 @@ constrain_outputs [get_ports {ini_wide_rsp* ini_narrow_rsp* tgt_wide_req* tgt_na
 # The node number is tied off at the top level, so it is valid from the start of the cycle
 constrain_inputs [get_ports node_id*] clk_noc 0 0
 
-# Both resets are asynchronous and released by synchronizers inside the block, so they are
-# timed as recovery checks after the reset trees are built.
-constrain_inputs [get_ports rst_noc_n] clk_noc 0 0
+# The network reset port is driven by one flop on the network clock in the top level and crosses
+# the die like the settings. Its release is timed as recovery and removal on every network flop
+# that it clears.
+constrain_inputs [get_ports rst_noc_n] clk_noc [expr $clk_period * 0.10 + $global_wire] \
+  $hold_margin
+
+# The tile reset is raw, and the network reset reaches the tile side only through the tile reset
+# of the crossing. Both enter reset synchronizers that release on their own clock, so these
+# paths are false.
 constrain_inputs [get_ports tile_rst_n] tile_clk 0 0
-set_false_path -from [get_ports {rst_noc_n tile_rst_n}]
+set_false_path -from [get_ports tile_rst_n]
+set_false_path -from [get_ports rst_noc_n] -to [get_clocks tile_clk]
+
+# Take the skew and jitter of the clock budget out of every check. Hold sees the skew alone,
+# because its launch and capture edges are the same edge.
+set_clock_uncertainty -setup 100 [all_clocks]
+set_clock_uncertainty -hold 50 [all_clocks]

@@ -82,6 +82,10 @@ proc measure {} {
   link_design $::env(BUDGET_TOP)
   read_sdc $::env(BUDGET_SDC)
   set ::sta_recovery_removal_checks_enabled 0
+
+  # Measure against the whole cycle, which the budgets divide between the units. The layout of
+  # each unit takes the clock uncertainty out of its own checks.
+  set_clock_uncertainty 0 [all_clocks]
   puts "budget: $design worst setup slack [format %.1f [worst_slack -max]] ps"
 
   set table [open $::env(BUDGET_TABLE) w]

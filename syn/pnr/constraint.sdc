@@ -13,7 +13,17 @@ if {[llength $network_ports] > 0} {
 }
 if {[llength $tile_ports] > 0} {
   create_clock -name tile_clk -period $tile_period $tile_ports
-  set_clock_groups -asynchronous -group clk_noc -group tile_clk
+}
+
+# Bound every path between the two clocks by one period of the faster clock without clock
+# latency. These are the Gray pointer and phase flops into their synchronizers and the FIFO
+# storage into the pop side, as in the node constraints. Hold has no edge to check against.
+if {[llength $network_ports] > 0 && [llength $tile_ports] > 0} {
+  foreach {launch capture} {clk_noc tile_clk tile_clk clk_noc} {
+    set_max_delay -ignore_clock_latency $network_period -from [get_clocks $launch] \
+      -to [get_clocks $capture]
+    set_false_path -hold -from [get_clocks $launch] -to [get_clocks $capture]
+  }
 }
 
 # Budgets as a fraction of the cycle, the arrival of an input and the output delay of an
@@ -200,9 +210,15 @@ if {[llength $flit_inputs] > 0 && [llength $flit_outputs] > 0} {
 }
 
 # The clock crossing releases both of its resets through its own synchronizers, so its reset
-# ports are asynchronous and only the synchronizer outputs are timed. Every other block gets
-# its resets from a synchronizer flop on the network clock and times them as recovery checks.
+# ports are raw and only the synchronizer outputs are timed. Every other block gets its resets
+# from one flop on the network clock (the rst_ row above) and times their release as recovery
+# and removal.
 set raw_resets [get_ports -quiet {mgr_rst_n sub_rst_n}]
 if {[llength $raw_resets] > 0} {
   set_false_path -from $raw_resets
 }
+
+# Take the skew and jitter of the clock budget out of every check. Hold sees the skew alone,
+# because its launch and capture edges are the same edge.
+set_clock_uncertainty -setup 100 [all_clocks]
+set_clock_uncertainty -hold 50 [all_clocks]

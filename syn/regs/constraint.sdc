@@ -34,7 +34,11 @@ constrain_outputs [get_ports {regs_tgt_cfg* regs_tgt_fence_clear*}] $cfg_out $ho
 constrain_inputs [get_ports {ni_regs_drain_busy* ni_regs_err* ni_regs_stat* tgt_regs_fenced*}] \
   $status_in $hold_margin
 
-# The reset is asynchronous and released by a synchronizer in the top level, so it is timed as a
-# recovery check after the reset tree is built.
-constrain_inputs [get_ports rst_noc_n] 0 0
-set_false_path -from [get_ports rst_noc_n]
+# The reset port is driven by one flop on the network clock in the top level and crosses the die
+# like the settings. Its release is timed as recovery and removal on every flop that it clears.
+constrain_inputs [get_ports rst_noc_n] [expr $clk_period * 0.10 + $global_wire] $hold_margin
+
+# Take the skew and jitter of the clock budget out of every check. Hold sees the skew alone,
+# because its launch and capture edges are the same edge.
+set_clock_uncertainty -setup 100 [all_clocks]
+set_clock_uncertainty -hold 50 [all_clocks]
