@@ -3,8 +3,8 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# Resets are unbuffered before placement, so recovery and removal wait for layout
-set sta_recovery_removal_checks_enabled 0
+# Time the release of every reset
+set sta_recovery_removal_checks_enabled 1
 
 # Keep the link drivers of the RTL as they are, one fixed buffer per link bit, so the repair
 # neither resizes nor removes them

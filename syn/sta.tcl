@@ -3,8 +3,9 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# Resets are unbuffered before placement, so recovery and removal wait for layout
-set sta_recovery_removal_checks_enabled 0
+# Time the release of every reset
+set sta_recovery_removal_checks_enabled 1
+source [file join [file dirname [info script]] checks.tcl]
 
 # Report the worst setup path of every clock
 puts "sta: $::env(DESIGN_NICKNAME) worst setup path per clock"
@@ -62,6 +63,17 @@ if {[llength [get_clocks -quiet link_flit_*]] > 0} {
   report_link_group "credit and token input" -from [get_ports {link_rtr_credit* link_rtr_token*}]
   report_link_group "credit and token output" -to [get_ports {rtr_link_credit* rtr_link_token*}]
 }
+
+# Report the reset release, the clock crossing and the uncertainty of the slacks
+puts "sta: $::env(DESIGN_NICKNAME) worst recovery and removal paths"
+set reset_pins [all_registers -async_pins]
+if {[llength $reset_pins] > 0} {
+  report_checks -path_delay max -to $reset_pins -fields {fanout cap} -digits 0
+  report_checks -path_delay min -to $reset_pins -digits 0
+}
+report_reset_release "sta: $::env(DESIGN_NICKNAME)" {}
+report_crossings "sta: $::env(DESIGN_NICKNAME)" {}
+report_uncertainty "sta: $::env(DESIGN_NICKNAME)" {}
 
 puts "sta: $::env(DESIGN_NICKNAME) worst setup slack"
 report_worst_slack -max -digits 0

@@ -15,11 +15,17 @@ UNROUTED = re.compile(r"pnr: unrouted (\d+)$")
 CHECK = re.compile(r"pnr: (setup|hold) (\S+) (WC|BC) (-?[\d.]+) (\S+) (\S+)$")
 MACRO = re.compile(r"pnr: macro (\S+) \S+ at \S+ \S+ (\S+)$")
 MACRO_CHECK = re.compile(r"pnr: macro_(?:in|out) (setup|hold) (\S+) (WC|BC) (-?[\d.]+) \S+ \S+$")
-KNOWN = re.compile(r"pnr: (unrouted net \S+|macro_(in|out) \S+ \S+ (WC|BC) none|done)$")
+RELEASE = re.compile(r"pnr: (recovery|removal) (WC|BC) (-?[\d.]+) \S+ \S+$")
+UNCERTAINTY = re.compile(r"pnr: uncertainty (WC|BC) (setup|hold) ([\d.]+|none)$")
+CROSSING = re.compile(r"pnr: crossing (WC|BC) (\S+) (\S+) (\w+) (\d+) paths(?: (-?[\d.]+))?$")
+SKEW = re.compile(r"pnr: gray (WC|BC) (\S+) \d+ bits skew (-?[\d.]+) bound ([\d.]+)$")
+KNOWN = re.compile(r"pnr: (unrouted net \S+|macro_(in|out) \S+ \S+ (WC|BC) none|done"
+                   r"|(recovery|removal|crossing) (WC|BC) none)$")
 SYNTH_CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$")
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 HEADER = ("block", "clock", "cells syn/routed", "area um2", "util %", "setup WC", "setup BC",
-          "hold WC", "hold BC", "DRC", "unrouted", "min", "GB")
+          "hold WC", "hold BC", "recovery", "removal", "uncertainty", "DRC", "unrouted", "min",
+          "GB")
 
 
 def read_block(work, block):
@@ -28,7 +34,8 @@ def read_block(work, block):
     stat = (work / "reports" / "asap7" / block / "base" / "synth_stat.txt").read_text()
     timing = (logs / "pnr_timing.log").read_text().splitlines()
     route = json.loads((logs / "5_2_route.json").read_text())
-    figures = {"checks": {}, "faults": [], "drc": int(route["detailedroute__route__drc_errors"])}
+    figures = {"checks": {}, "faults": [], "drc": int(route["detailedroute__route__drc_errors"]),
+               "release": {}, "uncertainty": {}, "skews": 0}
     figures["synth_cells"] = [int(match[1]) for line in stat.splitlines()
                               if (match := SYNTH_CELLS.match(line))][-1]
 
@@ -49,6 +56,19 @@ def read_block(work, block):
             if float(match[4]) < 0:
                 figures["faults"].append(f"macro pin {match[1]} {match[4]} ps at {match[3]} "
                                          f"on {match[2]}")
+        elif match := RELEASE.match(line):
+            figures["release"][match[1], match[2]] = float(match[3])
+        elif match := UNCERTAINTY.match(line):
+            figures["uncertainty"][match[2]] = match[3]
+        elif match := CROSSING.match(line):
+            if match[6] is not None and float(match[6]) < 0:
+                figures["faults"].append(f"crossing {match[4]} {match[2]} to {match[3]} "
+                                         f"{match[6]} ps at {match[1]}")
+        elif match := SKEW.match(line):
+            figures["skews"] += 1
+            if float(match[3]) >= float(match[4]):
+                figures["faults"].append(f"pointer skew {match[3]} ps of {match[2]} at "
+                                         f"{match[1]}, bound {match[4]} ps")
         elif not KNOWN.match(line):
             raise ValueError(f"unparsed line: {line}")
     for section in ("size", "unrouted"):
@@ -56,6 +76,11 @@ def read_block(work, block):
             raise ValueError(f"no {section} section in the timing log")
     if "pnr: done" not in timing or not figures["checks"]:
         raise ValueError("timing log ends early or has no timing checks")
+    for (check, scene), slack in figures["release"].items():
+        if slack < 0:
+            figures["faults"].append(f"{check} {slack:.1f} ps at {scene}")
+    if sorted(figures["uncertainty"]) != ["hold", "setup"]:
+        raise ValueError("no uncertainty section in the timing log")
     if figures.get("macros") and not figures.get("macro_checks"):
         figures["faults"].append("no timing on the macro pins")
 
@@ -74,7 +99,7 @@ def block_rows(work, block):
     try:
         figures = read_block(work, block)
     except (OSError, ValueError, KeyError, IndexError) as error:
-        return [(block, "-", "not run or incomplete") + ("",) * 10], [f"{block}: {error}"]
+        return [(block, "-", "not run or incomplete") + ("",) * 13], [f"{block}: {error}"]
     cells, macros, area, utilization = figures["size"]
     faults = [f"{block}: {fault}" for fault in figures["faults"]]
     if figures["synth_cells"] > MAX_CELLS:
@@ -83,6 +108,10 @@ def block_rows(work, block):
         faults.append(f"{block}: {figures['drc']} DRC violations, {figures['unrouted']} unrouted")
     if figures["memory"] > MAX_MEMORY_GB:
         faults.append(f"{block}: peak memory {figures['memory']:.1f} GB")
+
+    def release(check):
+        slacks = [slack for (name, _), slack in figures["release"].items() if name == check]
+        return f"{min(slacks):+.1f}" if slacks else "none"
 
     rows = []
     for clock in sorted({clock for clock, _, _ in figures["checks"]}):
@@ -100,6 +129,8 @@ def block_rows(work, block):
                               f"{start} to {end}")
         rows.append((block, clock, f"{figures['synth_cells']}/{cells}"
                      + (f" +{macros}M" if int(macros) else ""), area, utilization, *slacks,
+                     release("recovery"), release("removal"),
+                     f"{figures['uncertainty']['setup']}/{figures['uncertainty']['hold']}",
                      str(figures["drc"]), str(figures["unrouted"]),
                      f"{figures['minutes']:.1f}", f"{figures['memory']:.1f}"))
     return rows, faults

@@ -12,6 +12,10 @@ if {![file exists $spef_file]} {
 read_spef $spef_file
 set_propagated_clock [all_clocks]
 
+# Time the release of every reset
+set sta_recovery_removal_checks_enabled 1
+source [file join [file dirname [info script]] .. checks.tcl]
+
 set block [ord::get_db_block]
 set microns [$block getDbUnitsPerMicron]
 
@@ -76,6 +80,13 @@ foreach scene {WC BC} {
     report_worst "setup $clock_name" $scene max -to $clock
     report_worst "hold $clock_name" $scene min -to $clock
   }
+}
+
+# Report the reset release, the clock crossing and the uncertainty per corner
+foreach scene {WC BC} {
+  report_uncertainty pnr: $scene
+  report_reset_release pnr: $scene
+  report_crossings pnr: $scene
 }
 
 # Report the macro pins of the RAM wrappers
