@@ -4,24 +4,26 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
-# wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
-# wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_compute: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
+# wp_node_host: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
+# wp_node_periph: worst slack through a unit port 397.0 ps, arrivals scaled by 1.218
 # Budgets of g_init.u_ni_init/g_regulator.qos_reg_i in wp_node_compute, which of 3 instances leaves the unit
-# least time (1021.4 ps per port)
-# Worst slack through a port of this unit: 316.8 ps
+# least time (1083.2 ps per port)
+# Worst slack through a port of this unit: 417.0 ps
 set unit_budgets {
-  input 510 { ni_reg_wait[1] }
-  input 540 { ni_reg_wait[0] }
-  input 890 { ni_reg_bytes[13] }
-  input 900 { ni_reg_bytes[10] }
-  input 910 { ni_reg_bytes[4] ni_reg_bytes[6] }
-  input 920 { ni_reg_bytes[2] }
-  input 930 { ni_reg_bytes[5] ni_reg_bytes[11:12] ni_reg_bytes[14] }
-  input 940 { ni_reg_bytes[0] ni_reg_bytes[3] ni_reg_bytes[8:9] ni_reg_bytes[15] }
-  input 960 { ni_reg_bytes[1] ni_reg_bytes[7] }
-  input 1400 { ni_reg_spend[0] }
-  input 1440 { ni_reg_spend[1] }
-  output 2050 { reg_ni_pass[0:1] }
-  output 2120 { reg_ni_urgency[0:3] }
+  input 540 { ni_reg_wait[0:1] }
+  input 780 { ni_reg_bytes[9] }
+  input 790 { ni_reg_bytes[8] }
+  input 800 { ni_reg_bytes[0] }
+  input 810 { ni_reg_bytes[1] ni_reg_bytes[10] }
+  input 830 { ni_reg_bytes[14] }
+  input 840 { ni_reg_bytes[2] ni_reg_bytes[6] ni_reg_bytes[13] }
+  input 850 { ni_reg_bytes[3] ni_reg_bytes[11] }
+  input 860 { ni_reg_bytes[12] }
+  input 870 { ni_reg_bytes[5] ni_reg_bytes[7] }
+  input 880 { ni_reg_bytes[4] ni_reg_bytes[15] }
+  input 1370 { ni_reg_spend[0:1] }
+  output 2030 { reg_ni_pass[0] }
+  output 2040 { reg_ni_pass[1] }
+  output 2110 { reg_ni_urgency[0:3] }
 }

@@ -4,75 +4,65 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
-# wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
-# wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_compute: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
+# wp_node_host: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
+# wp_node_periph: worst slack through a unit port 397.0 ps, arrivals scaled by 1.218
 # Budgets of g_init.u_ni_init/rd_chunk_i in wp_node_periph, which of 3 instances leaves the unit
-# least time (825.9 ps per port)
-# Worst slack through a port of this unit: 408.4 ps
+# least time (776.5 ps per port)
+# Worst slack through a port of this unit: 397.0 ps
 set unit_budgets {
-  input 380 { req[12:51] }
-  input 390 { req[8:10] req[63:65] req[74:76] }
-  input 400 { req[52:56] req[69] req[71] req[73] req[77] req[80] }
-  input 410 { req[57] req[62] req[70] req[79] }
-  input 420 { req[61] req[66:68] req[78] }
-  input 440 { req[59:60] req[72] }
-  input 450 { halt req[58] }
-  input 470 { alloc_slot[4] }
-  input 490 { alloc_slot[5] }
-  input 520 { alloc_slot[1] }
-  input 530 { alloc_ready }
-  input 560 { alloc_slot[2:3] }
-  input 640 { req[5] }
-  input 650 { flush req_entry[5] }
-  input 670 { req[0:1] }
-  input 680 { alloc_slot[0] }
-  input 690 { req[3] req[6] }
-  input 710 { req_entry[4] }
-  input 730 { req[4] req[11] req_entry[1] }
-  input 740 { req[2] req_entry[0] }
-  input 750 { req_entry[2] }
+  input 140 { alloc_ready }
+  input 150 { req[8:10] req[12:32] }
+  input 200 { req[33:56] }
+  input 210 { req[59] req[61:65] req[67] req[70:71] req[73:77] req[79:80] }
+  input 220 { req[57:58] req[60] req[66] req[68:69] req[72] req[78] }
+  input 280 { alloc_slot[1] }
+  input 340 { alloc_slot[2] alloc_slot[5] }
+  input 350 { alloc_slot[0] alloc_slot[3:4] }
+  input 430 { req[0] }
+  input 450 { req[1] }
+  input 460 { req[2] req[5:6] }
+  input 470 { req[4] }
+  input 480 { halt }
+  input 490 { req[3] }
+  input 610 { req_entry[5] }
+  input 700 { req_entry[4] }
+  input 710 { req_entry[2] }
   input 760 { req_entry[3] }
-  input 1030 { req[7] }
-  input 1260 { chunk_ready[0:1] }
-  input 1550 { req_valid }
-  output 740 { alloc_desc[6] }
-  output 860 { alloc_desc[25] }
-  output 910 { alloc_desc[21:22] }
-  output 920 { alloc_desc[19] alloc_desc[23:24] }
-  output 940 { alloc_desc[20] alloc_desc[26] }
-  output 1020 { alloc_desc[27:28] }
-  output 1070 { alloc_desc[12] }
-  output 1080 { alloc_desc[13:14] }
-  output 1090 { alloc_desc[7] alloc_desc[10] }
-  output 1100 { alloc_desc[11] }
-  output 1110 { req_ready }
-  output 1130 { alloc_desc[8:9] }
-  output 1320 { alloc_owner[1:3] }
-  output 1330 { alloc_owner[0] alloc_owner[4:5] }
-  output 1340 { alloc_first_valid }
-  output 1350 { link_valid }
-  output 1360 { alloc_first_entry[1:2] }
-  output 1370 { alloc_first_entry[0] alloc_first_entry[3:4] link_slot[1:2] }
-  output 1380 { alloc_first_entry[5] link_slot[0] }
-  output 1390 { link_slot[3:5] }
-  output 1400 { alloc_desc[16] alloc_desc[33:34] }
-  output 1410 { alloc_valid }
-  output 1450 { alloc_desc[15] alloc_desc[29:32] }
-  output 1460 { alloc_desc[17:18] }
-  output 1470 { alloc_desc[35] }
-  output 1530 { alloc_first }
-  output 1850 { chunk[53] chunk[57] chunk[60] chunk[149] chunk[153] chunk[156] }
-  output 1860 { chunk[48] chunk[54] chunk[64:65] chunk[144] chunk[150] chunk[160:161] }
-  output 1870 { chunk[47] chunk[49:52] chunk[55:56] chunk[58:59] chunk[61:63] chunk[66:67]
-    chunk[143] chunk[145:148] chunk[151:152] chunk[154:155] chunk[157:159] chunk[162:163] }
-  output 1880 { chunk[42:43] chunk[68:75] chunk[77] chunk[138:139] chunk[164:171] chunk[173] }
-  output 1900 { chunk[37:41] chunk[44:46] chunk[87] chunk[133:137] chunk[140:142] chunk[183] }
-  output 1910 { chunk[22] chunk[85] chunk[118] chunk[178] chunk[181] }
-  output 1920 { chunk[17] chunk[23] chunk[25:26] chunk[82] chunk[113] chunk[119] chunk[121:122] }
-  output 1930 { chunk[18] chunk[24] chunk[27] chunk[84] chunk[86] chunk[88:95] chunk[114]
-    chunk[120] chunk[123] chunk[180] chunk[182] chunk[184:191] }
-  output 1940 { chunk[0:16] chunk[19:21] chunk[28:36] chunk[76] chunk[78:81] chunk[83]
-    chunk[96:112] chunk[115:117] chunk[124:132] chunk[172] chunk[174:177] chunk[179] }
-  output 2000 { chunk_valid[0:1] }
+  input 790 { req_entry[1] }
+  input 800 { flush }
+  input 830 { req[11] req_entry[0] }
+  input 980 { req[7] }
+  input 1360 { chunk_ready[0:1] }
+  input 1510 { req_valid }
+  output 670 { alloc_desc[6] }
+  output 800 { alloc_desc[25] }
+  output 850 { alloc_desc[21:22] }
+  output 860 { alloc_desc[19] alloc_desc[23:24] }
+  output 880 { alloc_desc[20] alloc_desc[26] }
+  output 960 { alloc_desc[27:28] }
+  output 1020 { alloc_desc[12] }
+  output 1030 { alloc_desc[13:14] }
+  output 1040 { alloc_desc[7] alloc_desc[10] }
+  output 1050 { alloc_desc[11] }
+  output 1080 { alloc_desc[8] }
+  output 1090 { alloc_desc[9] }
+  output 1150 { req_ready }
+  output 1270 { alloc_owner[1:2] }
+  output 1280 { alloc_owner[0] alloc_owner[3:4] }
+  output 1290 { alloc_owner[5] }
+  output 1300 { alloc_first_valid }
+  output 1320 { alloc_first_entry[0:4] link_valid }
+  output 1330 { alloc_first_entry[5] link_slot[0] link_slot[3:5] }
+  output 1350 { link_slot[1:2] }
+  output 1360 { alloc_desc[16] alloc_desc[33:34] alloc_valid }
+  output 1410 { alloc_desc[15] alloc_desc[29:32] }
+  output 1420 { alloc_desc[17:18] }
+  output 1430 { alloc_desc[35] }
+  output 1500 { alloc_first }
+  output 2060 { chunk_valid[0:1] }
+  output 2090 { chunk[20] chunk[53] chunk[57] chunk[60] chunk[88] chunk[116] chunk[149]
+    chunk[153] chunk[156] chunk[184] }
+  output 2100 { chunk[0:19] chunk[21:52] chunk[54:56] chunk[58:59] chunk[61:87] chunk[89:115]
+    chunk[117:148] chunk[150:152] chunk[154:155] chunk[157:183] chunk[185:191] }
 }

@@ -4,98 +4,93 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
-# wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
-# wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_compute: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
+# wp_node_host: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
+# wp_node_periph: worst slack through a unit port 397.0 ps, arrivals scaled by 1.218
 # Budgets of g_init.u_ni_init/rd_table_i in wp_node_periph, which of 3 instances leaves the unit
-# least time (1004.2 ps per port)
-# Worst slack through a port of this unit: 408.4 ps
+# least time (977.2 ps per port)
+# Worst slack through a port of this unit: 397.0 ps
 set unit_budgets {
-  input 110 { err_ready }
-  input 120 { finish_entry[0:5] }
-  input 160 { time_now[11:12] }
-  input 170 { time_now[10] time_now[15] }
-  input 190 { time_now[8] }
-  input 200 { time_now[2] time_now[7] time_now[14] }
-  input 210 { time_now[3:6] time_now[13] }
-  input 220 { time_now[1] }
-  input 230 { time_now[9] }
-  input 240 { time_now[0] }
-  input 340 { fw_log_set_entry[0] fw_log_set_entry[5] fw_log_set_entry[8] fw_log_set_entry[11]
-    sent_entry[5] sent_entry[11] }
-  input 350 { fw_log_set_entry[2] fw_log_set_entry[4] fw_log_set_entry[6] fw_log_set_entry[10]
-    sent_entry[0] sent_entry[2] sent_entry[4] sent_entry[6] sent_entry[8] sent_entry[10] }
-  input 380 { fw_log_set_entry[1] fw_log_set_entry[7] sent_entry[1] sent_entry[7] }
-  input 390 { ar[55] ar[59] ar[66:67] fw_log_set_entry[3] fw_log_set_entry[9] sent_entry[3]
-    sent_entry[9] }
-  input 400 { ar[0:6] ar[57:58] ar[60:65] ar[68:72] }
-  input 410 { ar[7:25] }
-  input 450 { ar[26:54] ar[56] halt }
-  input 470 { alloc_first_slot[4] }
-  input 490 { alloc_first_slot[5] ar_valid }
-  input 520 { alloc_first_slot[1] }
-  input 560 { alloc_first_slot[2:3] }
-  input 650 { flush }
-  input 680 { alloc_first_slot[0] }
-  input 790 { finish_valid first_filled_entry[8] }
-  input 800 { first_filled_entry[7] }
-  input 810 { first_filled_entry[2] first_filled_entry[6] }
-  input 820 { first_filled_entry[1] first_filled_entry[9] }
-  input 830 { first_filled_entry[3] first_filled_entry[10:11] }
-  input 840 { first_filled_entry[0] first_filled_entry[4:5] }
-  input 860 { alloc_first_entry[0] alloc_first_entry[4:5] }
-  input 870 { alloc_first_entry[1:3] }
-  input 890 { alloc_first_valid }
-  input 930 { pick_take }
-  input 1120 { req_ready }
-  input 1160 { first_filled_entry[14] }
-  input 1170 { first_filled_valid[2] }
-  input 1180 { first_filled_entry[12] }
-  input 1190 { first_filled_entry[13] first_filled_entry[15:17] }
-  input 1260 { fw_log_set_valid[0:1] }
-  input 1320 { sent_valid[0:1] }
-  input 1480 { first_filled_valid[1] }
-  input 1520 { first_filled_valid[0] }
-  output 610 { pick_slot[2] }
-  output 620 { pick_slot[4] pick_time[8] }
-  output 630 { err_valid pick_class pick_id[3:4] pick_id[6] pick_slot[0] pick_slot[3]
-    pick_slot[5] pick_time[0:1] pick_time[4:7] pick_time[9] pick_time[11:12] pick_time[14:15] }
-  output 640 { pick_id[0:1] pick_id[5] pick_slot[1] pick_time[2:3] pick_time[10] pick_time[13] }
-  output 650 { pick_id[2] pick_id[7] }
-  output 680 { req_valid }
-  output 810 { pick_entry[2] }
-  output 830 { pick_entry[1] }
-  output 880 { pick_entry[5] }
-  output 890 { pick_entry[0] }
-  output 910 { pick_entry[3:4] }
-  output 1200 { req[7] }
+  input 120 { err_ready }
+  input 130 { finish_entry[0:5] }
+  input 170 { fw_log_set_entry[0] fw_log_set_entry[7] sent_entry[0] sent_entry[7] time_now[11:12] }
+  input 180 { fw_log_set_entry[1:3] fw_log_set_entry[5:6] fw_log_set_entry[8:9]
+    fw_log_set_entry[11] sent_entry[1:2] sent_entry[5:6] sent_entry[8] sent_entry[11]
+    time_now[10] time_now[15] }
+  input 190 { fw_log_set_entry[4] fw_log_set_entry[10] sent_entry[3:4] sent_entry[9:10] }
+  input 200 { time_now[8] }
+  input 210 { time_now[2] time_now[7] time_now[14] }
+  input 220 { time_now[3:6] time_now[13] }
+  input 230 { time_now[1] }
+  input 240 { time_now[9] }
+  input 250 { time_now[0] }
+  input 280 { alloc_first_slot[1] }
+  input 340 { alloc_first_slot[2] alloc_first_slot[5] }
+  input 350 { alloc_first_slot[0] alloc_first_slot[3:4] ar[17] ar[19:20] }
+  input 360 { ar[64:72] }
+  input 370 { ar[12] ar[44] }
+  input 380 { ar[16] ar[18] ar[21:31] }
+  input 390 { ar[0:1] ar[32:34] ar[46:47] ar[50:51] ar[54:63] }
+  input 400 { ar[2:11] ar[13:15] ar[35:43] ar[45] ar[48:49] ar[52:53] }
+  input 480 { halt }
+  input 520 { ar_valid }
+  input 660 { first_filled_entry[4] }
+  input 670 { first_filled_entry[0] first_filled_entry[3] first_filled_entry[5] }
+  input 680 { first_filled_entry[2] first_filled_entry[10] }
+  input 690 { first_filled_entry[1] first_filled_entry[6:9] first_filled_entry[11] }
+  input 730 { finish_valid }
+  input 800 { flush }
+  input 900 { alloc_first_entry[5] }
+  input 910 { alloc_first_entry[0:4] }
+  input 930 { alloc_first_valid }
+  input 1070 { pick_take }
+  input 1080 { req_ready }
+  input 1090 { first_filled_entry[12] first_filled_entry[14] }
+  input 1100 { first_filled_entry[13] first_filled_entry[15:17] }
+  input 1230 { first_filled_valid[2] }
+  input 1310 { fw_log_set_valid[0:1] }
+  input 1440 { sent_valid[0:1] }
+  input 1630 { first_filled_valid[0:1] }
+  output 460 { pick_slot[3:4] }
+  output 470 { pick_class pick_id[0] pick_id[2:3] pick_time[2] pick_time[5] pick_time[11]
+    pick_time[13] }
+  output 480 { pick_id[1] pick_id[6:7] pick_slot[1] pick_slot[5] pick_time[0] pick_time[3:4]
+    pick_time[7:9] pick_time[14:15] }
+  output 490 { pick_id[4:5] pick_slot[0] pick_time[1] pick_time[6] pick_time[10] pick_time[12] }
+  output 500 { pick_slot[2] }
+  output 690 { pick_entry[3] }
+  output 700 { pick_entry[2] }
+  output 720 { pick_entry[4] }
+  output 730 { err_valid req_valid }
+  output 750 { pick_entry[1] pick_entry[5] }
+  output 780 { pick_entry[0] }
+  output 1250 { req[7] }
+  output 1400 { req[11] }
+  output 1410 { req_entry[0] }
+  output 1440 { req_entry[1] }
   output 1470 { req_entry[3] }
-  output 1480 { req_entry[2] }
-  output 1490 { req[2] req_entry[0] }
-  output 1500 { req[4] req[11] }
-  output 1510 { req_entry[1] }
-  output 1520 { req_entry[4] }
-  output 1540 { req[3] }
-  output 1550 { req[6] }
-  output 1560 { req[0:1] }
-  output 1590 { req[5] req_entry[5] }
-  output 1690 { pick_valid }
-  output 1790 { req[58:60] }
-  output 1800 { req[72] }
-  output 1810 { req[61] req[66:68] req[78] }
-  output 1820 { req[57] req[62] req[79] }
-  output 1830 { req[52:56] req[69:71] req[73] req[77] req[80] }
-  output 1840 { req[8:10] req[65] req[74:76] }
-  output 1850 { req[12:51] req[63:64] }
-  output 1870 { err_event[36:38] }
-  output 1890 { err_event[35] err_event[40] err_event[50] }
-  output 1900 { err_event[8:9] err_event[30:34] err_event[39] err_event[44:46] }
-  output 1910 { err_event[3] err_event[7] err_event[10] err_event[47:49] }
-  output 1920 { err_event[4:6] err_event[41:43] }
-  output 1930 { err_event[11:29] }
-  output 2010 { ar_ready }
-  output 2090 { fw_logged[0] fw_logged[5] fw_logged[8:9] fw_logged[11:28] fw_logged[30]
-    fw_logged[32:63] }
-  output 2100 { fw_logged[1] fw_logged[3] fw_logged[7] fw_logged[29] fw_logged[31] }
-  output 2110 { fw_logged[2] fw_logged[4] fw_logged[6] fw_logged[10] }
+  output 1520 { req_entry[2] }
+  output 1530 { req_entry[4] }
+  output 1620 { req_entry[5] }
+  output 1740 { req[3] }
+  output 1760 { req[4] }
+  output 1770 { req[2] req[5:6] }
+  output 1790 { req[1] }
+  output 1800 { req[0] }
+  output 2010 { req[57:58] req[60] req[68] }
+  output 2020 { req[59] req[61:62] req[66:67] req[69:80] }
+  output 2030 { req[33:56] req[63:65] }
+  output 2080 { fw_logged[1] fw_logged[3] fw_logged[5] fw_logged[7] fw_logged[9] fw_logged[11]
+    fw_logged[13] fw_logged[15:18] fw_logged[20:24] fw_logged[26:31] fw_logged[33]
+    fw_logged[41:42] fw_logged[49:53] fw_logged[57] fw_logged[59] fw_logged[61] fw_logged[63]
+    req[8:10] req[12:32] }
+  output 2090 { ar_ready err_event[8] err_event[35:36] err_event[38] err_event[46:47]
+    err_event[50] fw_logged[0] fw_logged[2] fw_logged[4] fw_logged[6] fw_logged[8] fw_logged[10]
+    fw_logged[12] fw_logged[14] fw_logged[32] fw_logged[34] fw_logged[36] fw_logged[38]
+    fw_logged[40] fw_logged[43] fw_logged[46] fw_logged[48] fw_logged[54] fw_logged[56]
+    fw_logged[58] fw_logged[60] fw_logged[62] }
+  output 2100 { err_event[3:7] err_event[9:34] err_event[37] err_event[39:45] err_event[48:49]
+    fw_logged[19] fw_logged[25] fw_logged[35] fw_logged[37] fw_logged[39] fw_logged[44:45]
+    fw_logged[47] fw_logged[55] }
+  output 2110 { pick_valid }
 }

@@ -4,33 +4,28 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
-# wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
-# wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
-# Budgets of g_init.u_ni_init/rsp_i in wp_node_compute, which of 3 instances leaves the unit
-# least time (1313.3 ps per port)
-# Worst slack through a port of this unit: 916.3 ps
+# wp_node_compute: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
+# wp_node_host: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
+# wp_node_periph: worst slack through a unit port 397.0 ps, arrivals scaled by 1.218
+# Budgets of g_init.u_ni_init/rsp_i in wp_node_periph, which of 3 instances leaves the unit
+# least time (1458.4 ps per port)
+# Worst slack through a port of this unit: 768.2 ps
 set unit_budgets {
-  input 260 { rsp_valid[0:1] }
-  input 390 { rsp_flit[239] rsp_flit[499] }
-  input 400 { rsp_flit[0:11] rsp_flit[14:19] rsp_flit[26:151] rsp_flit[241:256] rsp_flit[260:271]
-    rsp_flit[274:279] rsp_flit[286:411] rsp_flit[501:515] rsp_flit[517] }
-  input 410 { rsp_flit[12:13] rsp_flit[20:25] rsp_flit[257] rsp_flit[272:273] rsp_flit[280:285]
-    rsp_flit[516] }
-  input 420 { rsp_flit[152:231] rsp_flit[412:491] }
-  input 430 { rsp_flit[232:238] rsp_flit[240] rsp_flit[492:498] rsp_flit[500] }
-  output 1580 { ram_addr[6] }
-  output 1590 { fill_slot[2] fill_valid ram_addr[0:5] }
-  output 1600 { fill_slot[3] }
-  output 1630 { codes_valid fill_slot[0] }
-  output 1640 { fill_slot[5] ram_data[20:54] ram_data[65:74] ram_data[120:121] ram_data[125:183] }
-  output 1650 { codes_slot[5] fill_slot[1] ram_data[12] ram_data[55:64] ram_data[75:119]
-    ram_data[122:124] ram_data[184:255] ram_write wr_valid }
-  output 1660 { codes_slot[0] codes_slot[3:4] fill_slot[4] wr_entry[4] }
-  output 1670 { codes[0:1] codes[5:63] codes_slot[1:2] wr_entry[0:3] wr_resp[0:1] }
-  output 1680 { codes[2:4] }
-  output 1690 { ram_data[0:11] ram_data[13:19] }
-  output 1730 { rsp_ready[1] }
-  output 1740 { ram_addr[7] }
-  output 1840 { rsp_ready[0] }
+  input 130 { rsp_flit[0:519] }
+  input 180 { rsp_valid[0:1] }
+  output 1630 { ram_addr[6] }
+  output 1650 { ram_addr[0:5] }
+  output 1690 { ram_data[25] }
+  output 1700 { ram_data[20:24] ram_data[26:54] ram_data[65:74] ram_data[120:183] }
+  output 1710 { codes_slot[5] ram_data[12] ram_data[55:64] ram_data[75:119] ram_data[184:255] }
+  output 1720 { codes_slot[0] codes_slot[3:4] wr_entry[4] }
+  output 1730 { codes[0:1] codes_slot[1:2] wr_entry[0:3] wr_resp[0:1] }
+  output 1740 { codes[2:63] fill_slot[3] fill_valid }
+  output 1750 { fill_slot[5] ram_data[0:11] ram_data[13:19] }
+  output 1760 { fill_slot[2] }
+  output 1770 { fill_slot[0:1] wr_valid }
+  output 1790 { ram_write rsp_ready[1] }
+  output 1800 { fill_slot[4] ram_addr[7] }
+  output 1830 { codes_valid }
+  output 1910 { rsp_ready[0] }
 }

@@ -4,28 +4,30 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
-# wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
-# wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
-# Budgets of g_init.u_ni_init/g_stat[1].stat_i in wp_node_periph, which of 6 instances leaves the unit
-# least time (1908.6 ps per port)
-# Worst slack through a port of this unit: 1328.8 ps
+# wp_node_compute: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
+# wp_node_host: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
+# wp_node_periph: worst slack through a unit port 397.0 ps, arrivals scaled by 1.218
+# Budgets of g_init.u_ni_init/g_stat[0].stat_i in wp_node_compute, which of 6 instances leaves the unit
+# least time (1893.4 ps per port)
+# Worst slack through a port of this unit: 1292.9 ps
 set unit_budgets {
-  input 130 { write_time[1:2] write_time[5] write_time[8:12] write_time[15] }
-  input 140 { write_time[0] write_time[3:4] write_time[6:7] write_time[13:14] }
-  input 160 { time_now[11:12] }
-  input 170 { time_now[10] time_now[15] }
-  input 190 { time_now[8] }
-  input 200 { time_now[2] time_now[7] time_now[14] }
-  input 210 { time_now[3:6] time_now[13] }
-  input 220 { time_now[1] }
-  input 230 { time_now[9] }
-  input 240 { time_now[0] }
-  input 430 { read_time[0] read_time[15] }
-  input 440 { read_time[1:3] read_time[6:9] read_time[14] }
-  input 450 { read_time[4:5] read_time[10:13] }
-  input 560 { read_done }
+  input 130 { write_time[15] }
+  input 140 { write_time[0:2] write_time[5:6] write_time[8:14] }
+  input 150 { write_time[3:4] write_time[7] }
+  input 170 { time_now[11:12] }
+  input 180 { time_now[10] time_now[15] }
+  input 200 { time_now[8] }
+  input 210 { time_now[2] time_now[7] time_now[14] }
+  input 220 { time_now[3:4] time_now[6] }
+  input 230 { time_now[5] time_now[13] }
+  input 240 { time_now[1] }
+  input 250 { time_now[0] time_now[9] }
+  input 450 { read_time[15] }
+  input 460 { read_time[0] read_time[2:3] read_time[7] read_time[9] }
+  input 470 { read_time[1] read_time[4:6] read_time[8] read_time[12:14] }
+  input 480 { read_time[10:11] }
   input 570 { write_done }
-  input 1010 { stall }
-  output 2000 { ready }
+  input 620 { read_done }
+  input 1060 { stall }
+  output 1980 { ready }
 }

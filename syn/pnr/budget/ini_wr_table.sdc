@@ -4,73 +4,71 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
-# wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
-# wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_compute: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
+# wp_node_host: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
+# wp_node_periph: worst slack through a unit port 397.0 ps, arrivals scaled by 1.218
 # Budgets of g_init.u_ni_init/wr_table_i in wp_node_periph, which of 3 instances leaves the unit
-# least time (836.1 ps per port)
-# Worst slack through a port of this unit: 413.1 ps
+# least time (767.0 ps per port)
+# Worst slack through a port of this unit: 529.1 ps
+# Ports whose delay leaves less than an instance took: 2, worst -5.8 ps
 set unit_budgets {
-  input 100 { err_ready }
-  input 160 { time_now[11:12] }
-  input 170 { time_now[10] time_now[15] }
-  input 190 { time_now[8] }
-  input 200 { time_now[2] time_now[7] time_now[14] }
-  input 210 { time_now[3:6] time_now[13] }
-  input 220 { time_now[1] }
-  input 230 { stat_ready[0:1] time_now[9] }
-  input 240 { time_now[0] }
-  input 300 { req_ready }
-  input 390 { aw[55] aw[59] aw[66:67] }
-  input 400 { aw[0:6] aw[57:58] aw[60:65] aw[68:72] }
-  input 410 { aw[7:11] }
-  input 420 { aw[12:25] }
-  input 450 { aw[30:54] aw[56] halt }
-  input 460 { aw[26:29] }
-  input 490 { aw_valid }
-  input 510 { b_ready }
-  input 560 { fw_mark rsp_entry[0:3] rsp_resp[0:1] }
-  input 570 { rsp_entry[4] }
-  input 590 { rsp_valid }
-  input 650 { flush }
-  input 1250 { fail_valid }
-  input 1290 { drop_valid }
-  input 1320 { drop_resp[1] }
-  input 1340 { drop_entry[0:1] fail_entry[0:1] }
-  input 1350 { drop_entry[4] fail_entry[4] }
-  input 1360 { drop_entry[2:3] drop_resp[0] fail_entry[2:3] }
-  input 1470 { offer_valid }
-  input 1500 { offer_entry[1] offer_entry[3] }
-  input 1510 { offer_entry[0] offer_entry[2] offer_entry[4] }
-  output 1110 { req_valid }
-  output 1120 { err_valid }
-  output 1380 { req[7] }
-  output 1460 { req[11] req_entry[0] }
-  output 1490 { req_entry[1] }
-  output 1620 { req[3] req[6] req_entry[4] }
-  output 1630 { req[4] req_entry[3] }
-  output 1640 { req[1:2] }
-  output 1650 { req[0] }
-  output 1660 { req[5] req_entry[2] }
-  output 1800 { drain_busy }
-  output 1820 { req[57:58] req[60] }
-  output 1830 { req[43] req[59] }
-  output 1840 { req[68] req[72] }
-  output 1850 { req[38] req[40] req[61:62] req[66:67] req[69] }
-  output 1860 { req[33:34] req[36] req[42] req[52:56] req[70] req[77] }
-  output 1870 { err_event[36] err_event[38] req[37] req[39] req[44] req[71] req[73:76] req[78]
-    req[80] }
-  output 1880 { err_event[35] err_event[37] req[35] req[41] req[63:65] req[79] }
-  output 1890 { err_event[21] err_event[40] req[22] req[30] req[45:51] }
-  output 1900 { err_event[16] err_event[18] err_event[30:34] err_event[39] err_event[44:47]
-    err_event[50] req[25] req[28] }
-  output 1910 { err_event[6:8] err_event[10:12] err_event[14] err_event[20] err_event[22]
-    err_event[48:49] req[8:10] req[12:21] req[23:24] req[26:27] req[29] req[31:32] }
-  output 1920 { err_event[3:5] err_event[9] err_event[13] err_event[15] err_event[17]
-    err_event[19] err_event[41:43] }
-  output 1930 { err_event[23:29] }
-  output 2010 { aw_ready }
-  output 2090 { b_time[3:4] b_time[7] b_valid fw_failed[0:31] }
-  output 2100 { b_time[0:2] b_time[5:6] b_time[8:14] }
-  output 2110 { b[0:9] b_class b_time[15] }
+  input 110 { err_ready }
+  input 170 { time_now[11:12] }
+  input 180 { time_now[10] time_now[15] }
+  input 200 { time_now[8] }
+  input 210 { time_now[2] time_now[7] time_now[14] }
+  input 220 { time_now[3:6] time_now[13] }
+  input 230 { time_now[1] }
+  input 240 { stat_ready[0:1] time_now[9] }
+  input 250 { time_now[0] }
+  input 310 { req_ready }
+  input 360 { aw[64:72] }
+  input 370 { aw[17] aw[19:20] aw[44] }
+  input 380 { aw[12] aw[30:31] }
+  input 390 { aw[0:1] aw[16] aw[18] aw[21:29] aw[32:34] aw[46:47] aw[50:51] aw[54:63] }
+  input 400 { aw[2:11] aw[35:43] aw[45] aw[48:49] aw[52:53] }
+  input 410 { aw[13:15] }
+  input 460 { rsp_valid }
+  input 480 { halt }
+  input 500 { rsp_entry[0:3] rsp_resp[0:1] }
+  input 510 { rsp_entry[4] }
+  input 520 { aw_valid }
+  input 530 { b_ready }
+  input 600 { fw_mark }
+  input 800 { flush }
+  input 1290 { fail_valid }
+  input 1380 { offer_valid }
+  input 1400 { offer_entry[0:1] }
+  input 1410 { drop_valid offer_entry[3] }
+  input 1420 { offer_entry[2] offer_entry[4] }
+  input 1440 { drop_resp[0] }
+  input 1450 { drop_resp[1] }
+  input 1480 { drop_entry[0:4] fail_entry[0:4] }
+  output 1190 { err_valid req_valid }
+  output 1320 { req_entry[0] }
+  output 1340 { req[7] }
+  output 1350 { req[11] }
+  output 1370 { req_entry[1] }
+  output 1550 { req_entry[2] }
+  output 1580 { req_entry[4] }
+  output 1600 { req_entry[3] }
+  output 1790 { drain_busy }
+  output 1820 { req[2] }
+  output 1840 { req[6] }
+  output 1850 { req[3:4] }
+  output 1870 { req[1] req[5] }
+  output 1880 { req[0] }
+  output 2040 { req[60] }
+  output 2050 { req[35:37] req[39:41] req[44] req[66] req[68:72] }
+  output 2060 { req[33:34] req[38] req[42:43] req[45:59] req[61:65] req[67] req[73:80] }
+  output 2080 { fw_failed[1:2] fw_failed[4:7] fw_failed[9] fw_failed[13] fw_failed[17]
+    fw_failed[21] fw_failed[23] fw_failed[25] fw_failed[27] fw_failed[29] }
+  output 2090 { aw_ready b_time[0:1] b_time[3:10] b_time[13:14] b_valid err_event[14:15]
+    err_event[17:19] err_event[38] err_event[44] err_event[48:49] fw_failed[0] fw_failed[3]
+    fw_failed[8] fw_failed[10] fw_failed[12] fw_failed[14] fw_failed[16] fw_failed[18]
+    fw_failed[20] fw_failed[22] fw_failed[24] fw_failed[26] fw_failed[28] fw_failed[30:31]
+    req[22] req[24:25] req[28] req[30] }
+  output 2100 { b[0:9] b_class b_time[2] b_time[11:12] b_time[15] err_event[3:13] err_event[16]
+    err_event[20:37] err_event[39:43] err_event[45:47] err_event[50] fw_failed[11] fw_failed[15]
+    fw_failed[19] req[8:10] req[12:21] req[23] req[26:27] req[29] req[31:32] }
 }

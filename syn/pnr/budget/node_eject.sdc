@@ -4,41 +4,33 @@
 # of wp_node_compute, wp_node_hbm, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
-# wp_node_hbm: worst slack through a unit port 721.0 ps, arrivals scaled by 1.480
-# wp_node_host: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
-# wp_node_periph: worst slack through a unit port 316.8 ps, arrivals scaled by 1.166
+# wp_node_compute: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
+# wp_node_hbm: worst slack through a unit port 690.8 ps, arrivals scaled by 1.451
+# wp_node_host: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
+# wp_node_periph: worst slack through a unit port 397.0 ps, arrivals scaled by 1.218
 # Budgets of g_local.u_eject in wp_node_periph, which of 4 instances leaves the unit
-# least time (413.6 ps per port)
-# Worst slack through a port of this unit: 906.2 ps
+# least time (130.6 ps per port)
+# Worst slack through a port of this unit: 768.2 ps
 set unit_budgets {
-  input 390 { init_node_rsp_ready[0] }
-  input 500 { init_node_rsp_ready[1] }
-  input 790 { targ_node_req_ready[0:1] }
-  output 1800 { node_init_rsp_flit[257] }
-  output 1810 { node_init_rsp_flit[170:256] node_init_rsp_flit[412:498] node_init_rsp_flit[500]
-    node_targ_req_flit[0:11] node_targ_req_flit[14] node_targ_req_flit[17:19]
-    node_targ_req_flit[28:35] node_targ_req_flit[42] node_targ_req_flit[77:80]
-    node_targ_req_flit[87:88] node_targ_req_flit[100:119] node_targ_req_flit[152:238]
-    node_targ_req_flit[240] node_targ_req_flit[248:255] node_targ_req_flit[260:271]
-    node_targ_req_flit[274] node_targ_req_flit[277:279] node_targ_req_flit[288:295]
-    node_targ_req_flit[302] node_targ_req_flit[337:340] node_targ_req_flit[347:348]
-    node_targ_req_flit[360:379] node_targ_req_flit[412:498] node_targ_req_flit[500]
-    node_targ_req_flit[508:515] }
-  output 1820 { node_init_rsp_flit[13] node_init_rsp_flit[20:23] node_init_rsp_flit[25]
-    node_init_rsp_flit[272:273] node_init_rsp_flit[280:283] node_init_rsp_flit[285]
-    node_init_rsp_flit[516] node_targ_req_flit[15:16] node_targ_req_flit[20:27]
-    node_targ_req_flit[36:41] node_targ_req_flit[43:76] node_targ_req_flit[81:86]
-    node_targ_req_flit[89:99] node_targ_req_flit[256] node_targ_req_flit[275:276]
-    node_targ_req_flit[280:287] node_targ_req_flit[296:301] node_targ_req_flit[303:336]
-    node_targ_req_flit[341:346] node_targ_req_flit[349:359] node_targ_req_flit[516] }
-  output 1830 { node_init_rsp_flit[0:12] node_init_rsp_flit[14:19] node_init_rsp_flit[24]
-    node_init_rsp_flit[26:169] node_init_rsp_flit[260:271] node_init_rsp_flit[274:279]
-    node_init_rsp_flit[284] node_init_rsp_flit[286:411] node_init_rsp_flit[501:515]
-    node_init_rsp_flit[517] node_targ_req_flit[12:13] node_targ_req_flit[120:151]
-    node_targ_req_flit[241:247] node_targ_req_flit[257] node_targ_req_flit[272:273]
-    node_targ_req_flit[380:411] node_targ_req_flit[501:507] node_targ_req_flit[517] }
-  output 1840 { node_init_rsp_flit[499] node_targ_req_flit[239] node_targ_req_flit[499] }
-  output 1970 { node_init_rsp_valid[0:1] }
-  output 1980 { node_targ_req_valid[0:1] }
+  input 330 { init_node_rsp_ready[0] }
+  input 450 { init_node_rsp_ready[1] }
+  input 820 { targ_node_req_ready[1] }
+  input 830 { targ_node_req_ready[0] }
+  output 2050 { node_init_rsp_valid[0:1] }
+  output 2060 { node_targ_req_valid[0:1] }
+  output 2090 { node_targ_req_flit[6:11] node_targ_req_flit[14:16] node_targ_req_flit[20:35]
+    node_targ_req_flit[41:79] node_targ_req_flit[81] node_targ_req_flit[83]
+    node_targ_req_flit[89:99] node_targ_req_flit[120:247] node_targ_req_flit[266:271]
+    node_targ_req_flit[274:276] node_targ_req_flit[280:295] node_targ_req_flit[301:339]
+    node_targ_req_flit[341] node_targ_req_flit[343] node_targ_req_flit[349:359]
+    node_targ_req_flit[380:507] }
+  output 2100 { node_init_rsp_flit[0:257] node_init_rsp_flit[260:517] node_targ_req_flit[0:5]
+    node_targ_req_flit[12:13] node_targ_req_flit[17:19] node_targ_req_flit[36:40]
+    node_targ_req_flit[80] node_targ_req_flit[82] node_targ_req_flit[84:88]
+    node_targ_req_flit[100:119] node_targ_req_flit[248:257] node_targ_req_flit[260:265]
+    node_targ_req_flit[272:273] node_targ_req_flit[277:279] node_targ_req_flit[296:300]
+    node_targ_req_flit[340] node_targ_req_flit[342] node_targ_req_flit[344:348]
+    node_targ_req_flit[360:379] node_targ_req_flit[508:517] }
+  output 2110 { node_init_rsp_flit[258:259] node_init_rsp_flit[518:519]
+    node_targ_req_flit[258:259] node_targ_req_flit[518:519] }
 }

@@ -4,102 +4,84 @@
 # of wp_node_hbm. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_hbm: worst slack through a unit port 721.0 ps, arrivals scaled by 1.480
+# wp_node_hbm: worst slack through a unit port 690.8 ps, arrivals scaled by 1.451
 # Budgets of g_targ.u_ni_targ/u_rd_table in wp_node_hbm, which of 1 instances leaves the unit
-# least time (195.2 ps per port)
-# Worst slack through a port of this unit: 721.0 ps
+# least time (192.1 ps per port)
+# Worst slack through a port of this unit: 690.8 ps
 set unit_budgets {
-  input 150 { fill_done_index[0:3] }
-  input 160 { fill_done_index[4:5] rsp_last }
-  input 180 { release_index[6] }
-  input 190 { rsp_id[0:13] }
-  input 200 { release_index[9:10] }
-  input 210 { release_index[0:1] }
-  input 230 { release_index[3:4] }
-  input 240 { release_index[8] }
-  input 250 { release_index[2] }
-  input 260 { release_index[5] release_index[11] }
-  input 270 { release_index[7] }
-  input 300 { fill_done_valid }
+  input 150 { fill_done_index[0:3] fill_done_index[5] release_index[0:1] release_index[3]
+    release_index[6:7] release_index[9] }
+  input 160 { fill_done_index[4] release_index[4:5] release_index[10:11] rsp_last }
+  input 170 { fill_done_valid }
+  input 190 { release_index[2] release_index[8] rsp_id[0:13] }
   input 370 { rsp_valid }
-  input 560 { alloc_info[22:23] }
-  input 570 { alloc_info[24] flush_all }
-  input 870 { alloc_info[20] }
-  input 890 { alloc_info[21] }
-  input 970 { alloc_bulk }
-  input 1020 { alloc_info[53] }
-  input 1050 { alloc_valid }
-  input 1120 { alloc_info[0:19] }
-  input 1140 { alloc_info[34:38] alloc_info[44] alloc_info[49:50] }
-  input 1150 { alloc_info[26:33] alloc_info[39:43] alloc_info[45:48] alloc_info[51:52] }
-  input 1580 { release_valid[1] }
-  input 1640 { release_valid[0] }
-  output 1020 { alloc_index[0] }
-  output 1050 { alloc_index[1] }
-  output 1080 { rsp_index[0] }
-  output 1090 { rsp_hit }
-  output 1100 { rsp_info[3] rsp_info[10] }
-  output 1110 { rsp_index[5] rsp_info[4] rsp_info[6:7] rsp_info[11] rsp_info[17:19] rsp_info[22] }
-  output 1120 { rsp_info[0:2] rsp_info[5] rsp_info[8:9] rsp_info[13] rsp_info[15:16] rsp_info[21]
-    rsp_info[23:24] }
-  output 1130 { rsp_answered rsp_index[4] rsp_info[14] rsp_info[20] }
-  output 1140 { rsp_index[2:3] }
-  output 1150 { alloc_index[2] }
-  output 1180 { rsp_index[1] }
-  output 1270 { alloc_index[3] }
-  output 1440 { alloc_index[5] }
-  output 1490 { alloc_index[4] }
-  output 1630 { alloc_ready_bulk alloc_ready_lat }
+  input 520 { alloc_info[23] }
+  input 530 { alloc_info[24] }
+  input 570 { alloc_info[22] }
+  input 610 { flush_all }
+  input 790 { alloc_info[21] }
+  input 850 { alloc_info[20] }
+  input 1000 { alloc_bulk }
+  input 1050 { alloc_info[53] }
+  input 1080 { alloc_valid }
+  input 1130 { alloc_info[0:19] }
+  input 1150 { alloc_info[49:50] }
+  input 1160 { alloc_info[26:38] alloc_info[44:48] alloc_info[51:52] }
+  input 1170 { alloc_info[39:43] }
+  input 1790 { release_valid[1] }
+  input 1820 { release_valid[0] }
+  output 1040 { alloc_index[0] }
+  output 1070 { alloc_index[1] }
+  output 1110 { rsp_index[0] }
+  output 1120 { rsp_hit rsp_info[3] }
+  output 1130 { rsp_index[5] rsp_info[4] rsp_info[7] rsp_info[10:11] rsp_info[17:19] }
+  output 1140 { rsp_info[0:2] rsp_info[5:6] rsp_info[8:9] rsp_info[13] rsp_info[15]
+    rsp_info[21:24] }
+  output 1150 { rsp_answered rsp_index[4] rsp_info[14] rsp_info[16] rsp_info[20] }
+  output 1160 { rsp_index[2:3] }
+  output 1170 { alloc_index[2] }
+  output 1200 { rsp_index[1] }
+  output 1290 { alloc_index[3] }
+  output 1460 { alloc_index[5] }
+  output 1500 { alloc_index[4] }
+  output 1640 { alloc_ready_bulk alloc_ready_lat }
   output 1810 { outstanding }
-  output 2030 { bulk[55:56] pending[17] pending[56] pending[61:62] }
+  output 2030 { bulk[55] pending[61] }
   output 2040 { bulk[7] bulk[9] bulk[13] bulk[15] bulk[17] bulk[19] bulk[21] bulk[35] bulk[39]
-    bulk[53] pending[0:1] pending[7] pending[9] pending[13] pending[15] pending[19] pending[21]
-    pending[23] pending[25] pending[27] pending[29] pending[31] pending[33] pending[35]
+    bulk[53] bulk[56] pending[17] pending[56] pending[58:60] pending[62] }
+  output 2050 { answered[2:63] pending[0:1] pending[7] pending[9] pending[13] pending[15]
+    pending[19] pending[21] pending[23] pending[25] pending[27] pending[29:33] pending[35]
     pending[39] pending[41] pending[44:45] pending[49] pending[51] pending[53] pending[55]
-    pending[57:60] }
-  output 2050 { answered[1:63] bulk[0:1] bulk[3] bulk[5:6] bulk[8] bulk[10:12] bulk[14] bulk[16]
+    pending[57] pending[63] }
+  output 2060 { answered[0:1] bulk[0:1] bulk[3] bulk[5:6] bulk[8] bulk[10:12] bulk[14] bulk[16]
     bulk[20] bulk[22:34] bulk[36:38] bulk[40:52] bulk[54] bulk[57] bulk[59] bulk[61] bulk[63]
-    pending[30] pending[32] pending[63] }
-  output 2060 { answered[0] bulk[2] bulk[4] bulk[18] pending[2:6] pending[8] pending[10:12]
-    pending[14] pending[16] pending[18] pending[20] pending[22] pending[24] pending[26]
-    pending[28] pending[34] pending[36:38] pending[40] pending[42:43] pending[46:48] pending[50]
-    pending[52] pending[54] }
-  output 2070 { bulk[58] bulk[60] bulk[62] info[39:52] info[75] info[93:106] info[131] info[142]
-    info[147:160] info[182:183] info[186] info[201:214] info[255:268] info[290] info[309:322]
-    info[363:376] info[400] info[417:430] info[471:484] info[510] info[525:538] info[579:592]
-    info[633:646] info[668] info[672] info[687:700] info[741:754] info[776:777] info[780]
-    info[795:808] info[849:862] info[903:916] info[939] info[957:970] info[992:994] info[1006]
-    info[1011:1024] info[1059] info[1064:1078] info[1101] info[1103] info[1119:1132] info[1158]
-    info[1173:1186] info[1211:1212] info[1227:1240] info[1262] info[1281:1294] info[1335:1348]
-    info[1371:1373] info[1389:1402] info[1443:1456] info[1497:1510] info[1551:1564]
-    info[1605:1618] info[1644] info[1646] info[1659:1672] info[1713:1727] info[1757] info[1761]
-    info[1764] info[1767:1780] info[1802] info[1821:1834] info[1875:1888] info[1925]
-    info[1929:1942] info[1965] info[1983:1996] info[2037:2050] info[2091:2104] info[2135]
-    info[2145:2158] info[2195] info[2199:2212] info[2235] info[2253:2266] info[2291]
-    info[2307:2320] info[2342] info[2344] info[2354] info[2361:2374] info[2398:2399] info[2412]
-    info[2415:2428] info[2469:2482] info[2523:2536] info[2560] info[2577:2590] info[2631:2644]
-    info[2685:2698] info[2724] info[2737] info[2739:2752] info[2793:2806] info[2847:2860]
-    info[2886] info[2901:2914] info[2955:2968] info[2996] info[3009:3022] info[3044]
-    info[3063:3076] info[3117:3131] info[3171:3184] info[3225:3238] info[3279:3292]
-    info[3333:3346] info[3387:3400] info[3441:3454] }
-  output 2080 { info[0:38] info[53:74] info[76:92] info[107:130] info[132:141] info[143:146]
-    info[161:181] info[184:185] info[187:200] info[215:254] info[269:289] info[291:308]
-    info[323:362] info[377:399] info[401:416] info[431:470] info[485:509] info[511:524]
-    info[539:578] info[593:632] info[647:667] info[669:671] info[673:686] info[701:740]
-    info[755:775] info[778:779] info[781:794] info[809:848] info[863:902] info[917:938]
-    info[940:956] info[971:991] info[995:1005] info[1007:1010] info[1025:1058] info[1060:1063]
-    info[1079:1100] info[1102] info[1104:1118] info[1133:1157] info[1159:1172] info[1187:1210]
-    info[1213:1226] info[1241:1261] info[1263:1280] info[1295:1334] info[1349:1370]
-    info[1374:1388] info[1403:1442] info[1457:1496] info[1511:1550] info[1565:1604]
-    info[1619:1643] info[1645] info[1647:1658] info[1673:1712] info[1728:1756] info[1758:1760]
-    info[1762:1763] info[1765:1766] info[1781:1801] info[1803:1820] info[1835:1874]
-    info[1889:1924] info[1926:1928] info[1943:1964] info[1966:1982] info[1997:2036]
-    info[2051:2090] info[2105:2134] info[2136:2144] info[2159:2194] info[2196:2198]
-    info[2213:2234] info[2236:2252] info[2267:2290] info[2292:2306] info[2321:2341] info[2343]
-    info[2345:2353] info[2355:2360] info[2375:2397] info[2400:2411] info[2413:2414]
-    info[2429:2468] info[2483:2522] info[2537:2559] info[2561:2576] info[2591:2630]
-    info[2645:2684] info[2699:2723] info[2725:2736] info[2738] info[2753:2792] info[2807:2846]
-    info[2861:2885] info[2887:2900] info[2915:2954] info[2969:2995] info[2997:3008]
-    info[3023:3043] info[3045:3062] info[3077:3116] info[3132:3170] info[3185:3224]
-    info[3239:3278] info[3293:3332] info[3347:3386] info[3401:3440] info[3455] }
+    pending[2:6] pending[8] pending[10:12] pending[14] pending[16] pending[18] pending[20]
+    pending[22] pending[24] pending[26] pending[28] pending[34] pending[36:38] pending[40]
+    pending[42:43] pending[46:48] pending[50] pending[52] pending[54] }
+  output 2070 { bulk[2] bulk[4] bulk[18] bulk[58] bulk[60] bulk[62] info[39:52] info[93:106]
+    info[147:160] info[201:214] info[255:268] info[309:322] info[363:376] info[417:430]
+    info[471:484] info[525:538] info[579:592] info[633:646] info[687:700] info[741:754]
+    info[795:808] info[849:862] info[903:916] info[957:970] info[1011:1024] info[1065:1078]
+    info[1119:1132] info[1173:1186] info[1227:1240] info[1281:1294] info[1335:1348]
+    info[1389:1402] info[1443:1456] info[1497:1510] info[1551:1564] info[1605:1618]
+    info[1659:1672] info[1713:1726] info[1767:1780] info[1821:1834] info[1875:1888]
+    info[1929:1942] info[1983:1996] info[2037:2050] info[2091:2104] info[2145:2158]
+    info[2199:2212] info[2253:2266] info[2307:2320] info[2361:2374] info[2415:2428]
+    info[2469:2482] info[2523:2536] info[2577:2590] info[2631:2644] info[2685:2698]
+    info[2739:2752] info[2793:2806] info[2847:2860] info[2901:2914] info[2955:2968]
+    info[3009:3022] info[3063:3076] info[3117:3130] info[3171:3184] info[3225:3238]
+    info[3279:3292] info[3333:3346] info[3387:3400] info[3441:3454] }
+  output 2080 { info[0:38] info[53:92] info[107:146] info[161:200] info[215:254] info[269:308]
+    info[323:362] info[377:416] info[431:470] info[485:524] info[539:578] info[593:632]
+    info[647:686] info[701:740] info[755:794] info[809:848] info[863:902] info[917:956]
+    info[971:1010] info[1025:1064] info[1079:1118] info[1133:1172] info[1187:1226]
+    info[1241:1280] info[1295:1334] info[1349:1388] info[1403:1442] info[1457:1496]
+    info[1511:1550] info[1565:1604] info[1619:1658] info[1673:1712] info[1727:1766]
+    info[1781:1820] info[1835:1874] info[1889:1928] info[1943:1982] info[1997:2036]
+    info[2051:2090] info[2105:2144] info[2159:2198] info[2213:2252] info[2267:2306]
+    info[2321:2360] info[2375:2414] info[2429:2468] info[2483:2522] info[2537:2576]
+    info[2591:2630] info[2645:2684] info[2699:2738] info[2753:2792] info[2807:2846]
+    info[2861:2900] info[2915:2954] info[2969:3008] info[3023:3062] info[3077:3116]
+    info[3131:3170] info[3185:3224] info[3239:3278] info[3293:3332] info[3347:3386]
+    info[3401:3440] info[3455] }
 }

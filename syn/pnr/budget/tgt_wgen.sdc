@@ -4,25 +4,24 @@
 # of wp_node_hbm. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_hbm: worst slack through a unit port 721.0 ps, arrivals scaled by 1.480
+# wp_node_hbm: worst slack through a unit port 690.8 ps, arrivals scaled by 1.451
 # Budgets of g_targ.u_ni_targ/u_wgen in wp_node_hbm, which of 1 instances leaves the unit
-# least time (509.2 ps per port)
-# Worst slack through a port of this unit: 721.0 ps
+# least time (527.3 ps per port)
+# Worst slack through a port of this unit: 690.8 ps
 set unit_budgets {
-  input 500 { tile_live }
-  input 660 { tile_ni_w_ready }
-  input 990 { job_push }
-  input 1010 { job[20] }
-  input 1020 { job[21] }
-  input 1050 { job[0:19] }
-  input 1530 { wgen_data[247:254] wgen_data[503:510] }
-  input 1580 { wgen_data[0:246] wgen_data[255:502] wgen_data[511] wgen_strb[0:63] }
-  output 1100 { wgen_flit[1] }
-  output 1170 { wgen_flit[0] }
-  output 1330 { wgen_release_valid[0:1] }
-  output 1570 { ni_tile_w_valid }
-  output 1700 { wgen_slot }
-  output 1750 { wgen_release_index }
-  output 1870 { job_ready }
+  input 480 { tile_live }
+  input 640 { tile_ni_w_ready }
+  input 1020 { job_push }
+  input 1040 { job[20:21] }
+  input 1070 { job[0:19] }
+  input 1500 { wgen_data[247:254] wgen_data[503:510] }
+  input 1550 { wgen_data[0:246] wgen_data[255:502] wgen_data[511] wgen_strb[0:63] }
+  output 1120 { wgen_flit[1] }
+  output 1190 { wgen_flit[0] }
+  output 1350 { wgen_release_valid[0:1] }
+  output 1590 { ni_tile_w_valid }
+  output 1710 { wgen_slot }
+  output 1760 { wgen_release_index }
+  output 1880 { job_ready }
   output 2070 { ni_tile_w[0:288] }
 }

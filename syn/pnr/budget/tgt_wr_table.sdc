@@ -4,63 +4,53 @@
 # of wp_node_hbm. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_hbm: worst slack through a unit port 721.0 ps, arrivals scaled by 1.480
+# wp_node_hbm: worst slack through a unit port 690.8 ps, arrivals scaled by 1.451
 # Budgets of g_targ.u_ni_targ/u_wr_table in wp_node_hbm, which of 1 instances leaves the unit
-# least time (199.5 ps per port)
-# Worst slack through a port of this unit: 886.3 ps
+# least time (196.3 ps per port)
+# Worst slack through a port of this unit: 771.1 ps
 set unit_budgets {
-  input 150 { rsp_id[0:13] }
-  input 160 { rsp_code[0:1] rsp_valid }
-  input 210 { release_index[0:1] release_index[5:6] }
-  input 220 { release_index[2:3] }
-  input 230 { release_index[7:8] }
-  input 250 { release_index[4] release_index[9] }
-  input 570 { flush_all }
-  input 960 { alloc_bulk }
-  input 1040 { alloc_info[39:43] alloc_valid }
-  input 1050 { alloc_info[26:38] alloc_info[44:53] }
-  input 1500 { release_valid[1] }
-  input 1560 { release_valid[0] }
-  output 1150 { alloc_index[0] }
-  output 1270 { alloc_index[1] }
-  output 1360 { rsp_hit }
-  output 1480 { rsp_index[3] }
-  output 1520 { alloc_index[4] }
-  output 1530 { alloc_index[2] }
-  output 1540 { alloc_index[3] }
-  output 1610 { alloc_ready_lat }
-  output 1620 { alloc_ready_bulk }
-  output 1790 { outstanding }
-  output 2010 { pending[22] }
-  output 2020 { pending[30] }
-  output 2030 { answered[0:1] answered[3] answered[17] answered[23] answered[27] pending[0:1]
-    pending[4:5] pending[8:9] pending[12] pending[18] pending[26] }
-  output 2040 { bulk[27] pending[2] pending[6] pending[10:11] pending[13] pending[16:17]
-    pending[20] pending[24:25] pending[28:29] }
-  output 2050 { bulk[30] pending[3] pending[7] pending[14:15] pending[19] pending[21] pending[23]
-    pending[27] pending[31] }
-  output 2060 { bulk[0:26] bulk[28:29] bulk[31] code[2] code[6] code[8] code[10] code[14]
-    code[16] code[18] code[22] code[26] code[30] code[34] code[42] code[44] code[50] code[52]
-    code[58] code[60] }
-  output 2070 { code[17] code[19] code[47] code[49] code[57] code[59] code[61] code[63]
-    info[39:52] info[80] info[85:86] info[91] info[93:106] info[134] info[138:139] info[147:160]
-    info[195] info[197] info[201:214] info[243] info[247] info[255:268] info[302] info[305:306]
-    info[309:322] info[350] info[357] info[359] info[361:376] info[407:408] info[412:413]
-    info[416:430] info[471:484] info[512] info[516] info[525:538] info[569] info[574]
-    info[579:592] info[633:646] info[687:700] info[739] info[741:754] info[787] info[795:808]
-    info[849:862] info[903:916] info[957:970] info[1011:1024] info[1065:1078] info[1119:1132]
-    info[1173:1186] info[1227:1240] info[1281:1295] info[1335:1348] info[1389:1402]
-    info[1443:1456] info[1497:1510] info[1551:1564] info[1605:1618] info[1659:1672]
-    info[1713:1727] }
-  output 2080 { code[0:1] code[3:5] code[7] code[9] code[11:13] code[15] code[20:21] code[23:25]
-    code[27:29] code[31:33] code[35:41] code[43] code[45:46] code[48] code[51] code[53:56]
-    code[62] info[0:38] info[53:79] info[81:84] info[87:90] info[92] info[107:133] info[135:137]
-    info[140:146] info[161:194] info[196] info[198:200] info[215:242] info[244:246] info[248:254]
-    info[269:301] info[303:304] info[307:308] info[323:349] info[351:356] info[358] info[360]
-    info[377:406] info[409:411] info[414:415] info[431:470] info[485:511] info[513:515]
-    info[517:524] info[539:568] info[570:573] info[575:578] info[593:632] info[647:686]
-    info[701:738] info[740] info[755:786] info[788:794] info[809:848] info[863:902] info[917:956]
-    info[971:1010] info[1025:1064] info[1079:1118] info[1133:1172] info[1187:1226]
-    info[1241:1280] info[1296:1334] info[1349:1388] info[1403:1442] info[1457:1496]
-    info[1511:1550] info[1565:1604] info[1619:1658] info[1673:1712] }
+  input 150 { release_index[7:8] rsp_code[1] rsp_id[0:13] }
+  input 160 { release_index[2:3] rsp_code[0] rsp_valid }
+  input 170 { release_index[4:5] }
+  input 180 { release_index[0:1] release_index[6] release_index[9] }
+  input 610 { flush_all }
+  input 990 { alloc_bulk }
+  input 1070 { alloc_info[39:43] alloc_valid }
+  input 1080 { alloc_info[26:38] alloc_info[44:53] }
+  input 1670 { release_valid[1] }
+  input 1730 { release_valid[0] }
+  output 1240 { alloc_index[0] }
+  output 1330 { alloc_index[1] }
+  output 1370 { rsp_hit }
+  output 1520 { alloc_index[2] rsp_index[4] }
+  output 1530 { alloc_index[4] }
+  output 1590 { alloc_index[3] }
+  output 1620 { alloc_ready_lat }
+  output 1630 { alloc_ready_bulk }
+  output 1800 { outstanding }
+  output 2020 { answered[12] answered[16] answered[20] answered[24] answered[26] answered[28]
+    pending[22] }
+  output 2030 { answered[4] answered[6] answered[15] answered[18] answered[22] answered[30]
+    pending[0:1] pending[3] pending[8] pending[16:18] pending[28:30] }
+  output 2040 { pending[2] pending[4:6] pending[10:12] pending[15] pending[19:21] pending[23]
+    pending[26] }
+  output 2050 { pending[7] pending[9] pending[13:14] pending[25] pending[27] pending[31] }
+  output 2060 { code[10] pending[24] }
+  output 2070 { bulk[0:31] code[2] code[4] code[6] code[8] code[14] code[16] code[18] code[22]
+    code[24] code[26] code[28] code[30] code[34] code[36] code[42] code[44] code[50] code[52]
+    code[58] code[60] info[39:52] info[93:106] info[147:160] info[201:214] info[255:268]
+    info[309:322] info[363:376] info[417:430] info[471:484] info[525:538] info[579:592]
+    info[633:646] info[687:700] info[741:754] info[795:808] info[849:862] info[903:916]
+    info[957:970] info[1011:1024] info[1065:1078] info[1119:1132] info[1173:1186] info[1227:1240]
+    info[1281:1294] info[1335:1348] info[1389:1402] info[1443:1456] info[1497:1510]
+    info[1551:1564] info[1605:1618] info[1659:1672] info[1713:1726] }
+  output 2080 { code[0:1] code[3] code[5] code[7] code[9] code[11:13] code[15] code[17]
+    code[19:21] code[23] code[25] code[27] code[29] code[31:33] code[35] code[37:41] code[43]
+    code[45:49] code[51] code[53:57] code[59] code[61:63] info[0:38] info[53:92] info[107:146]
+    info[161:200] info[215:254] info[269:308] info[323:362] info[377:416] info[431:470]
+    info[485:524] info[539:578] info[593:632] info[647:686] info[701:740] info[755:794]
+    info[809:848] info[863:902] info[917:956] info[971:1010] info[1025:1064] info[1079:1118]
+    info[1133:1172] info[1187:1226] info[1241:1280] info[1295:1334] info[1349:1388]
+    info[1403:1442] info[1457:1496] info[1511:1550] info[1565:1604] info[1619:1658]
+    info[1673:1712] info[1727] }
 }
