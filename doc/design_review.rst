@@ -879,17 +879,17 @@ builds).
      - medium
      - Every budget table ends with a 100 ps uncertainty row and has the
        buffer levels of the input pick and the read pointer. The router
-       constraints keep ideal clocks so that figures compare with earlier
-       runs, and a measured path meets the plan with at least 322 ps of
-       slack. The four-link setup path has no margin left, and step 6 is
-       built only if the traversal still ends by 2,000 ps after sizing.
+       constraints carry the 100 ps as setup uncertainty, so a measured path
+       meets the plan with at least 222 ps of slack. The four-link setup
+       path has no margin left, and step 6 is built only if the traversal
+       still ends by 2,000 ps after sizing.
      - ``make synth-router``, ``make synth-router_min`` and ``make
        synth-bypass`` after sizing, with the uncertainty in the router
        constraints, at step 5 and again at step 6
-     - Plan fixed. Not met: ``make synth-router`` gives -877 ps as
-       synthesized and -620 ps sized, and ``make synth-bypass`` -236 ps
-       across four links, so no stage keeps the 322 ps that the budget
-       asks.
+     - Plan fixed. Not met: ``make synth-router`` gives -620 ps as
+       synthesized and -458 ps sized with the uncertainty, and ``make
+       synth-bypass`` -236 ps across four links without it, so no stage keeps
+       the margin that the budget asks.
    * - P4
      - Three bulk heads of equal urgency meet at one arbiter with injection
        times 0, 21,846 and 43,691, which heads held for more than 43,691

@@ -1147,11 +1147,13 @@ Timing budget
 
 Each stage must end by 2,000 ps, which leaves 10 percent of the cycle for
 wires inside the router until it is placed. Every table ends with a row of
-100 ps of clock uncertainty, which holds skew and jitter, so a stage ends by
-1,900 ps before it. The router constraints keep ideal clocks and no
-uncertainty, as in every earlier measurement, so a path of ``make
-synth-router`` or ``make synth-bypass`` meets this plan when its slack at
-2,222 ps is at least 322 ps. The gate delays are the
+100 ps of clock uncertainty, 50 ps of skew and 50 ps of jitter, so a stage ends
+by 1,900 ps before it. A hold check launches and captures on one clock edge, so
+it sees the skew alone. Every block and layout constraint file sets a setup
+uncertainty of 100 ps and a hold uncertainty of 50 ps on its clocks, so a path
+of ``make synth-router`` meets this plan when its slack is at least 222 ps.
+``make synth-bypass`` keeps an ideal clock without uncertainty, so its paths
+need 322 ps. The gate delays are the
 medians of every cell on the 400 worst paths of the router as built
 (``make synth-router``, slow corner, not sized). Rows marked measured are
 segments of ``make synth-router`` and ``make synth-bypass``.
