@@ -103,8 +103,10 @@ export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr/repair.tcl
 # Mark the link drivers of router_xbar dont-touch before the floorplan removes buffers
 export PRE_FLOORPLAN_TCL = $(SYN_DIR)/pnr/dont_touch.tcl
 
-# Repair hold to 20 ps above zero in ini_rd_chunk. Its macro write address comes straight from
-# the block inputs, and the repair after global route left it at zero on estimated wires, so
-# the detailed route took it to -7.3 ps at the BC corner.
+# Repair hold to 20 ps above zero in ini_rd_chunk and node_inject. The repair after global
+# route leaves a path at zero on estimated wires, and the detailed route took the macro write
+# address of ini_rd_chunk to -7.3 ps and a flit output flop of node_inject to -1.6 ps at the
+# BC corner.
 PNR_HOLD_MARGIN_ini_rd_chunk = 20
+PNR_HOLD_MARGIN_node_inject = 20
 export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(PNR_BLOCK)),0)
