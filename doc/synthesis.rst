@@ -48,7 +48,9 @@ are in ``syn/<block>/config.mk`` and share the platform settings of
 The timing report of each block is ``build/syn/logs/<block>_timing.log``, and
 the report after sizing is ``build/syn/logs/<block>_sized.log``. Each lists the
 worst setup path of every clock, the worst path between flops, the worst
-endpoints and the worst hold path. You can point a run at other results with
+endpoints, the worst hold path, the worst recovery and removal paths, the
+clock crossing paths with the skew of every pointer bus, and the uncertainty
+that the slacks are taken against. You can point a run at other results with
 ``SYN_WORK``, for example ``make size-node_host SYN_WORK=<folder>``.
 
 Flow settings
@@ -272,11 +274,12 @@ after placement.
 Constraints
 -----------
 
-The network clock is 2,222 ps and every tile clock 3,333 ps. The two are
-asynchronous and meet only in the clock crossing FIFOs, so the node SDC
-declares them as asynchronous clock groups. The resets are asynchronous and
-are not timed before the reset tree exists, and recovery and removal checks
-are switched off for the same reason.
+The network clock is 2,222 ps and every tile clock 3,333 ps. Every block SDC
+sets a clock uncertainty of 100 ps for setup and 50 ps for hold, the skew and
+jitter of the Router design page (Timing budget), so every slack that the
+reports give is taken against it. The two clocks are asynchronous and meet
+only in the clock crossing, and the release of the network reset is timed as
+recovery and removal (Clock crossing paths and Reset release below).
 
 A signal that crosses a block boundary gets a maximum output delay at its
 source and a maximum input delay at its sink that add up to one cycle plus a
@@ -331,6 +334,9 @@ output for 20 ps after the edge and a sink can rely on that.
    * - APB responses and ``irq_error``
      - 60%
      - 60%
+   * - Network reset (``rst_noc_n`` of every block)
+     - 10% (222 ps)
+     - 20% (444 ps)
 
 The arrivals by distance are the estimates of the Router design page
 (Timing) plus 50 ps. A flit leaves its launch router at about 505 ps, and each
@@ -355,11 +361,71 @@ reached the hop limit and always stops, so its paths to the mesh flit outputs
 are false paths. The node number and the router coordinates are tied off at
 the top level and are constrained as arriving at the clock edge.
 
+Clock crossing paths
+~~~~~~~~~~~~~~~~~~~~
+
+Three kinds of path cross between the network clock and a tile clock, all of
+them inside ``wp_async_fifo`` (Clock crossing and reset handshake):
+
+* a Gray pointer flop into the first flop of its ``wp_sync`` synchronizer,
+* a phase flop of one half into the first synchronizer flop of the other half,
+* the FIFO storage, written on the push clock, through the read multiplexer to
+  the flops and ports of the pop side.
+
+The node SDC and the layout SDC bound every path between the two clocks with
+``set_max_delay -ignore_clock_latency`` of 2,222 ps, one period of the faster
+clock, in both directions, and set a false path for hold between them. A
+pointer path that meets this bound keeps the skew of its bus below a cycle of
+either clock, so the synchronizer never sees two steps of the pointer at once.
+It also lets a pointer cleared one cycle before its half enters SETTLE reach
+the other side before the phase that follows it. A storage entry is read at
+least two cycles of the pop clock after its pointer step was launched, so one
+period of the faster clock leaves it a margin of at least a cycle. The network
+reset reaches the tile half of a crossing only through the crossing's own
+reset synchronizer, and the tile reset is raw, so both are false paths from
+their ports.
+
+``syn/checks.tcl`` reports these paths with OpenSTA after every timing of a
+block and a layout. It sorts the endpoints of the paths between the clocks by
+the synchronizer they end in (``u_*_ptr_sync`` for a pointer, ``u_peer_sync``
+for a phase, any other for a storage read) and prints the count and the worst
+slack of each kind in each direction. For every pointer bus it takes the
+latest arrival of any bit on its slowest path and the earliest arrival of any
+bit on its fastest path, and prints their difference as the skew of the bus
+with its bound of 2,222 ps. ``make pnr`` fails a block on a negative crossing
+slack or a skew at or above the bound.
+
+Reset release
+~~~~~~~~~~~~~
+
+The reset port of the router, every node and the register block
+(``rst_noc_n``) is driven by one flop on the network clock in the top level.
+The blocks do not depend on whether that flop is the synchronizer of
+``wp_noc`` or a stage of the reset distribution between it and the block. The
+port therefore has an input delay of 20 percent of the cycle, 10 percent for
+that flop and 10 percent for the wire across the die, like the register block
+settings, and a minimum delay of 20 ps. ``syn/sta.tcl``, ``syn/size.tcl`` and
+the layout timing switch recovery and removal checks on, so the release is
+timed on every flop that the reset clears, from the port or from a reset flop
+inside the block. Only the raw reset inputs of the clock crossing (and the
+tile reset of a node) are false paths, because they enter reset synchronizers.
+
+Before placement the reset net is neither buffered nor loaded by wires, and
+the input port drives it as an ideal source. The recovery figures of a
+synthesized block therefore leave out the reset tree. Removal is a hold check
+on the reset pin and, like hold, is meaningful only once the clock and reset
+trees are built. Both are measured on every routed block
+(Layout, Constraints).
+
 Results
 -------
 
 The figures below are for the default build at the slow corner. Worst slack
 is the worst setup slack of any path of the clock, including the I/O budgets.
+The router and peripheral node rows were measured with the clock uncertainty,
+the crossing bounds and the reset timing of the constraints above, so their
+slack is taken against 100 ps of setup uncertainty. The other rows were
+measured before those constraints, without uncertainty.
 The flop-to-flop column is the worst path that starts and ends at flops inside
 the block. Each slack cell gives the figure as synthesized and after sizing,
 and the last column gives the targets that measured them. Cells include the
@@ -383,10 +449,10 @@ macros. Before the move a compute or host node had 387,654 cells, an HBM node
      - 36
      - 102,735
      - 17,419
-     - -520, not sized
-     - -520, not sized
+     - -620, -458
+     - -620, -458
      -
-     - ``synth-router``
+     - ``synth-router``, ``size-router``
    * - Compute node
      - 24
      - 289,414
@@ -413,11 +479,11 @@ macros. Before the move a compute or host node had 387,654 cells, an HBM node
      - ``synth-node_host``, ``size-node_host``
    * - Peripheral node
      - 3
-     - 262,994
-     - 39,259
-     - +133, +133
-     - +379, +379
-     - +1,594, +1,594
+     - 264,374
+     - 39,530
+     - +33, +33
+     - +388, +388
+     - +1,495, +1,495
      - ``synth-node_periph``, ``size-node_periph``
    * - Register block
      - 1
@@ -428,11 +494,15 @@ macros. Before the move a compute or host node had 387,654 cells, an HBM node
      -
      - ``synth-regs``
 
+The worst path of the peripheral node runs from the flop that drives
+``node_rtr_credit`` to that port, with the credit budget of 10 percent.
+
 The router row is the router with the multi-hop bypass at a hop limit of four,
 its coordinates as inputs, allocation one cycle ahead of setup, the
 injection-time tier of local allocation, the pair-ordered allocation of the
 Router design page (Timing), clock-gated input buffers and the link drivers.
-Sized with the link drivers, it keeps -358 ps on the same path. Before them it
+Sized with the link drivers, it keeps -458 ps on the same path (-520 ps and
+-358 ps without the uncertainty). Before them it
 had 100,647 cells, 16,871 um2 and the same slack as synthesized and sized. The
 gates take an
 input unit from 24,051 cells to 13,612 (four arrays of 1,165 cells, 1,160 of
@@ -443,10 +513,10 @@ router from 153,532 cells and 21,551 um2 to 101,799 cells and 17,094 um2.
 The worst path starts at the grant register, goes through the candidate check,
 the offered flit, the pair order and both arbitration stages of allocation, and
 ends at the rotation keep register. The clock gates are not on it. Every clock
-gate enable meets its setup check by 239 ps at the slow corner, with ideal
-clocks. The worst enable follows the valid and VC bits of a flit from distance
-4, which arrive at 1,639 ps (1,191 ps of slack with the earlier flit budget of
-778 ps). ``make synth-router`` reports these checks under "clock gate enable
+gate enable meets its setup check by 139 ps at the slow corner, with ideal
+clocks and the uncertainty. The worst enable follows the valid and VC bits of
+a flit from distance 4, which arrive at 1,639 ps (1,191 ps of slack with the
+earlier flit budget of 778 ps). ``make synth-router`` reports these checks under "clock gate enable
 checks", and its worst slack covers them. Before allocation was pair-ordered
 the router missed by 1,578 ps as synthesized and 1,033 ps after sizing, with the
 16-bit time compare of the injection-time tier after the input picks.
@@ -542,6 +612,12 @@ constraints.
    * - Credit and token outputs (leave by 222 ps)
      - +86
      - +86
+
+Both columns were measured before the clock uncertainty, which takes 100 ps
+from every row. With it and after sizing, the flit launch misses by 96 ps, the
+feedthrough by 101 ps, the setup request output and its path from an incoming
+token by 339 ps, the hint output by 91 ps and the credit and token outputs by
+18 ps, and the capture from distance 4 meets with 83 ps (``make size-router``).
 
 The link buffer takes the feedthrough from 334 ps to 171 ps. It is measured
 with the slew of 398 ps at the end of the link wire on the multiplexer input,
@@ -705,6 +781,61 @@ they are.
 The injection change removes the node paths. With it the compute node meets
 timing by 133 ps, set by the output budget of ``node_rtr_credit``.
 
+Reset release and clock crossing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the reset and crossing figures of the router and the
+peripheral node, which holds a narrow initiator crossing, a narrow target
+crossing and the width converter. Slack is in ps at the slow corner, as
+synthesized and after sizing. The skew is that of the worst pointer bus, with
+its bound of 2,222 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Router
+     - Peripheral node
+   * - Recovery
+     - +1,685, +1,685
+     - +610, +950
+   * - Removal
+     - -73, -73
+     - -73, -73
+   * - Pointer paths, tile clock to network clock (count, slack)
+     - none
+     - 34, +2,076
+   * - Pointer paths, network clock to tile clock
+     - none
+     - 34, +2,076
+   * - Phase paths, each way
+     - none
+     - 20, +2,034
+   * - Storage reads, tile clock to network clock
+     - none
+     - 2,258, +908
+   * - Storage reads, network clock to tile clock
+     - none
+     - 316, +657
+   * - Pointer skew, worst bus
+     - none
+     - 63
+   * - Measured by
+     - ``synth-router``, ``size-router``
+     - ``synth-node_periph``, ``size-node_periph``
+
+Every removal figure is the input port straight into a reset pin of an
+unbuffered net, with its minimum delay of 20 ps against a removal time of
+43 ps and the hold uncertainty of 50 ps, and it stands until the reset tree
+is built (Reset release). The router port drives 1,864 reset pins as an ideal
+source, so its recovery figure holds only the input delay. In the peripheral
+node the worst recovery path passes one AND gate that drives 686 reset pins of
+the width converter and takes 800 ps before sizing. A storage read into the
+network clock ends at a flop of the target interface, and one into the tile
+clock at a tile port with its output budget. The skew of every pointer bus is
+60 to 63 ps, taken over both transitions of every bit on the netlist without
+wires.
+
 Four-link traversal and setup paths
 -----------------------------------
 
@@ -811,14 +942,16 @@ What was not run
 * Hold timing of the synthesized blocks. Each report lists the worst hold
   path, but hold is not meaningful before the clock tree exists. Hold after
   layout is measured only for the routed ``router_credit``.
-* Recovery and removal of the resets, and the paths between the network clock
-  and a tile clock, which the clock crossing handles by design.
+* Recovery and removal of the resets with a built reset tree, outside the
+  routed blocks of the Layout section. The figures of ``make synth`` take the
+  reset net without buffers or wires.
 * The top level itself. ``wp_noc`` and ``wp_mesh`` add only wiring, tie offs
   and one reset synchronizer, and the wires between blocks are covered by the
   budget allowances only.
 * The minimum build, apart from its router (``make synth-router_min``: 94,659
-  cells, -389 ps as synthesized and -202 ps sized, from the grant register to
-  the credit counters).
+  cells, -489 ps as synthesized and -307 ps sized with the uncertainty, from
+  the grant register to the credit counters as synthesized and to the wait
+  counters of the setup unit after sizing).
 * Removal of the input units that face the mesh edge. One router netlist
   serves every position, so the 24 edge-facing input units of the 6x6 mesh are
   counted although their inputs are tied off.
@@ -857,11 +990,12 @@ Two settings differ by block. The link drivers of ``router_xbar``
 (``u_link_driver`` in ``wp_link_buf``) are marked dont-touch before the
 floorplan (``syn/pnr/dont_touch.tcl``), because the floorplan and placement
 steps remove buffers and the resizer would size the drivers for the pins of the
-block instead of the link wire. ``ini_rd_chunk`` repairs hold to a margin of
-20 ps (``HOLD_SLACK_MARGIN``) after clock tree synthesis and global route. The
-write address and data of its register file macros come straight from the
-block inputs, and a repair to zero on the estimated wires of global route left
-one address pin at -7.3 ps at the BC corner once it was detail-routed.
+block instead of the link wire. ``ini_rd_chunk`` and ``node_inject`` repair
+hold to a margin of 20 ps (``HOLD_SLACK_MARGIN``) after clock tree synthesis
+and global route. A repair to zero on the estimated wires of global route left
+one macro address pin of ``ini_rd_chunk``, which comes straight from the block
+inputs, at -7.3 ps at the BC corner once it was detail-routed, and a flop that
+drives ``node_rtr_flit`` in ``node_inject`` at -1.6 ps.
 
 Blocks
 ~~~~~~
@@ -1064,9 +1198,22 @@ early at its flop and need a hold buffer. With source-referenced delays the
 credit unit needed more hold buffers than the flow allows (``RSZ-0060``).
 
 The resets of the clock crossing are released by its own synchronizers and are
-false paths. Every other block takes its reset from a synchronizer flop on the
-network clock (20 percent of the cycle) and times it as recovery and removal.
-The flit feedthrough of the router keeps its ``set_max_delay`` budget.
+false paths. Every other block takes its reset from one flop on the network
+clock (20 percent of the cycle, as in the block constraints) and times its
+release as recovery and removal. The ``cdc`` block bounds the paths between its
+two clocks as the node constraints do (Clock crossing paths). The flit
+feedthrough of the router keeps its ``set_max_delay`` budget. Every clock has a
+setup uncertainty of 100 ps and a hold uncertainty of 50 ps, also after clock
+tree synthesis, where the propagated clocks already hold the skew of the
+block. The uncertainty then stands for the skew between a unit and its
+neighbours, which a unit laid out alone does not see, and for the jitter.
+
+``syn/pnr/timing.tcl`` prints, for each corner, the uncertainty read from the
+worst setup and hold paths, the worst recovery and removal slack, and the
+crossing paths and pointer skew of ``syn/checks.tcl``. ``syn/pnr/report.py``
+adds the recovery and removal slack and the uncertainty to its table and fails
+a block on a negative recovery, removal or crossing slack, a pointer skew at or
+above its bound, or a log without the uncertainty.
 
 Budgets of the unit ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1082,7 +1229,10 @@ its own fragment ``syn/pnr/budget/<block>.sdc``, which
 
 ``syn/pnr/budget.tcl`` loads each netlist (the router and the compute, host,
 peripheral and HBM nodes) with the slow corner libraries and the block SDC of
-``make synth``. For every pin of an instance of a layout unit it finds the cell
+``make synth``, and sets the clock uncertainty to zero. The budgets divide the
+whole cycle, and every unit layout takes the uncertainty out of its own checks,
+so a path between two units pays it once in each unit, and a path from an
+input to an output of one unit needs the uncertainty within its share. For every pin of an instance of a layout unit it finds the cell
 that drives the net on the pin, because OpenSTA keeps no arrival or slack on a
 hierarchical pin (its pin properties read -INF and INF there). It takes the
 latest arrival *A* at that cell and the worst slack of the paths through it,
@@ -1115,20 +1265,20 @@ delay.
      - -519.7
      - 0.810
    * - ``wp_node_compute``, ``wp_node_host``
-     - 289,414
+     - 293,205
      - +133.1
-     - +316.8
-     - 1.166
+     - +417.0
+     - 1.231
    * - ``wp_node_periph``
-     - 262,994
+     - 264,374
      - +133.1
-     - +316.8
-     - 1.166
+     - +397.0
+     - 1.218
    * - ``wp_node_hbm``
-     - 156,284
+     - 157,839
      - +133.1
-     - +721.0
-     - 1.480
+     - +690.8
+     - 1.451
 
 A few rules complete the budgets:
 
@@ -1183,20 +1333,122 @@ than the cycle over both layouts, and a path through a unit 100 ps more than
 its measured share.
 
 The budgets come from netlists without placement, so they leave each unit the
-margin of its factor (17 percent in the initiator units, 48 percent in the
-target units) for the wires and buffers of the layout. The committed fragments
-were measured on netlists of the RTL as it stands. ``make pnr-budgets`` was
-run again on new netlists of ``make synth-router`` and the four
-``make synth-node_<kind>`` targets, and every fragment came out unchanged.
-The tables were measured once more on the same netlists to add the unit
-instance, and their other columns came out unchanged.
+margin of its factor (22 to 23 percent in the initiator units, 45 percent in
+the target units) for the wires and buffers of the layout. The committed
+fragments were measured with ``make pnr-budgets`` on netlists of the RTL as it
+stands (``make synth-router``, ``make synth-node_periph`` and the synthesis
+step of the other three node kinds). The node fragments changed with the
+RTL of the node units since their previous measurement, and the router
+fragments did not. The crossing bounds and the reset input delay leave
+the measurement unchanged: the tables of the router and the peripheral node
+measured with the constraints before them are identical.
 
 Results
 ~~~~~~~
 
 The figures are from the routed database with extracted parasitics and
 propagated clocks. Slack is given in ps as the worst setup and hold slack of
-``clk_noc`` at the WC and BC corners. Run time is the sum of the flow steps on
+``clk_noc`` at the WC and BC corners, against the setup uncertainty of 100 ps
+and the hold uncertainty of 50 ps. Recovery and removal are the worst slack of
+both corners. The blocks below ran with the constraints and budget fragments
+of this tree on the RTL of commit 2811e01, on 2 cores (``PNR_CORES=2``) of a
+machine shared with other jobs at a load average of 13 to 19 on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells, synthesized and routed
+     - Area (um2), utilization
+     - Setup WC, BC
+     - Hold WC, BC
+     - Recovery, removal
+     - DRC, unrouted nets
+     - Run time, peak memory
+     - Measured by
+   * - ``router_credit``
+     - 882, 2,046
+     - 223.0, 35.8%
+     - -131.3, -84.3
+     - +4.7, -21.6
+     - +1,310.0, +9.5
+     - 0, 0
+     - 12.1 min, 1.8 GB
+     - ``pnr-router_credit``
+   * - ``node_inject``
+     - 1,935, 3,593
+     - 397.9, 72.9%
+     - +101.2, +259.7
+     - +42.9, -1.6
+     - +1,510.2, +6.0
+     - 0, 0
+     - 10.7 min, 3.5 GB
+     - ``pnr-node_inject``
+   * - ``tgt_issue``
+     - 1,097, 2,267
+     - 257.7, 88.2%
+     - -44.8, +16.8
+     - -50.0, -50.0
+     - +1,570.2, +1.2
+     - 0, 0
+     - 9.0 min, 1.3 GB
+     - ``pnr-tgt_issue``
+   * - ``tgt_wgen``
+     - 2,515, 3,708
+     - 447.3, 66.3%
+     - -39.2, +36.6
+     - +38.1, -11.8
+     - +1,517.5, +8.1
+     - 0, 0
+     - 9.3 min, 1.7 GB
+     - ``pnr-tgt_wgen``
+
+Every block routes with no DRC violation and no unrouted net, and meets
+recovery and removal once its reset tree is built. In ``router_credit`` the
+flow put hold buffers on the reset input to meet removal with the hold
+uncertainty. No block meets every check:
+
+* ``router_credit`` misses setup on the path from ``link_rtr_credit`` through
+  one OR3 to ``credit_alloc_avail_setup``. The input budget of 15 percent and
+  the measured output delay of 1,870 ps leave this path 69 ps after the
+  allowance, less than the setup uncertainty alone. The same path misses hold
+  at the BC corner, because a hold buffer on it would fail setup further.
+* ``node_inject`` meets setup and misses hold by 1.6 ps at the BC corner on a
+  flop that drives ``node_rtr_flit``, after the repair after global route had
+  left it just above zero.
+* ``tgt_issue`` misses setup on the flops that drive ``ni_tile_ar``, which its
+  fragment gives 2,080 ps of output delay (2,030 ps after the allowance). It misses hold by exactly the hold
+  uncertainty on a wire that passes the unit from ``buf_alloc_index`` to
+  ``rd_alloc_info``. That net connects two ports with no cell, so the hold
+  repair of the unit cannot delay it. In a layout of the whole node it is part
+  of a longer path.
+* ``tgt_wgen`` misses setup on the flops that drive ``ni_tile_w`` (output
+  delay 2,070 ps, 2,020 ps after the allowance) and hold by 11.8 ps at the BC corner on the same outputs.
+
+The run of ``router_credit`` was stopped after its detailed route had
+finished and was completed from the routed database with the same flow steps,
+timing script and report. ``make gate-router_credit``,
+``make gate-node_inject`` and ``make gate-tgt_issue`` pass on these netlists.
+``make gate-tgt_wgen`` fails, because ``ni_tile_w``, the W channel bundle that
+carries the write data, is checked as a control output and stays unknown
+after reset.
+
+None of these blocks contains a clock crossing, so the crossing and skew lines
+of their reports are empty. The crossing checks ran on the ``cdc`` netlist of
+the layout flow before placement (every pointer and phase path above +2,000 ps,
+storage reads +196 ps at WC, pointer skew at most 17 ps), and ``cdc`` has not
+been laid out.
+
+Earlier runs
+~~~~~~~~~~~~
+
+The runs below were taken before the clock uncertainty, the crossing bounds
+and the reset input delay were in the constraints, and before the node
+fragments were measured again. Their slack is against an ideal clock without
+uncertainty, so a figure below 100 ps does not meet the current constraints,
+and a block that also appears above is superseded by its row there.
+
+Run time is the sum of the flow steps on
 3 cores (``PNR_CORES=3``) of a machine shared with other jobs at a load average
 of 10 to 21 on 8 cores, so it is longer than on an idle machine. The first three
 rows were laid out with the measured budgets and the 50 ps allowance, with the
@@ -1377,8 +1629,12 @@ What was not run
   of the largest blocks.
 * KLayout DRC and LVS of the final GDS. The DRC count is that of the
   detailed router.
-* ``make gate`` on any block other than ``tgt_issue``, ``tgt_wr_table``,
-  ``ini_rd_chunk`` and ``router_credit``.
+* A layout with the clock uncertainty, the crossing bounds and the reset
+  input delay of any block other than ``router_credit``, ``node_inject``,
+  ``tgt_issue`` and ``tgt_wgen``, so ``cdc`` has no routed crossing or pointer
+  skew figures.
+* ``make gate`` on any block other than those four, ``tgt_wr_table`` and
+  ``ini_rd_chunk``, whose netlists are from the earlier runs.
 * A top-level test on the netlist of the whole top. ``make gate-top`` puts
   only the routers at gate level (Top-level test on a netlist below).
 * Timing between blocks. The budgets of the ports between units add up to the
