@@ -995,7 +995,9 @@ hold to a margin of 20 ps (``HOLD_SLACK_MARGIN``) after clock tree synthesis
 and global route. A repair to zero on the estimated wires of global route left
 one macro address pin of ``ini_rd_chunk``, which comes straight from the block
 inputs, at -7.3 ps at the BC corner once it was detail-routed, and a flop that
-drives ``node_rtr_flit`` in ``node_inject`` at -1.6 ps.
+drives ``node_rtr_flit`` in ``node_inject`` at -1.6 ps. ``node_inject`` starts
+at 40 percent, because at 50 percent the hold buffers of that margin found no
+legal sites in the detailed placement of clock tree synthesis (``DPL-0036``).
 
 Blocks
 ~~~~~~
@@ -1376,13 +1378,13 @@ machine shared with other jobs at a load average of 13 to 19 on 8 cores.
      - 12.1 min, 1.8 GB
      - ``pnr-router_credit``
    * - ``node_inject``
-     - 1,935, 3,593
-     - 397.9, 72.9%
-     - +101.2, +259.7
-     - +42.9, -1.6
-     - +1,510.2, +6.0
+     - 1,935, 4,800
+     - 485.9, 70.7%
+     - +83.1, +252.6
+     - +71.4, +16.7
+     - +1,464.5, +27.8
      - 0, 0
-     - 10.7 min, 3.5 GB
+     - 12.4 min, 4.8 GB
      - ``pnr-node_inject``
    * - ``tgt_issue``
      - 1,097, 2,267
@@ -1406,16 +1408,14 @@ machine shared with other jobs at a load average of 13 to 19 on 8 cores.
 Every block routes with no DRC violation and no unrouted net, and meets
 recovery and removal once its reset tree is built. In ``router_credit`` the
 flow put hold buffers on the reset input to meet removal with the hold
-uncertainty. No block meets every check:
+uncertainty. ``node_inject`` meets every check at both corners, and the other
+three blocks miss:
 
 * ``router_credit`` misses setup on the path from ``link_rtr_credit`` through
   one OR3 to ``credit_alloc_avail_setup``. The input budget of 15 percent and
   the measured output delay of 1,870 ps leave this path 69 ps after the
   allowance, less than the setup uncertainty alone. The same path misses hold
   at the BC corner, because a hold buffer on it would fail setup further.
-* ``node_inject`` meets setup and misses hold by 1.6 ps at the BC corner on a
-  flop that drives ``node_rtr_flit``, after the repair after global route had
-  left it just above zero.
 * ``tgt_issue`` misses setup on the flops that drive ``ni_tile_ar``, which its
   fragment gives 2,080 ps of output delay (2,030 ps after the allowance). It misses hold by exactly the hold
   uncertainty on a wire that passes the unit from ``buf_alloc_index`` to

@@ -82,6 +82,11 @@ PNR_UTILIZATION_router_xbar = 15
 PNR_UTILIZATION_ini_stat = 20
 PNR_UTILIZATION_rob_ram = 25
 PNR_UTILIZATION_tgt_inject = 35
+
+# Leave node_inject room for the hold buffers of its 20 ps hold margin, which found no legal
+# sites in clock tree synthesis at 50 percent (DPL-0036)
+PNR_UTILIZATION_node_inject = 40
+
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_BLOCK)),50)
 
 # Place the 6,136 pins of tgt_inject on M4 and M6 at the sides and M5 and M7 at the top and
