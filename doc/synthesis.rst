@@ -1386,6 +1386,15 @@ machine shared with other jobs at a load average of 13 to 19 on 8 cores.
      - 0, 0
      - 12.4 min, 4.8 GB
      - ``pnr-node_inject``
+   * - ``ini_qos``
+     - 2,874, 2,978
+     - 338.6, 51.2%
+     - -72.0, +0.8
+     - +32.8, -13.5
+     - +1,492.3, -2.3
+     - 0, 0
+     - 7.3 min, 2.6 GB
+     - ``pnr-ini_qos``
    * - ``tgt_issue``
      - 1,097, 2,267
      - 257.7, 88.2%
@@ -1405,17 +1414,20 @@ machine shared with other jobs at a load average of 13 to 19 on 8 cores.
      - 9.3 min, 1.7 GB
      - ``pnr-tgt_wgen``
 
-Every block routes with no DRC violation and no unrouted net, and meets
-recovery and removal once its reset tree is built. In ``router_credit`` the
-flow put hold buffers on the reset input to meet removal with the hold
-uncertainty. ``node_inject`` meets every check at both corners, and the other
-three blocks miss:
+Every block routes with no DRC violation and no unrouted net, and every block
+but ``ini_qos`` meets recovery and removal once its reset tree is built. In
+``router_credit`` the flow put hold buffers on the reset input to meet removal
+with the hold uncertainty. ``node_inject`` meets every check at both corners,
+and the other blocks miss:
 
 * ``router_credit`` misses setup on the path from ``link_rtr_credit`` through
   one OR3 to ``credit_alloc_avail_setup``. The input budget of 15 percent and
   the measured output delay of 1,870 ps leave this path 69 ps after the
   allowance, less than the setup uncertainty alone. The same path misses hold
   at the BC corner, because a hold buffer on it would fail setup further.
+* ``ini_qos`` misses setup at the WC corner and hold at the BC corner on the
+  urgency flops that drive ``reg_ni_urgency``, and removal by 2.3 ps at the BC
+  corner from ``rst_noc_n`` to a wait counter flop (``g_bucket[1].wait_q``).
 * ``tgt_issue`` misses setup on the flops that drive ``ni_tile_ar``, which its
   fragment gives 2,080 ps of output delay (2,030 ps after the allowance). It misses hold by exactly the hold
   uncertainty on a wire that passes the unit from ``buf_alloc_index`` to
@@ -1428,7 +1440,8 @@ three blocks miss:
 The run of ``router_credit`` was stopped after its detailed route had
 finished and was completed from the routed database with the same flow steps,
 timing script and report. ``make gate-router_credit``,
-``make gate-node_inject`` and ``make gate-tgt_issue`` pass on these netlists.
+``make gate-node_inject``, ``make gate-ini_qos`` and ``make gate-tgt_issue``
+pass on these netlists.
 ``make gate-tgt_wgen`` fails, because ``ni_tile_w``, the W channel bundle that
 carries the write data, is checked as a control output and stays unknown
 after reset.
@@ -1631,9 +1644,9 @@ What was not run
   detailed router.
 * A layout with the clock uncertainty, the crossing bounds and the reset
   input delay of any block other than ``router_credit``, ``node_inject``,
-  ``tgt_issue`` and ``tgt_wgen``, so ``cdc`` has no routed crossing or pointer
-  skew figures.
-* ``make gate`` on any block other than those four, ``tgt_wr_table`` and
+  ``ini_qos``, ``tgt_issue`` and ``tgt_wgen``, so ``cdc`` has no routed
+  crossing or pointer skew figures.
+* ``make gate`` on any block other than those five, ``tgt_wr_table`` and
   ``ini_rd_chunk``, whose netlists are from the earlier runs.
 * A top-level test on the netlist of the whole top. ``make gate-top`` puts
   only the routers at gate level (Top-level test on a netlist below).
