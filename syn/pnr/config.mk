@@ -82,6 +82,11 @@ PNR_UTILIZATION_router_xbar = 15
 PNR_UTILIZATION_ini_stat = 20
 PNR_UTILIZATION_rob_ram = 25
 PNR_UTILIZATION_tgt_inject = 35
+
+# Leave node_inject room for the hold buffers of its 20 ps hold margin, which found no legal
+# sites in clock tree synthesis at 50 percent (DPL-0036)
+PNR_UTILIZATION_node_inject = 40
+
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_BLOCK)),50)
 
 # Place the 6,136 pins of tgt_inject on M4 and M6 at the sides and M5 and M7 at the top and
@@ -103,8 +108,10 @@ export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr/repair.tcl
 # Mark the link drivers of router_xbar dont-touch before the floorplan removes buffers
 export PRE_FLOORPLAN_TCL = $(SYN_DIR)/pnr/dont_touch.tcl
 
-# Repair hold to 20 ps above zero in ini_rd_chunk. Its macro write address comes straight from
-# the block inputs, and the repair after global route left it at zero on estimated wires, so
-# the detailed route took it to -7.3 ps at the BC corner.
+# Repair hold to 20 ps above zero in ini_rd_chunk and node_inject. The repair after global
+# route leaves a path at zero on estimated wires, and the detailed route took the macro write
+# address of ini_rd_chunk to -7.3 ps and a flit output flop of node_inject to -1.6 ps at the
+# BC corner.
 PNR_HOLD_MARGIN_ini_rd_chunk = 20
+PNR_HOLD_MARGIN_node_inject = 20
 export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(PNR_BLOCK)),0)
