@@ -67,8 +67,8 @@ constrain_outputs [get_ports {ini_wide_rsp* ini_narrow_rsp* tgt_wide_req* tgt_na
 constrain_inputs [get_ports node_id*] clk_noc 0 0
 
 # The network reset port is driven by one flop on the network clock in the top level and crosses
-# the die like the settings. Its release is timed as recovery and removal on every network flop
-# that it clears.
+# the die like the settings. It clears the node's reset stage, and the release of that flop is
+# timed as recovery and removal on every network flop of the node.
 constrain_inputs [get_ports rst_noc_n] clk_noc [expr $clk_period * 0.10 + $global_wire] \
   $hold_margin
 

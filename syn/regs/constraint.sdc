@@ -35,7 +35,8 @@ constrain_inputs [get_ports {ni_regs_drain_busy* ni_regs_err* ni_regs_stat* tgt_
   $status_in $hold_margin
 
 # The reset port is driven by one flop on the network clock in the top level and crosses the die
-# like the settings. Its release is timed as recovery and removal on every flop that it clears.
+# like the settings. It clears the block's reset stage, and the release of that flop is timed as
+# recovery and removal on every flop of the block.
 constrain_inputs [get_ports rst_noc_n] [expr $clk_period * 0.10 + $global_wire] $hold_margin
 
 # Take the skew and jitter of the clock budget out of every check. Hold sees the skew alone,
