@@ -384,108 +384,27 @@ module wp_node #(
 
   // Wide target port
   if (HAS_TARGET && !IS_NARROW) begin : g_tgt_wide
-    wp_axi_pkg::tgt256_req_t fence_req;
-    wp_axi_pkg::tgt256_rsp_t fence_rsp;
-    wp_axi_pkg::tgt256_req_t port_req;
-    wp_axi_pkg::tgt256_rsp_t port_rsp;
-    logic port_clk;
-    logic port_rst_n;
-    logic port_fence_request;
-    logic port_fence_active;
-
-    if (HAS_CDC) begin : g_cdc
-      logic unused_peer_rst_n;
-      logic cdc_empty;
-
-      wp_axi_cdc #(
-          .req_t(wp_axi_pkg::tgt256_req_t),
-          .rsp_t(wp_axi_pkg::tgt256_rsp_t)
-      ) u_cdc (
-          .mgr_clk       (clk_noc),
-          .mgr_rst_n     (rst_node_n),
-          .mgr_req       (ni_tile_tgt_req),
-          .mgr_rsp       (tile_ni_tgt_rsp),
-          .sub_clk       (tile_clk),
-          .sub_rst_n     (tile_side_rst_n),
-          .sub_req       (fence_req),
-          .sub_rsp       (fence_rsp),
-          .mgr_peer_rst_n(tgt_tile_rst_sync_n),
-          .mgr_empty     (cdc_empty),
-          .sub_peer_rst_n(unused_peer_rst_n)
-      );
-
-      assign port_ni_idle = cdc_empty;
-    end else begin : g_direct
-      always_comb begin
-        fence_req = ni_tile_tgt_req;
-        fence_req.aw_valid = ni_tile_tgt_req.aw_valid && direct_tile_live;
-        fence_req.w_valid = ni_tile_tgt_req.w_valid && direct_tile_live;
-        fence_req.b_ready = ni_tile_tgt_req.b_ready && direct_tile_live;
-        fence_req.ar_valid = ni_tile_tgt_req.ar_valid && direct_tile_live;
-        fence_req.r_ready = ni_tile_tgt_req.r_ready && direct_tile_live;
-        tile_ni_tgt_rsp = fence_rsp;
-        tile_ni_tgt_rsp.aw_ready = fence_rsp.aw_ready && direct_tile_live;
-        tile_ni_tgt_rsp.w_ready = fence_rsp.w_ready && direct_tile_live;
-        tile_ni_tgt_rsp.b_valid = fence_rsp.b_valid && direct_tile_live;
-        tile_ni_tgt_rsp.ar_ready = fence_rsp.ar_ready && direct_tile_live;
-        tile_ni_tgt_rsp.r_valid = fence_rsp.r_valid && direct_tile_live;
-      end
-
-      assign tgt_tile_rst_sync_n = direct_tile_live;
-      assign port_ni_idle = 1'b1;
-    end
-
-    wp_port_fence_sync #(
+    wp_node_tgt_port #(
+        .req_t  (wp_axi_pkg::tgt256_req_t),
+        .rsp_t  (wp_axi_pkg::tgt256_rsp_t),
         .HAS_CDC(HAS_CDC)
-    ) u_port_sync (
+    ) u_tgt_port (
         .clk_noc           (clk_noc),
         .rst_noc_n         (rst_node_n),
         .tile_clk          (tile_clk),
         .tile_side_rst_n   (tile_side_rst_n),
+        .direct_tile_live  (direct_tile_live),
+        .direct_port_enable(direct_port_enable),
+        .net_tile_req      (ni_tile_tgt_req),
+        .tile_net_rsp      (tile_ni_tgt_rsp),
+        .net_port_idle     (1'b1),
         .tile_rst_sync_n   (tgt_tile_rst_sync_n),
         .ni_port_fence     (ni_port_fence),
         .port_ni_fenced    (port_ni_fenced),
-        .port_clk          (port_clk),
-        .port_rst_n        (port_rst_n),
-        .port_fence_request(port_fence_request),
-        .port_fence_active (port_fence_active)
+        .port_ni_idle      (port_ni_idle),
+        .tgt_req           (tgt_wide_req),
+        .tgt_rsp           (tgt_wide_rsp)
     );
-
-    wp_axi_port_fence #(
-        .req_t(wp_axi_pkg::tgt256_req_t),
-        .rsp_t(wp_axi_pkg::tgt256_rsp_t)
-    ) u_port_fence (
-        .clk          (port_clk),
-        .rst_n        (port_rst_n),
-        .fence_request(port_fence_request),
-        .fence_active (port_fence_active),
-        .mgr_req      (fence_req),
-        .mgr_rsp      (fence_rsp),
-        .sub_req      (port_req),
-        .sub_rsp      (port_rsp)
-    );
-
-    // Close the port at once in a tile reset, and take nothing from the tile until the
-    // interfaces see the reset through their synchronizer
-    if (HAS_CDC) begin : g_port_cdc
-      assign tgt_wide_req = port_req;
-      assign port_rsp = tgt_wide_rsp;
-    end else begin : g_port_direct
-      always_comb begin
-        tgt_wide_req = port_req;
-        tgt_wide_req.aw_valid = port_req.aw_valid && direct_port_enable;
-        tgt_wide_req.w_valid = port_req.w_valid && direct_port_enable;
-        tgt_wide_req.b_ready = port_req.b_ready && direct_port_enable;
-        tgt_wide_req.ar_valid = port_req.ar_valid && direct_port_enable;
-        tgt_wide_req.r_ready = port_req.r_ready && direct_port_enable;
-        port_rsp = tgt_wide_rsp;
-        port_rsp.aw_ready = tgt_wide_rsp.aw_ready && direct_tile_live;
-        port_rsp.w_ready = tgt_wide_rsp.w_ready && direct_tile_live;
-        port_rsp.b_valid = tgt_wide_rsp.b_valid && direct_tile_live;
-        port_rsp.ar_ready = tgt_wide_rsp.ar_ready && direct_tile_live;
-        port_rsp.r_valid = tgt_wide_rsp.r_valid && direct_tile_live;
-      end
-    end
   end else begin : g_no_tgt_wide
     logic unused_tgt_wide;
 
@@ -495,112 +414,32 @@ module wp_node #(
 
   // Narrow target port
   if (HAS_TARGET && IS_NARROW) begin : g_tgt_narrow
-    wp_axi_pkg::tgt64_req_t fence_req;
-    wp_axi_pkg::tgt64_rsp_t fence_rsp;
-    wp_axi_pkg::tgt64_req_t port_req;
-    wp_axi_pkg::tgt64_rsp_t port_rsp;
-    logic port_clk;
-    logic port_rst_n;
-    logic port_fence_request;
-    logic port_fence_active;
     logic dwc_idle;
 
     // The width converter has handed on every request when it presents no AR or AW
     assign dwc_idle = !dwc_tile_tgt_req.ar_valid && !dwc_tile_tgt_req.aw_valid;
 
-    if (HAS_CDC) begin : g_cdc
-      logic unused_peer_rst_n;
-      logic cdc_empty;
-
-      wp_axi_cdc #(
-          .req_t(wp_axi_pkg::tgt64_req_t),
-          .rsp_t(wp_axi_pkg::tgt64_rsp_t)
-      ) u_cdc (
-          .mgr_clk       (clk_noc),
-          .mgr_rst_n     (rst_node_n),
-          .mgr_req       (dwc_tile_tgt_req),
-          .mgr_rsp       (tile_dwc_tgt_rsp),
-          .sub_clk       (tile_clk),
-          .sub_rst_n     (tile_side_rst_n),
-          .sub_req       (fence_req),
-          .sub_rsp       (fence_rsp),
-          .mgr_peer_rst_n(tgt_tile_rst_sync_n),
-          .mgr_empty     (cdc_empty),
-          .sub_peer_rst_n(unused_peer_rst_n)
-      );
-
-      assign port_ni_idle = cdc_empty && dwc_idle;
-    end else begin : g_direct
-      always_comb begin
-        fence_req = dwc_tile_tgt_req;
-        fence_req.aw_valid = dwc_tile_tgt_req.aw_valid && direct_tile_live;
-        fence_req.w_valid = dwc_tile_tgt_req.w_valid && direct_tile_live;
-        fence_req.b_ready = dwc_tile_tgt_req.b_ready && direct_tile_live;
-        fence_req.ar_valid = dwc_tile_tgt_req.ar_valid && direct_tile_live;
-        fence_req.r_ready = dwc_tile_tgt_req.r_ready && direct_tile_live;
-        tile_dwc_tgt_rsp = fence_rsp;
-        tile_dwc_tgt_rsp.aw_ready = fence_rsp.aw_ready && direct_tile_live;
-        tile_dwc_tgt_rsp.w_ready = fence_rsp.w_ready && direct_tile_live;
-        tile_dwc_tgt_rsp.b_valid = fence_rsp.b_valid && direct_tile_live;
-        tile_dwc_tgt_rsp.ar_ready = fence_rsp.ar_ready && direct_tile_live;
-        tile_dwc_tgt_rsp.r_valid = fence_rsp.r_valid && direct_tile_live;
-      end
-
-      assign tgt_tile_rst_sync_n = direct_tile_live;
-      assign port_ni_idle = dwc_idle;
-    end
-
-    wp_port_fence_sync #(
+    wp_node_tgt_port #(
+        .req_t  (wp_axi_pkg::tgt64_req_t),
+        .rsp_t  (wp_axi_pkg::tgt64_rsp_t),
         .HAS_CDC(HAS_CDC)
-    ) u_port_sync (
+    ) u_tgt_port (
         .clk_noc           (clk_noc),
         .rst_noc_n         (rst_node_n),
         .tile_clk          (tile_clk),
         .tile_side_rst_n   (tile_side_rst_n),
+        .direct_tile_live  (direct_tile_live),
+        .direct_port_enable(direct_port_enable),
+        .net_tile_req      (dwc_tile_tgt_req),
+        .tile_net_rsp      (tile_dwc_tgt_rsp),
+        .net_port_idle     (dwc_idle),
         .tile_rst_sync_n   (tgt_tile_rst_sync_n),
         .ni_port_fence     (ni_port_fence),
         .port_ni_fenced    (port_ni_fenced),
-        .port_clk          (port_clk),
-        .port_rst_n        (port_rst_n),
-        .port_fence_request(port_fence_request),
-        .port_fence_active (port_fence_active)
+        .port_ni_idle      (port_ni_idle),
+        .tgt_req           (tgt_narrow_req),
+        .tgt_rsp           (tgt_narrow_rsp)
     );
-
-    wp_axi_port_fence #(
-        .req_t(wp_axi_pkg::tgt64_req_t),
-        .rsp_t(wp_axi_pkg::tgt64_rsp_t)
-    ) u_port_fence (
-        .clk          (port_clk),
-        .rst_n        (port_rst_n),
-        .fence_request(port_fence_request),
-        .fence_active (port_fence_active),
-        .mgr_req      (fence_req),
-        .mgr_rsp      (fence_rsp),
-        .sub_req      (port_req),
-        .sub_rsp      (port_rsp)
-    );
-
-    // Close the port at once in a tile reset, and take nothing from the tile until the
-    // interfaces see the reset through their synchronizer
-    if (HAS_CDC) begin : g_port_cdc
-      assign tgt_narrow_req = port_req;
-      assign port_rsp = tgt_narrow_rsp;
-    end else begin : g_port_direct
-      always_comb begin
-        tgt_narrow_req = port_req;
-        tgt_narrow_req.aw_valid = port_req.aw_valid && direct_port_enable;
-        tgt_narrow_req.w_valid = port_req.w_valid && direct_port_enable;
-        tgt_narrow_req.b_ready = port_req.b_ready && direct_port_enable;
-        tgt_narrow_req.ar_valid = port_req.ar_valid && direct_port_enable;
-        tgt_narrow_req.r_ready = port_req.r_ready && direct_port_enable;
-        port_rsp = tgt_narrow_rsp;
-        port_rsp.aw_ready = tgt_narrow_rsp.aw_ready && direct_tile_live;
-        port_rsp.w_ready = tgt_narrow_rsp.w_ready && direct_tile_live;
-        port_rsp.b_valid = tgt_narrow_rsp.b_valid && direct_tile_live;
-        port_rsp.ar_ready = tgt_narrow_rsp.ar_ready && direct_tile_live;
-        port_rsp.r_valid = tgt_narrow_rsp.r_valid && direct_tile_live;
-      end
-    end
   end else begin : g_no_tgt_narrow
     logic unused_tgt_narrow;
 
