@@ -47,6 +47,10 @@ Units
    * - ``wp_axi_cdc``
      - Clock crossing of one AXI4 port (five asynchronous FIFOs)
      - network and tile
+   * - ``wp_node_tgt_port``
+     - Target port of a node: the clock crossing or the direct path, the port
+       fence and its synchronizers
+     - network and tile
    * - ``wp_axi_port_fence``
      - Target fence at the subordinate port of a target node
      - tile (network in the minimum build)
