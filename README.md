@@ -169,104 +169,57 @@ These work and are tested in `make test`:
 | Router, ASAP7 slow corner, 2,222 ps, synthesized and sized without placement | no negative slack | -520 ps synthesized and -358 ps sized, 102,735 cells with clock-gated input buffers and link drivers | -389 ps synthesized and -202 ps sized, 94,659 cells, on the path from the grant register to the credit counters | `make synth-router`, `make size-router`, `make synth-router_min` |
 | Four-link traversal with 348 um links, synthesized | no negative slack | +246 ps (-568 ps before the link drivers) | | `make synth-bypass` |
 | Setup path across three links, synthesized | no negative slack | -474 ps (-563 ps across four) | | `make synth-bypass` |
-| Nodes, synthesized and sized, worst path of each clock with the RAM macros | no negative slack | network clock +133 ps and tile clock +1,565 ps at compute, host and HBM nodes, +133 ps and +1,594 ps at peripheral nodes. Cells: compute and host 289,414 (387,654 before node storage moved into RAM macros), HBM 156,284 (438,207), peripheral 262,994 (359,460) | | `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph` |
+| Nodes, synthesized and sized, worst path of each clock with the RAM macros | no negative slack | network clock +133 ps and tile clock +1,565 ps at compute, host and HBM nodes, +133 ps and +1,594 ps at peripheral nodes, without clock uncertainty. With the setup uncertainty of 100 ps the peripheral node has +33 ps on the network clock (RTL of commit 2811e01, `make synth-node_periph`), and the other nodes were not rerun. Cells: compute and host 289,414 (387,654 before node storage moved into RAM macros), HBM 156,284 (438,207), peripheral 262,994 (359,460) | | `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph` |
 | Whole 6x6 mesh, sum of the blocks | | 13,070,194 cells (17.8 million before node storage moved into RAM macros) | | `make synth-router`, `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph`, `make synth-regs` |
 | RTL line and branch coverage of every test of both builds except the 6x6 harness and mesh runs, with the exclusions of `cov/exclusions.tsv` | 90% | 99.7% lines (95.2% without exclusions), 99.6% branch arms (95.2% without), 38 of 38 cover points, on commit 2aba078 | | `make coverage` |
-| Per-landing `.ci/run` on 8 cores, clean clone | about 30 minutes | 31 minutes (1,842 s), the CI run of the landed commit 6b32ae1 on an otherwise idle 8-core machine | | `.ci/run` |
-| Per-landing `.ci/run` on 2 cores, clean clone | under 90 minutes | 58 minutes (3,481 s, 6,626 s of processor time) on commit 2811e01, before the cuts below, with every step passing | | `.ci/run` under `taskset -c 6,7` |
+| Per-landing `.ci/run` on 6 cores, clean clone | about 30 minutes | 27 minutes (1,639 s, 8,263 s of processor time) on commit 2aba078, beside a layout run on the other two cores | | `.ci/run` under `taskset -c 2-7` |
+| Per-landing `.ci/run` on 2 cores, clean clone | under 90 minutes | 62 minutes (3,706 s, 7,222 s of processor time) on commit 2aba078, and 58 minutes (3,481 s, 6,626 s) on commit 2811e01 | | `.ci/run` under `taskset -c 6,7` |
 
-The two-core time was measured with `.ci/run` on a clean clone of commit
-2811e01 under `taskset -c 6,7` with an empty HOME, while the other six cores of
-the shared 8-core machine ran builds, simulations and proofs, and the machine
-ran at a load of 4 to 20. Lint and elaboration of both builds were clean,
-`make test` passed 271 cases, and `router_order_changed` failed in both builds
-as listed in the known failures. Coverage reached 95.0% of lines and branch
-arms without exclusions with all 38 cover points, and both proofs of
-`formal-ci` passed after the tests. The compiler cache reused 1,423 of 2,445
-compiles. Earlier runs took 104 and 112 minutes (12,021 s and 12,201 s of
-processor time, commits 00d6572 and 88ebf97) while the other cores were loaded
-more heavily, at a load of 15 to 45 during the second. Most jobs took about
-half the processor time of that run (test-top of the default build 1,785 s
-against 3,695 s), but the commits between the two were not compared job by
-job. Every cut below was therefore measured by running the job before and
-after side by side on cores 0 to 5.
+Both two-core runs used a clean clone and an empty HOME, while the other six
+cores of the shared 8-core machine ran builds, simulations and layouts at a
+load of 4 to 20. Every step passed in both: lint and elaboration of both
+builds were clean, `make test` passed 284 cases on commit 2aba078 (271 on
+2811e01) with the listed known failures, coverage reached 95.2% of lines and
+branch arms without exclusions with all 38 cover points, and both proofs of
+`formal-ci` passed after the tests. Earlier runs on a more heavily loaded
+machine took 104 and 112 minutes (12,021 s and 12,201 s of processor time,
+commits 00d6572 and 88ebf97), and processor time varied by up to a factor of
+two with the machine's load, so the figures below compare jobs of one run.
 
-| Make job or step, commit 2811e01 | Processor time | Wall time |
+| Make job, two-core run of commit 2aba078 | Processor time | Wall time |
 |---|---|---|
-| test-top, default build | 1,785 s | 2,044 s |
-| test-mutants | 1,151 s | 770 s |
-| test-mesh, default build | 927 s | 1,371 s |
-| test-mesh, minimum build | 274 s | 528 s |
-| test-top, minimum build | 95 s | 114 s |
-| The ten unit target runs, added | 386 s | |
-| All test runs | 4,618 s | |
-| `formal-ci` proofs, `hol_row1x4_hop1` and `buffer_mesh2x2_hop1` (yices) | 404 s and 253 s | 404 s and 264 s |
-| `formal-sva` random runs of the four wrappers, simulation only | 308 s | |
-| Lint, elaboration, the `formal-sva` builds and coverage | 1,043 s | |
-| Whole run | 6,626 s | 3,481 s |
+| test-top, default build | 2,249 s | 2,554 s |
+| test-mesh, default build | 1,072 s | 1,748 s |
+| test-mutants | 1,084 s | 788 s |
+| test-mesh, minimum build | 370 s | 680 s |
+| test-top, minimum build | 163 s | 241 s |
+| The ten unit target runs, added | 415 s | |
+| All test runs | 5,353 s | |
+| Whole run | 7,222 s | 3,706 s |
+
+Commit 2aba078 adds to 2811e01 the fence cases, the oversubscribed hotspot
+case and the cuts below. Each cut was measured by running its job before and
+after side by side on cores 0 to 5, at the load given.
 
 | Cut | Measured by | Before | After | Load |
 |---|---|---|---|---|
 | `hol_row1x4_hop1` proved with bitwuzla instead of yices | its SymbiYosys task, run as `make formal-ci` runs it | 427 s | 348 s | 14 to 17 |
-| `buffer_mesh2x2_hop1` proved with bitwuzla instead of yices | its induction step on the same model (the whole task passed in 258 s with bitwuzla at a load of 16, against 222 s with yices at a load of 4 to 11) | 52 s | 31 s | 15 to 17 |
+| `buffer_mesh2x2_hop1` proved with bitwuzla instead of yices | its induction step on the same model | 52 s | 31 s | 15 to 17 |
 | `formal-sva` wrappers compiled with -O1 | `make formal-sva-row1x4_hop1` (random run 74.3 s before and 12.9 s after, build 18 s longer) | 168 s | 125 s | 15 to 17 |
 | Line and branch counters left out of `dv/` and `cov/` | `make test-router`, with the same RTL line, branch and cover property counts | 81.8 s | 78.0 s | about 17 |
 
-With the cuts, `make formal-ci JOBS=2` on cores 0 to 5 at a load of 3 to 9
-passed all seven of its verdicts. Its two proofs took 335 s and 257 s of
-processor time and its four random runs 61 s, against 308 s for those runs in
-the two-core CI run.
-
-Applied to the two-core run, these cuts take about 110 s and 20 s off the proofs
-and about 180 s off the four `formal-sva` jobs (each run about 64 s shorter and
-each build about 18 s longer), which gives about 6,300 s of processor time for
-the whole run. That figure follows from the parts, and the two-core run was not
-repeated with the cuts. It leaves about 2,700 s below the 9,000 s aimed at for
-two cores. The 6x6 figure cases of 24,000 to 28,000 cycles took 174 s to 340 s
-of wall time each in that run. The coverage counters of the last cut save a few
-percent of the instrumented unit and mesh runs, which this estimate leaves out.
-
-These levers were measured and not kept, on cores 0 to 5 at a load of 8 to 17:
-
-- Coverage instrumentation takes 37% of the stopped-target case on the default
-  2x2 build (`target_stall_no_fence`, 50.4 s per 2^17 cycles with it and 31.8 s
-  without, 438 s and 284 s for the whole case). The builds were made with `make
-  build/default/harness/2x2/wp_harness` and `COVERAGE=0`, `HARNESS_VFLAGS` or
-  `HARNESS_MAKE_OPT` set, and the case was run alone at seed 1. With its
-  coverage kept, module inlining cut a step to 41.5 s and C++ -O2 to 48.1 s, but
-  the 2x2 harness build took 194 s and 243 s instead of 106 s to 138 s, and five
-  2x2 harness builds run per landing (two test builds and three mutant rows). At
-  -O0 the build took 91 s and the case ran at less than 40% of the speed.
-- The 1x4 row of the mesh tests at -O1 ran its 23 cases in 29 s instead of
-  147 s, but its build took 290 s instead of 67 s (`make test-mesh
-  MESH_VARIANTS=row1x4`, 318 s against 214 s).
-
-The 6x6 harness build took 754 s of processor time at -O1 (103 s of it in
-Verilator) at a load of 17 (`make build/default/harness/6x6/wp_harness`). The
-6x6 harness and mesh builds at other C++ optimization levels and the order of
-the make jobs on two cores were not measured. With the compiler cache of the
-router tests in place, a router mutant row recompiled only the six files of its
-mutated module (`make mutant-55`, 6 of 68 compiles, 18 s of processor time), and
-20 of 68 for a fault that holds a register at a constant (`make mutant-54`,
-45 s). The run of commit 2811e01 kept both cores busy for 95%
-of its wall time (6,626 s of processor time in 3,481 s), so a new order of the
-make jobs could save at most about 170 s of it. None of the figure runs was
-shortened. The per-landing proofs stop at the limits of the SymbiYosys file
-(1,800 s for `buffer_mesh2x2_hop1`, 3,600 s for `hol_row1x4_hop1`), and on fewer
-than four cores they start after the tests.
-
-Earlier cuts still in place: the stopped-target case (`target_stall_no_fence`,
-2^20 cycles on the fence counters that both builds share) runs on the default
-build only, the hop-limit-1 starvation cases run once, on the minimum build's
-1x4 row, the Verilator lint runs without statement reordering (379 s to 258 s
-of processor time on the 6x6 default build, with the same warnings), and the
-mesh testbenches compile in two groups rather than one file per class (147 s
-to 120 s for one 1x4 row build). Mutant copies built without coverage took
-longer, because the first row of each unit then misses the compiler cache, so
-they stay instrumented. The 6x6 model holds one class per router unit and node
-kind, so no per-instance copies are left to remove. The wall-clock limits of
-single cases allow for a loaded two-core machine (3,600 s for a top-level case,
-900 s for a unit or mesh case, 1,800 s for a mutant row).
+Measured and not kept: building the 2x2 harness without coverage would take
+37% off the 2^20-cycle `target_stall_no_fence` case (438 s against 284 s), and
+inlining or C++ -O2 would take 18% or 5% off it with coverage kept, but each
+2x2 harness build then took 88 s or 137 s longer, and five 2x2 harness builds
+run per landing. The 1x4 mesh row at -O1 ran its cases in 29 s instead of
+147 s, but its build took 290 s instead of 67 s. The 6x6 builds at other C++
+optimization levels and other orders of the make jobs were not measured. The
+wall-clock limits of single cases allow for a loaded two-core machine (3,600 s
+for a top-level case, 900 s for a unit or mesh case, 1,800 s for a mutant row),
+and on fewer than four cores the proofs start after the tests. The stopped-target
+case runs on the default build only, and the hop-limit-1 starvation cases run
+once, on the minimum build's 1x4 row.
 
 ## Known issues
 
