@@ -39,6 +39,25 @@ module wp_node_tgt_port #(
   logic port_fence_request;
   logic port_fence_active;
 
+  // Gate the valids and readies of one side of a port with an enable
+  function automatic req_t gate_req(req_t req, logic enable);
+    gate_req = req;
+    gate_req.aw_valid = req.aw_valid && enable;
+    gate_req.w_valid = req.w_valid && enable;
+    gate_req.b_ready = req.b_ready && enable;
+    gate_req.ar_valid = req.ar_valid && enable;
+    gate_req.r_ready = req.r_ready && enable;
+  endfunction
+
+  function automatic rsp_t gate_rsp(rsp_t rsp, logic enable);
+    gate_rsp = rsp;
+    gate_rsp.aw_ready = rsp.aw_ready && enable;
+    gate_rsp.w_ready = rsp.w_ready && enable;
+    gate_rsp.b_valid = rsp.b_valid && enable;
+    gate_rsp.ar_ready = rsp.ar_ready && enable;
+    gate_rsp.r_valid = rsp.r_valid && enable;
+  endfunction
+
   // Cross to the tile clock, or gate the direct path
   if (HAS_CDC) begin : g_cdc
     logic unused_peer_rst_n;
@@ -65,20 +84,8 @@ module wp_node_tgt_port #(
     assign port_ni_idle  = cdc_empty && net_port_idle;
     assign unused_direct = ^{direct_tile_live, direct_port_enable};
   end else begin : g_direct
-    always_comb begin
-      fence_req = net_tile_req;
-      fence_req.aw_valid = net_tile_req.aw_valid && direct_tile_live;
-      fence_req.w_valid = net_tile_req.w_valid && direct_tile_live;
-      fence_req.b_ready = net_tile_req.b_ready && direct_tile_live;
-      fence_req.ar_valid = net_tile_req.ar_valid && direct_tile_live;
-      fence_req.r_ready = net_tile_req.r_ready && direct_tile_live;
-      tile_net_rsp = fence_rsp;
-      tile_net_rsp.aw_ready = fence_rsp.aw_ready && direct_tile_live;
-      tile_net_rsp.w_ready = fence_rsp.w_ready && direct_tile_live;
-      tile_net_rsp.b_valid = fence_rsp.b_valid && direct_tile_live;
-      tile_net_rsp.ar_ready = fence_rsp.ar_ready && direct_tile_live;
-      tile_net_rsp.r_valid = fence_rsp.r_valid && direct_tile_live;
-    end
+    assign fence_req = gate_req(net_tile_req, direct_tile_live);
+    assign tile_net_rsp = gate_rsp(fence_rsp, direct_tile_live);
 
     assign tile_rst_sync_n = direct_tile_live;
     assign port_ni_idle = net_port_idle;
@@ -121,20 +128,8 @@ module wp_node_tgt_port #(
     assign tgt_req  = port_req;
     assign port_rsp = tgt_rsp;
   end else begin : g_port_direct
-    always_comb begin
-      tgt_req = port_req;
-      tgt_req.aw_valid = port_req.aw_valid && direct_port_enable;
-      tgt_req.w_valid = port_req.w_valid && direct_port_enable;
-      tgt_req.b_ready = port_req.b_ready && direct_port_enable;
-      tgt_req.ar_valid = port_req.ar_valid && direct_port_enable;
-      tgt_req.r_ready = port_req.r_ready && direct_port_enable;
-      port_rsp = tgt_rsp;
-      port_rsp.aw_ready = tgt_rsp.aw_ready && direct_tile_live;
-      port_rsp.w_ready = tgt_rsp.w_ready && direct_tile_live;
-      port_rsp.b_valid = tgt_rsp.b_valid && direct_tile_live;
-      port_rsp.ar_ready = tgt_rsp.ar_ready && direct_tile_live;
-      port_rsp.r_valid = tgt_rsp.r_valid && direct_tile_live;
-    end
+    assign tgt_req  = gate_req(port_req, direct_port_enable);
+    assign port_rsp = gate_rsp(tgt_rsp, direct_tile_live);
   end
 
 endmodule
