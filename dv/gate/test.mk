@@ -120,5 +120,6 @@ gate-top-build: gate-top-synth
 	  --top-module wp_noc $(addprefix -G,$(GATE_TOP_PARAMS)) $(GATE_TOP_RTL) $(GATE_TOP_SVA) \
 	  $(GATE_TOP_CELLS) $(GATE_TOP_NETLIST) \
 	  $(foreach param,$(GATE_TOP_PARAMS),-CFLAGS -DWP_$(param)) -CFLAGS -I$(CURDIR)/dv/harness \
+	  $(addprefix +define+WP_,$(filter HAS_CDC=%,$(GATE_TOP_PARAMS))) \
 	  --Mdir $(GATE_TOP_BUILD) -o wp_harness $(abspath $(sort $(wildcard dv/harness/*.cpp))) \
 	  > $(GATE_TOP_BUILD)/build.log 2>&1 || { tail -n 30 $(GATE_TOP_BUILD)/build.log; exit 1; }

@@ -4,7 +4,9 @@ HARNESS_SRCS := $(sort $(wildcard dv/harness/*.cpp)) $(COV_DUMP_CPP)
 HARNESS_SVA := $(sort $(wildcard dv/sva/*.sv)) $(COV_DUMP_SV) $(COV_POINTS_NI_INIT) $(COV_POINTS)
 # Router and node signals that the throughput probe reads
 HARNESS_VLT := dv/harness/wp_probe.vlt
-HARNESS_DEFINES = $(foreach param,$(TOP_PARAMS),-CFLAGS -DWP_$(param))
+# The harness and the bound interface checkers learn the build from WP_ defines
+HARNESS_DEFINES = $(foreach param,$(TOP_PARAMS),-CFLAGS -DWP_$(param)) \
+  $(addprefix +define+WP_,$(filter HAS_CDC=%,$(TOP_PARAMS)))
 # Limited unrolling and no inlining shrink the generated C++ to less than half, and the build time with it
 # The long 6x6 figure runs need the evaluation code optimized, while the code that runs once
 # (constructors, initial values) is compiled unoptimized. The files are grouped into four

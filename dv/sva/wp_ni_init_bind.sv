@@ -1,7 +1,15 @@
 // Initiator interface checker binding
 
+// Take the build from WP_HAS_CDC, which the harness defines from its top parameters. A unit
+// testbench moves the tile valids and the tile reset together as the crossing does, so it
+// checks as the default build.
+`ifndef WP_HAS_CDC
+`define WP_HAS_CDC 1
+`endif
+
 bind wp_ni_init wp_ni_init_checker #(
-    .HAS_REGULATORS(HAS_REGULATORS)
+    .HAS_REGULATORS(HAS_REGULATORS),
+    .HAS_CDC       (`WP_HAS_CDC)
 ) ni_init_checker_i (
     .clk_noc          (clk_noc),
     .rst_noc_n        (rst_noc_n),

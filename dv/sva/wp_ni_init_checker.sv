@@ -6,6 +6,7 @@ module wp_ni_init_checker
   import wp_ni_init_pkg::*;
 #(
     parameter bit HAS_REGULATORS = 1'b0,
+    parameter bit HAS_CDC = 1'b1,
     parameter int unsigned NUM_RAMS = 3
 ) (
     input logic clk_noc,
@@ -60,27 +61,48 @@ module wp_ni_init_checker
   logic live;
   assign live = rst_noc_n && tile_rst_sync_n;
 
-  // Manager channels: valid held until ready, payload stable. A tile that enters reset drops
-  // its valids at once, and without clock crossing the interface sees that reset up to two
-  // cycles later, so each hold is checked two cycles late and a hold broken by a tile reset
-  // that follows is excused.
-  localparam int unsigned TILE_RESET_LAG = 2;
+  // Manager channels: valid held until ready, payload stable
+  if (HAS_CDC) begin : g_hold
+    ar_stable :
+    assert property (@(posedge clk_noc) disable iff (!live)
+      tile_ni_axi_req.ar_valid && !ni_tile_axi_rsp.ar_ready |=>
+        tile_ni_axi_req.ar_valid && $stable(
+        tile_ni_axi_req.ar
+    ));
+    aw_stable :
+    assert property (@(posedge clk_noc) disable iff (!live)
+      tile_ni_axi_req.aw_valid && !ni_tile_axi_rsp.aw_ready |=>
+        tile_ni_axi_req.aw_valid && $stable(
+        tile_ni_axi_req.aw
+    ));
+    w_stable :
+    assert property (@(posedge clk_noc) disable iff (!live)
+      tile_ni_axi_req.w_valid && !ni_tile_axi_rsp.w_ready |=>
+        tile_ni_axi_req.w_valid && $stable(
+        tile_ni_axi_req.w
+    ));
+  end else begin : g_hold_late
+    // Check each hold two cycles late and excuse one that a tile reset following it breaks.
+    // Without clock crossing the tile drops its valids at once and the interface sees that
+    // reset two cycles later.
+    localparam int unsigned TILE_RESET_LAG = 2;
 
-  ar_stable :
-  assert property (@(posedge clk_noc) disable iff (!live)
-    $past(live && tile_ni_axi_req.ar_valid && !ni_tile_axi_rsp.ar_ready, TILE_RESET_LAG + 1) |->
-      $past(tile_ni_axi_req.ar_valid, TILE_RESET_LAG) &&
-      $past(tile_ni_axi_req.ar, TILE_RESET_LAG) == $past(tile_ni_axi_req.ar, TILE_RESET_LAG + 1));
-  aw_stable :
-  assert property (@(posedge clk_noc) disable iff (!live)
-    $past(live && tile_ni_axi_req.aw_valid && !ni_tile_axi_rsp.aw_ready, TILE_RESET_LAG + 1) |->
-      $past(tile_ni_axi_req.aw_valid, TILE_RESET_LAG) &&
-      $past(tile_ni_axi_req.aw, TILE_RESET_LAG) == $past(tile_ni_axi_req.aw, TILE_RESET_LAG + 1));
-  w_stable :
-  assert property (@(posedge clk_noc) disable iff (!live)
-    $past(live && tile_ni_axi_req.w_valid && !ni_tile_axi_rsp.w_ready, TILE_RESET_LAG + 1) |->
-      $past(tile_ni_axi_req.w_valid, TILE_RESET_LAG) &&
-      $past(tile_ni_axi_req.w, TILE_RESET_LAG) == $past(tile_ni_axi_req.w, TILE_RESET_LAG + 1));
+    ar_stable :
+    assert property (@(posedge clk_noc) disable iff (!live)
+      $past(live && tile_ni_axi_req.ar_valid && !ni_tile_axi_rsp.ar_ready, TILE_RESET_LAG + 1) |->
+        $past(tile_ni_axi_req.ar_valid, TILE_RESET_LAG) &&
+        $past(tile_ni_axi_req.ar, TILE_RESET_LAG) == $past(tile_ni_axi_req.ar, TILE_RESET_LAG + 1));
+    aw_stable :
+    assert property (@(posedge clk_noc) disable iff (!live)
+      $past(live && tile_ni_axi_req.aw_valid && !ni_tile_axi_rsp.aw_ready, TILE_RESET_LAG + 1) |->
+        $past(tile_ni_axi_req.aw_valid, TILE_RESET_LAG) &&
+        $past(tile_ni_axi_req.aw, TILE_RESET_LAG) == $past(tile_ni_axi_req.aw, TILE_RESET_LAG + 1));
+    w_stable :
+    assert property (@(posedge clk_noc) disable iff (!live)
+      $past(live && tile_ni_axi_req.w_valid && !ni_tile_axi_rsp.w_ready, TILE_RESET_LAG + 1) |->
+        $past(tile_ni_axi_req.w_valid, TILE_RESET_LAG) &&
+        $past(tile_ni_axi_req.w, TILE_RESET_LAG) == $past(tile_ni_axi_req.w, TILE_RESET_LAG + 1));
+  end
 
   // Subordinate channels driven by the interface
   r_stable :

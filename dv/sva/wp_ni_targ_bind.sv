@@ -1,12 +1,20 @@
 // Target network interface checker binding
 
+// Take the build from WP_HAS_CDC, which the harness defines from its top parameters. A unit
+// testbench moves the tile valids and the tile reset together as the crossing does, so it
+// checks as the default build.
+`ifndef WP_HAS_CDC
+`define WP_HAS_CDC 1
+`endif
+
 bind wp_ni_targ wp_ni_targ_checker #(
     .RD_ENTRIES (RD_ENTRIES),
     .WR_ENTRIES (WR_ENTRIES),
     .BUFFERS    (BUFFERS),
     .RD_RESERVE (RD_RESERVE),
     .WR_RESERVE (WR_RESERVE),
-    .BUF_RESERVE(BUF_RESERVE)
+    .BUF_RESERVE(BUF_RESERVE),
+    .HAS_CDC    (`WP_HAS_CDC)
 ) u_checker (
     .clk_noc            (clk_noc),
     .rst_noc_n          (rst_noc_n),

@@ -11,6 +11,7 @@ module wp_ni_targ_checker
     parameter int unsigned RD_RESERVE = 4,
     parameter int unsigned WR_RESERVE = 4,
     parameter int unsigned BUF_RESERVE = 1,
+    parameter bit HAS_CDC = 1'b1,
     localparam int unsigned RD_COUNT_W = $clog2(RD_ENTRIES + 1),
     localparam int unsigned WR_COUNT_W = $clog2(WR_ENTRIES + 1),
     localparam int unsigned BCOUNT_W = $clog2(BUFFERS + 1)
@@ -82,22 +83,37 @@ module wp_ni_targ_checker
       ni_tile_axi_req.w
   ));
 
-  // Subordinate channels hold until accepted. A tile that enters reset drops its valids at
-  // once, and without clock crossing the interface sees that reset up to two cycles later, so
-  // each hold is checked two cycles late and a hold broken by a tile reset that follows is
-  // excused.
-  localparam int unsigned TILE_RESET_LAG = 2;
+  // Subordinate channels hold until accepted
+  if (HAS_CDC) begin : g_hold
+    assert_r_hold :
+    assert property (@(posedge clk_noc) disable iff (!live)
+        tile_ni_axi_rsp.r_valid && !ni_tile_axi_req.r_ready |=>
+        tile_ni_axi_rsp.r_valid && $stable(
+        tile_ni_axi_rsp.r
+    ));
+    assert_b_hold :
+    assert property (@(posedge clk_noc) disable iff (!live)
+        tile_ni_axi_rsp.b_valid && !ni_tile_axi_req.b_ready |=>
+        tile_ni_axi_rsp.b_valid && $stable(
+        tile_ni_axi_rsp.b
+    ));
+  end else begin : g_hold_late
+    // Check each hold two cycles late and excuse one that a tile reset following it breaks.
+    // Without clock crossing the tile drops its valids at once and the interface sees that
+    // reset two cycles later.
+    localparam int unsigned TILE_RESET_LAG = 2;
 
-  assert_r_hold :
-  assert property (@(posedge clk_noc) disable iff (!live)
-      $past(live && tile_ni_axi_rsp.r_valid && !ni_tile_axi_req.r_ready, TILE_RESET_LAG + 1) |->
-      $past(tile_ni_axi_rsp.r_valid, TILE_RESET_LAG) &&
-      $past(tile_ni_axi_rsp.r, TILE_RESET_LAG) == $past(tile_ni_axi_rsp.r, TILE_RESET_LAG + 1));
-  assert_b_hold :
-  assert property (@(posedge clk_noc) disable iff (!live)
-      $past(live && tile_ni_axi_rsp.b_valid && !ni_tile_axi_req.b_ready, TILE_RESET_LAG + 1) |->
-      $past(tile_ni_axi_rsp.b_valid, TILE_RESET_LAG) &&
-      $past(tile_ni_axi_rsp.b, TILE_RESET_LAG) == $past(tile_ni_axi_rsp.b, TILE_RESET_LAG + 1));
+    assert_r_hold :
+    assert property (@(posedge clk_noc) disable iff (!live)
+        $past(live && tile_ni_axi_rsp.r_valid && !ni_tile_axi_req.r_ready, TILE_RESET_LAG + 1) |->
+        $past(tile_ni_axi_rsp.r_valid, TILE_RESET_LAG) &&
+        $past(tile_ni_axi_rsp.r, TILE_RESET_LAG) == $past(tile_ni_axi_rsp.r, TILE_RESET_LAG + 1));
+    assert_b_hold :
+    assert property (@(posedge clk_noc) disable iff (!live)
+        $past(live && tile_ni_axi_rsp.b_valid && !ni_tile_axi_req.b_ready, TILE_RESET_LAG + 1) |->
+        $past(tile_ni_axi_rsp.b_valid, TILE_RESET_LAG) &&
+        $past(tile_ni_axi_rsp.b, TILE_RESET_LAG) == $past(tile_ni_axi_rsp.b, TILE_RESET_LAG + 1));
+  end
 
   // No valid toward the tile while it is in reset
   assert_no_valid_in_reset :

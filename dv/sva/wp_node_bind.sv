@@ -1,6 +1,14 @@
 // Node attachment checker binding
 
-bind wp_node wp_node_checker u_node_checker (
+// Compare the build of the interface checkers with the node's own
+`ifndef WP_HAS_CDC
+`define WP_HAS_CDC 1
+`endif
+
+bind wp_node wp_node_checker #(
+    .HAS_CDC          (HAS_CDC),
+    .INTERFACE_HAS_CDC(`WP_HAS_CDC)
+) u_node_checker (
     .clk_noc            (clk_noc),
     .rst_noc_n          (rst_node_n),
     .node_rtr_flit      (node_rtr_flit),

@@ -1,6 +1,9 @@
 // Node attachment checker
 
-module wp_node_checker (
+module wp_node_checker #(
+    parameter bit HAS_CDC = 1'b1,
+    parameter bit INTERFACE_HAS_CDC = 1'b1
+) (
     input logic clk_noc,
     input logic rst_noc_n,
 
@@ -25,6 +28,14 @@ module wp_node_checker (
 
   localparam int unsigned NUM_VCS = wp_pkg::NUM_VCS;
   localparam int unsigned COUNT_W = 4;
+
+  // Stop when the interface checkers were given the other build
+  initial begin
+    if (HAS_CDC != INTERFACE_HAS_CDC) begin
+      $fatal(1, "interface checkers built for HAS_CDC %0d in a node with HAS_CDC %0d",
+             INTERFACE_HAS_CDC, HAS_CDC);
+    end
+  end
 
   logic [NUM_VCS-1:0][COUNT_W-1:0] inject_credit_q;
   logic [NUM_VCS-1:0][COUNT_W-1:0] eject_unreturned_q;
