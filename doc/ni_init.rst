@@ -417,6 +417,18 @@ Checkers
        unfilled slot, allocation only of a free slot or table entry, no write
        response for a free entry
 
+The hold checks are off while the interface sees the tile in reset, so a hold
+that ends in the cycle in which the interface sees the reset is accepted. With
+clock crossing the crossing drops its valids in that cycle. In the minimum build
+the tile drops its valids two cycles before the interface sees its reset, so
+there ``ar_stable``, ``aw_stable`` and ``w_stable`` are checked two cycles late
+and also accept a hold that a tile reset ends within those two cycles. The
+checker takes the build from its ``HAS_CDC`` parameter. The bind sets it from
+the ``WP_HAS_CDC`` define, which the harness build defines from the top
+parameter of the same name, and the unit testbench, which moves its valids and
+the tile reset together, leaves it at the default build. The node checker stops
+a run in which the define differs from the node's own ``HAS_CDC``.
+
 ``wp_qos_reg_checker`` is bound into every ``wp_qos_reg`` and asserts:
 
 .. list-table::

@@ -413,6 +413,13 @@ each stream and checks that every issued request is on it and that none is
 issued ahead of an older one with the same AXI ID. The fence must need a non-zero stall limit,
 hold until cleared and drop on a clear.
 
+The R and B holds are checked as the AR, AW and W holds of the initiator
+checker (initiator network interface document, Checkers). They are off while the
+interface sees the tile in reset, and in the minimum build, where the tile
+drops its valids two cycles before the interface sees its reset, they are
+checked two cycles late and accept a hold that a tile reset ends within those
+two cycles. The bind sets the checker's ``HAS_CDC`` parameter in the same way.
+
 Unit testbench
 --------------
 

@@ -230,7 +230,6 @@ Each line is a failing test, a missed target or a feature not built yet.
 - The router is 102,735 cells against an estimate of about 60,000, 2,088 of them link buffers (`make synth-router`). Clock-gating every input buffer entry in synthesis took it from 153,532. Most of the rest is the read multiplexers of the input units and the arbiters.
 - Only `node_inject` of the `make pnr` blocks passes layout against the constraints as they stand, which set 100 ps of setup and 50 ps of hold uncertainty on every clock, bound the clock crossing paths and time the release of the reset (synthesis document, Layout, Results). Five blocks ran with them on the RTL of commit 2811e01, each with every net routed and no DRC violation. `node_inject` meets setup and hold at both corners (+83.1 ps setup at WC, +16.7 ps hold at BC), laid out at 40% utilization with a hold repair margin of 20 ps (`make pnr-node_inject`). `router_credit` misses setup by 131.3 ps at WC and hold by 21.6 ps at BC on a path from `link_rtr_credit` through one gate to an output, whose budgets leave it less than the setup uncertainty (`make pnr-router_credit`). `ini_qos` misses setup by 72.0 ps at WC and hold by 13.5 ps at BC on the flops that drive `reg_ni_urgency`, and removal by 2.3 ps at BC on a reset pin of a wait counter (`make pnr-ini_qos`). `tgt_issue` misses setup by 44.8 ps at WC on the flops that drive `ni_tile_ar`, and hold by 50.0 ps on a wire that passes the unit from one port to another with no cell to delay (`make pnr-tgt_issue`). `tgt_wgen` misses setup by 39.2 ps at WC and hold by 11.8 ps at BC on the flops that drive `ni_tile_w` (`make pnr-tgt_wgen`). The other blocks have not been laid out with these constraints. Their earlier layouts, without uncertainty, left `tgt_wr_table` at +12.7 ps and `ini_rd_chunk` at -6.1 ps at WC, `regs` stopped for memory in detailed route, and `tgt_inject`, `tgt_rdata`, `rob_ram`, the other node units, `cdc`, `dwc` and the router units other than `router_credit` with no routed figures, so the mesh has no layout figures and no tile-clock check after layout. `make gate-router_credit`, `make gate-node_inject`, `make gate-ini_qos` and `make gate-tgt_issue` pass on the new netlists, and `make gate-tgt_wgen` fails because its bench checks `ni_tile_w`, which carries the write data, as a control output that stays unknown after reset. Block timing of `make synth` is taken on synthesized netlists, sized without placement.
 - The layouts above ran on the RTL of commit 2811e01. Since then the target fence moved to the subordinate port, which changed `tgt_issue` (an issue hold), `tgt_wgen` (an idle output), `cdc` (an empty output) and `regs` (the order of a fence clear and a fence, and a reset stage of its own), and added the port fence (`wp_axi_port_fence` with `wp_port_fence_sync`) and a reset stage in every router and node. None of these has been synthesized on its own or laid out in its new form, the port fence is not yet a block of `make pnr`, and the budget fragments of `make pnr-budgets` were measured on node netlists before these changes.
-- The bound checkers of both interfaces check the valid and payload holds of the tile-side channels two cycles late, and excuse a hold that a tile reset breaks within those two cycles, in both builds. Without clock crossing the interfaces see a tile reset two cycles after the tile drops its valids. The checkers do not know the build, so in the default build the hold check is looser than it was by that window.
 - Only the routers have run a top-level test at gate level. `make gate-top` passes `random_traffic` (seed 1, 1,156 transactions) on the 2x2 minimum build with the synthesized router (80,228 cells with its link drivers) in all four positions and the nodes and register block in RTL, and seeds 2 and 3 pass too. The netlist is synthesized, not laid out, and its flops and clock gates run on Verilator models of the three sequential cells (`make gate-cells`), because with the PDK models Verilator 5.052 lets a flop take the new value of the flop in front of it at the same edge. The whole 2x2 top could not be synthesized here, because the machine ran out of memory and the kernel stopped Yosys after 12 minutes at 3 GB (synthesis document, Top-level test on a netlist).
 - Formal (`make formal`): no flit at a full buffer, exactly-once delivery (counted per VC) and the order of a watched packet are proved by k-induction on the 1x4 row and the 2x2 mesh at hop limits 1 and 3, bypass agreement on both at hop limit 3, and the head-of-line bound at hop limit 1. At hop limit 3 `buffer_row1x4_hop3`, `delivery_row1x4_hop3`, `bypass_row1x4_hop3`, `bypass_mesh2x2_hop3`, `order_row1x4_hop3` and `order_mesh2x2_hop3` are proved on the router as it stands, and the other proved rows ran on earlier routers that differ from it only in logic proved equivalent or left out at their hop limit (formal document, Results). The head-of-line bound at hop limit 3 is not proved, and the claim and bounded head-of-line checks stop far short of their depth.
 - With a hop limit above 1 the head-of-line bound (T(c) + 43 lost cycles, router document) is argued and checked in simulation (`hol_pending_candidate` of `make formal-ci` and the random runs), not proved. The hol tasks at hop limit 3 now carry invariants for allocation one cycle ahead and a ranking of an aged VC against the rotation pointer (formal document, Not proved), and their induction step still fails on the router as it stands: `hol_row1x4_hop3` fails the ranking in 1,842 s, and `hol_mesh2x2_hop3` gave no verdict within its limit of 3,600 s with an earlier form of the ranking. The last counterexample is a weakness of the allocator, shown from an induction state and not from reset: an aged VC that is eligible only through a landing token returning in the setup cycle is left out of the rotation, because allocation reads the registered token, and the rotation pointer moves past it. The ranking also has no term for a cycle in which a head of another input claims the aged head's output VC, so it would not cover a router with five inputs. The bounded form `holbmc_row1x4_hop3` (abc bmc3, required depth 49) passes frames 0 to 14, and frame 15 had no answer after 16 minutes. On the 2x2 mesh it passes frames 0 to 13. Before allocation applied only the effects of candidates at the front of their VC, that directed case broke the bound.
