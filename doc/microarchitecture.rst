@@ -47,6 +47,9 @@ Units
    * - ``wp_axi_cdc``
      - Clock crossing of one AXI4 port (five asynchronous FIFOs)
      - network and tile
+   * - ``wp_node_ini_port``
+     - Initiator port of a node: the clock crossing or the direct path
+     - network and tile
    * - ``wp_node_tgt_port``
      - Target port of a node: the clock crossing or the direct path, the port
        fence and its synchronizers

@@ -288,44 +288,23 @@ module wp_node #(
 
   // Wide initiator port
   if (HAS_INITIATOR && !IS_NARROW) begin : g_ini_wide
-    if (HAS_CDC) begin : g_cdc
-      logic unused_peer_rst_n;
-      logic unused_mgr_empty;
-
-      wp_axi_cdc #(
-          .req_t(wp_axi_pkg::ini256_req_t),
-          .rsp_t(wp_axi_pkg::ini256_rsp_t)
-      ) u_cdc (
-          .mgr_clk       (tile_clk),
-          .mgr_rst_n     (tile_side_rst_n),
-          .mgr_req       (ini_wide_req),
-          .mgr_rsp       (ini_wide_rsp),
-          .sub_clk       (clk_noc),
-          .sub_rst_n     (rst_node_n),
-          .sub_req       (tile_ni_ini_req),
-          .sub_rsp       (ni_tile_ini_rsp),
-          .mgr_peer_rst_n(unused_peer_rst_n),
-          .mgr_empty     (unused_mgr_empty),
-          .sub_peer_rst_n(ini_tile_rst_sync_n)
-      );
-    end else begin : g_direct
-      always_comb begin
-        tile_ni_ini_req = ini_wide_req;
-        tile_ni_ini_req.aw_valid = ini_wide_req.aw_valid && direct_tile_live;
-        tile_ni_ini_req.w_valid = ini_wide_req.w_valid && direct_tile_live;
-        tile_ni_ini_req.b_ready = ini_wide_req.b_ready && direct_tile_live;
-        tile_ni_ini_req.ar_valid = ini_wide_req.ar_valid && direct_tile_live;
-        tile_ni_ini_req.r_ready = ini_wide_req.r_ready && direct_tile_live;
-        ini_wide_rsp = ni_tile_ini_rsp;
-        ini_wide_rsp.aw_ready = ni_tile_ini_rsp.aw_ready && direct_port_enable;
-        ini_wide_rsp.w_ready = ni_tile_ini_rsp.w_ready && direct_port_enable;
-        ini_wide_rsp.b_valid = ni_tile_ini_rsp.b_valid && direct_port_enable;
-        ini_wide_rsp.ar_ready = ni_tile_ini_rsp.ar_ready && direct_port_enable;
-        ini_wide_rsp.r_valid = ni_tile_ini_rsp.r_valid && direct_port_enable;
-      end
-
-      assign ini_tile_rst_sync_n = direct_tile_live;
-    end
+    wp_node_ini_port #(
+        .req_t  (wp_axi_pkg::ini256_req_t),
+        .rsp_t  (wp_axi_pkg::ini256_rsp_t),
+        .HAS_CDC(HAS_CDC)
+    ) u_ini_port (
+        .clk_noc           (clk_noc),
+        .rst_noc_n         (rst_node_n),
+        .tile_clk          (tile_clk),
+        .tile_side_rst_n   (tile_side_rst_n),
+        .direct_tile_live  (direct_tile_live),
+        .direct_port_enable(direct_port_enable),
+        .ini_req           (ini_wide_req),
+        .ini_rsp           (ini_wide_rsp),
+        .tile_net_req      (tile_ni_ini_req),
+        .net_tile_rsp      (ni_tile_ini_rsp),
+        .tile_rst_sync_n   (ini_tile_rst_sync_n)
+    );
   end else begin : g_no_ini_wide
     logic unused_ini_wide;
 
@@ -335,44 +314,23 @@ module wp_node #(
 
   // Narrow initiator port
   if (HAS_INITIATOR && IS_NARROW) begin : g_ini_narrow
-    if (HAS_CDC) begin : g_cdc
-      logic unused_peer_rst_n;
-      logic unused_mgr_empty;
-
-      wp_axi_cdc #(
-          .req_t(wp_axi_pkg::ini64_req_t),
-          .rsp_t(wp_axi_pkg::ini64_rsp_t)
-      ) u_cdc (
-          .mgr_clk       (tile_clk),
-          .mgr_rst_n     (tile_side_rst_n),
-          .mgr_req       (ini_narrow_req),
-          .mgr_rsp       (ini_narrow_rsp),
-          .sub_clk       (clk_noc),
-          .sub_rst_n     (rst_node_n),
-          .sub_req       (tile_dwc_ini_req),
-          .sub_rsp       (dwc_tile_ini_rsp),
-          .mgr_peer_rst_n(unused_peer_rst_n),
-          .mgr_empty     (unused_mgr_empty),
-          .sub_peer_rst_n(ini_tile_rst_sync_n)
-      );
-    end else begin : g_direct
-      always_comb begin
-        tile_dwc_ini_req = ini_narrow_req;
-        tile_dwc_ini_req.aw_valid = ini_narrow_req.aw_valid && direct_tile_live;
-        tile_dwc_ini_req.w_valid = ini_narrow_req.w_valid && direct_tile_live;
-        tile_dwc_ini_req.b_ready = ini_narrow_req.b_ready && direct_tile_live;
-        tile_dwc_ini_req.ar_valid = ini_narrow_req.ar_valid && direct_tile_live;
-        tile_dwc_ini_req.r_ready = ini_narrow_req.r_ready && direct_tile_live;
-        ini_narrow_rsp = dwc_tile_ini_rsp;
-        ini_narrow_rsp.aw_ready = dwc_tile_ini_rsp.aw_ready && direct_port_enable;
-        ini_narrow_rsp.w_ready = dwc_tile_ini_rsp.w_ready && direct_port_enable;
-        ini_narrow_rsp.b_valid = dwc_tile_ini_rsp.b_valid && direct_port_enable;
-        ini_narrow_rsp.ar_ready = dwc_tile_ini_rsp.ar_ready && direct_port_enable;
-        ini_narrow_rsp.r_valid = dwc_tile_ini_rsp.r_valid && direct_port_enable;
-      end
-
-      assign ini_tile_rst_sync_n = direct_tile_live;
-    end
+    wp_node_ini_port #(
+        .req_t  (wp_axi_pkg::ini64_req_t),
+        .rsp_t  (wp_axi_pkg::ini64_rsp_t),
+        .HAS_CDC(HAS_CDC)
+    ) u_ini_port (
+        .clk_noc           (clk_noc),
+        .rst_noc_n         (rst_node_n),
+        .tile_clk          (tile_clk),
+        .tile_side_rst_n   (tile_side_rst_n),
+        .direct_tile_live  (direct_tile_live),
+        .direct_port_enable(direct_port_enable),
+        .ini_req           (ini_narrow_req),
+        .ini_rsp           (ini_narrow_rsp),
+        .tile_net_req      (tile_dwc_ini_req),
+        .net_tile_rsp      (dwc_tile_ini_rsp),
+        .tile_rst_sync_n   (ini_tile_rst_sync_n)
+    );
   end else begin : g_no_ini_narrow
     logic unused_ini_narrow;
 
