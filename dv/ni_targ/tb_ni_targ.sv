@@ -1326,37 +1326,52 @@ module tb_ni_targ;
     if (answered_count != answered_before) fail("requests answered with SLVERR after the clear");
   endtask
 
-  // Hold a latency read at its stream behind a blocked AR channel for release_wait cycles, then
-  // let it in
-  task automatic probe_run(int limit, int release_wait);
+  // Step one cycle, adding a bulk write every 16 cycles while the bulk stream is empty
+  task automatic bulk_step(int waited, logic [39:0] write_base);
+    if (waited % 16 == 0 && drv_flits[1].size() == 0) begin
+      send(make_txn(1'b1, 1, write_base, 1 << 12));
+    end
+    step();
+  endtask
+
+  // Hold a latency read at its stream behind a blocked AR channel until it has waited hold
+  // cycles
+  task automatic probe_hold(logic [39:0] read_base, logic [39:0] write_base, int hold);
     int waited = 0;
-    cfg.stall_limit = 20'(limit);
     run_cycles(2);
     ar_ready_pct = 0;
-    send(make_txn(1'b0, 0, 40'h00_0600_0000, 1 << 12));
+    send(make_txn(1'b0, 0, read_base, 1 << 12));
     while (!axi_req.ar_valid && waited < 100) begin
       step();
       waited++;
     end
-    for (int count = 0; count < 4; count++) send(make_txn(1'b0, 0, 40'h00_0600_0000, 1 << 12));
-    probe = make_txn(1'b0, 0, 40'h00_0600_0000, 1 << 12);
+    for (int count = 0; count < 4; count++) send(make_txn(1'b0, 0, read_base, 1 << 12));
+    probe = make_txn(1'b0, 0, read_base, 1 << 12);
     probe_max_wait = -1;
     send(probe);
     waited = 0;
     // Keep transfers going with bulk writes, so the stall counter never fences
-    while (!(probe_waiting && probe_wait >= release_wait) && waited < release_wait + 200) begin
-      if (waited % 16 == 0 && drv_flits[1].size() == 0) begin
-        send(make_txn(1'b1, 1, 40'h00_0610_0000, 1 << 12));
-      end
-      step();
+    while (!(probe_waiting && probe_wait >= hold) && waited < hold + 200) begin
+      bulk_step(waited, write_base);
       waited++;
     end
     if (!probe_waiting) fail("probe request not waiting at its stream");
+  endtask
+
+  // Open the AR channel and let the probe in
+  task automatic probe_release();
     ar_ready_pct = 100;
     wait_until_taken(100);
     run_cycles(2 * FENCE_DELAY);
     probe = null;
     ar_ready_pct = 70;
+  endtask
+
+  // Hold the probe for release_wait cycles at one stall limit, then let it in
+  task automatic probe_run(int limit, int release_wait);
+    cfg.stall_limit = 20'(limit);
+    probe_hold(40'h00_0600_0000, 40'h00_0610_0000, release_wait);
+    probe_release();
     $display("fence_age_limit: stall limit %0d, probe waited %0d cycles, fenced %0d", limit,
              probe_max_wait, fenced);
   endtask
@@ -1407,50 +1422,18 @@ module tb_ni_targ;
     if (fence_rises != 1) fail($sformatf("%0d fences, expected 1", fence_rises));
   endtask
 
-  // Hold a latency read at its stream behind a blocked AR channel while the stall limit is 0, then
-  // write a non-zero limit and keep it waiting
+  // Hold the probe while the stall limit is 0, then write a non-zero limit and keep it waiting
   task automatic probe_limit_write(int wait_before, int new_limit, int wait_after);
-    int waited = 0;
     longint written;
     cfg.stall_limit = '0;
-    run_cycles(2);
-    ar_ready_pct = 0;
-    send(make_txn(1'b0, 0, 40'h00_0700_0000, 1 << 12));
-    while (!axi_req.ar_valid && waited < 100) begin
-      step();
-      waited++;
-    end
-    for (int count = 0; count < 4; count++) send(make_txn(1'b0, 0, 40'h00_0700_0000, 1 << 12));
-    probe = make_txn(1'b0, 0, 40'h00_0700_0000, 1 << 12);
-    probe_max_wait = -1;
-    send(probe);
-    waited = 0;
-    while (!(probe_waiting && probe_wait >= wait_before) && waited < wait_before + 200) begin
-      if (waited % 16 == 0 && drv_flits[1].size() == 0) begin
-        send(make_txn(1'b1, 1, 40'h00_0710_0000, 1 << 12));
-      end
-      step();
-      waited++;
-    end
-    if (!probe_waiting) fail("probe request not waiting at its stream");
+    probe_hold(40'h00_0700_0000, 40'h00_0710_0000, wait_before);
     cfg.stall_limit = 20'(new_limit);
     written = cycle;
-    waited = 0;
-    while (waited < wait_after) begin
-      if (waited % 16 == 0 && drv_flits[1].size() == 0) begin
-        send(make_txn(1'b1, 1, 40'h00_0710_0000, 1 << 12));
-      end
-      step();
-      waited++;
-    end
+    for (int waited = 0; waited < wait_after; waited++) bulk_step(waited, 40'h00_0710_0000);
     if (!probe_waiting) fail("probe request taken before the end of the wait");
     $display("fence_limit_zero: probe held %0d cycles at stall limit 0, then %0d at %0d, fenced %0d",
              wait_before, cycle - written, new_limit, fenced);
-    ar_ready_pct = 100;
-    wait_until_taken(100);
-    run_cycles(2 * FENCE_DELAY);
-    probe = null;
-    ar_ready_pct = 70;
+    probe_release();
   endtask
 
   // Counts held at zero while the stall limit is 0, so a limit written later starts them afresh
