@@ -169,7 +169,7 @@ run_row() {
     echo "mutant $row: killed"
     echo "PASS mutant_$row"
   elif [ "$status" -eq 0 ] && grep -qE '^EQUIVALENT ' "$copy/run.log"; then
-    echo "mutant $row: survived, proved equivalent by eqy"
+    echo "mutant $row: survived, proved equivalent"
     echo "PASS mutant_$row"
   elif grep -qE "^# waived $row:" "$table"; then
     echo "mutant $row: survived, waived as equivalent"

@@ -86,7 +86,7 @@ six-bit slot index and the depth of its read multiplexers (synthesis document,
 Layout).
 
 The tools are Verilator 5.040 or newer, slang, Yosys with `read_slang`, eqy
-(for the equivalence rows of the mutant table), SymbiYosys, and Rumur (Debian
+(for `make equiv-router`), SymbiYosys, and Rumur (Debian
 package `rumur`) for `make model`. `.ci/run` checks for the tools of the
 per-landing checks, installs ccache (which the builds use when it is present),
 GNU time and patch, and runs `make lint test elab coverage formal-ci`.
