@@ -8,6 +8,10 @@ rename wp_node gate
 # Model the asynchronous resets as logic, which the SAT passes need
 async2sync
 
+# Drop the nets that drive nothing, such as the tie-offs of absent interfaces, so that a
+# change to dead logic is not compared
+opt_clean -purge
+
 # Pair the nets of both designs by name
 equiv_make gold gate equiv
 hierarchy -top equiv
