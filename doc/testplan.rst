@@ -1328,9 +1328,9 @@ A row's test column is a make target followed by any make arguments it needs
 defaults so the row's build wins. ``HARNESS_SIZES=2x2`` builds and runs only
 the 2x2 harness cases, and ``HARNESS_CASES_2X2`` names the cases. Rows 18, 32
 and 40 run only the case that catches them, because the whole 2x2 list took 11
-to 15 minutes a row on two cores. A row can also name ``equiv-node``, which proves the
-mutated ``wp_node`` of one node kind equivalent to the unmutated one with eqy
-on both builds, and a proof counts as a pass.
+to 15 minutes a row on two cores. A row can also name ``equiv-node``, which
+proves the mutated ``wp_node`` of one node kind equivalent to the unmutated one
+on both builds (Node equivalence, below), and a proof counts as a pass.
 
 The verdicts of the last run of every row, with the check that stopped its
 test:
@@ -1485,12 +1485,135 @@ written in the table as ``# waived`` lines with their reasons, and
 ``scripts/mutants.sh`` reads them from there.
 
 Row 30's line is elaborated only for a node without a target interface, which
-no shipped mesh or test mesh contains, so its test is the eqy proof of
+no shipped mesh or test mesh contains, so its test is the equivalence proof of
 ``wp_node`` of that kind (``equiv-node NODE_KIND=KIND_NONE``). Rows 18 and 40
 run only the 2x2 harness cases, which reach their lines, and row 32 runs them
 on the minimum build, the only build that elaborates its line. Rows 62 and 63
 keep the unit that the script gives the regulator's folder and name
 ``test-qos``, the regulator's own test.
+
+Node equivalence
+~~~~~~~~~~~~~~~~
+
+``make equiv-node MUTANT_GOLD=<tree> NODE_KIND=<kind>`` compares the
+``wp_node`` of this tree with that of the unchanged tree named by
+``MUTANT_GOLD``, for one node kind (``KIND_NONE``, ``KIND_COMPUTE``,
+``KIND_HBM``, ``KIND_HOST`` or ``KIND_PERIPH``) on every build in ``BUILDS``.
+Both trees are read with ``read_slang`` and ``prep``, and
+``dv/eqy/wp_node.ys`` proves them equal with the equivalence passes of Yosys
+in one process. Nets that drive nothing are dropped first (``opt_clean
+-purge``), so the tie-offs of absent interfaces are not compared. Nets of the
+same name in both designs are then paired (``equiv_make``), cells with
+identical inputs are merged (``equiv_struct -fwd``), and every pair left is
+proved with ``equiv_simple`` and then ``equiv_induct``. The target prints
+``EQUIVALENT`` and succeeds only when ``equiv_status -assert`` finds every
+pair proved. An unproved pair, or a run that stops, fails the target and
+prints the first unproved pairs. You can use
+the same target to check a refactor of ``wp_node`` against the tree before
+it.
+
+Because nets are paired by name, the proof shows more than equal ports. A
+change to a named internal net or register fails the proof even where no port
+can see it, and such a mutant stays a survivor until a test catches it or a
+written waiver covers it. A renamed net is only left unpaired. The memories
+are not mapped to flops. A memory of the gate design is merged with its twin
+once the nets at its inputs are paired, so those nets carry the proof and the
+read data need none. Constant X values, such as the read data of the RAM
+models outside a read cycle, are taken as 0 in both designs, so a change that
+only turns a value into X, or an X into a value, is not seen.
+
+The target first ran eqy on the node. On the unchanged HBM node its partition
+step stopped with a segmentation fault, because the ``merge *`` rule of the
+old script also named the memories of the node, which eqy looks up as wires.
+Every node kind but ``KIND_NONE`` has memories. Without the rule the HBM node
+splits into more than 7,000 partitions with one solver process each, and the
+partition step alone ran for 9 minutes without finishing. The router units
+are still proved with eqy (``make equiv-router``).
+
+Every node kind was proved on both builds against an unchanged clone of the
+tree. Each kind with interfaces was then run with a planted change in a
+throwaway copy, which feeds the tile reset into the reset stage of the node
+(``.rst_async_n(rst_noc_n && tile_rst_n)``). Times are wall-clock seconds of
+one build, reading included, on two cores of the shared eight-core machine
+(``make equiv-node``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Node kind
+     - Build
+     - Unchanged copy
+     - Time (s)
+     - Planted change
+     - Time (s)
+   * - ``KIND_NONE``
+     - default
+     - equivalent
+     - 0
+     - not run
+     - 
+   * - ``KIND_NONE``
+     - min
+     - equivalent
+     - 0
+     - not run
+     - 
+   * - ``KIND_COMPUTE``
+     - default
+     - equivalent
+     - 89
+     - not proved
+     - 235
+   * - ``KIND_COMPUTE``
+     - min
+     - equivalent
+     - 79
+     - not proved
+     - 172
+   * - ``KIND_HBM``
+     - default
+     - equivalent
+     - 81
+     - not proved
+     - 157
+   * - ``KIND_HBM``
+     - min
+     - equivalent
+     - 84
+     - not proved
+     - 169
+   * - ``KIND_HOST``
+     - default
+     - equivalent
+     - 89
+     - not proved
+     - 215
+   * - ``KIND_HOST``
+     - min
+     - equivalent
+     - 80
+     - not proved
+     - 170
+   * - ``KIND_PERIPH``
+     - default
+     - equivalent
+     - 103
+     - not run
+     - 
+   * - ``KIND_PERIPH``
+     - min
+     - equivalent
+     - 93
+     - not run
+     - 
+
+Every planted run that was made failed the target with one unproved pair, the
+node reset behind the reset stage, under the name that its net keeps (for the
+compute node ``g_ini_wide.g_cdc.u_cdc.sub_rst_n`` on the default build and
+``g_init.u_ni_init.err_arbiter_i.rst_n`` on the minimum build). A failing build takes longer
+because ``equiv_induct`` then works on the whole node. The planted change was
+not run on ``KIND_NONE``, whose reset stage drives nothing. Row 30 (``make
+mutant-30``) is proved equivalent on both builds in about a second each.
 
 Not yet covered
 ---------------

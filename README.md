@@ -243,7 +243,7 @@ Each line is a failing test, a missed target or a feature not built yet.
 - `pipe_withheld_head_pass` on the 1x6 row at hop limit 3 fails at seed 5 (`make test-mesh SEED=5`) on both builds of the planned pipeline, because its stimulus never forms the scenario it checks. No router check fires, seed 1 passes, and seed 5 was not run on the router as built.
 - A held regulator class can still stall the other class through the port's shared W order and tables, as the interface specification states.
 - One traffic class on its own sends reads of one chunk at one request every second cycle (32 in 62 cycles in the throughput case of `make test-ni_init`), because a chunk walk starts a new read only once its class's chunk queue is empty. The rule keeps the unsent chunks of a class to one read, so the other class can always gather the slots of its largest read. Both classes together send one request per cycle.
-- Mutants: rows 45 and 47 are waived as equivalent without an eqy proof.
+- Mutants: rows 45 and 47 are waived as equivalent without an equivalence proof.
 - `make coverage` measures line and branch coverage only.
 - The cover points of review findings T1 and T2 rest on their unit and top-level cases alone, without a cover property, because the issue order of same-ID requests and the wait of a request at the intake are internal to the target interface's command queues.
 - The flat latch, loop and net check of `make elab` runs on the 2x2 mesh, which holds every module and node kind. On the 6x6 mesh Yosys reads and elaborates the whole design, but the flat check did not finish within 20 minutes.
