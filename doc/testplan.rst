@@ -1598,16 +1598,16 @@ one build, reading included, on two cores of the shared eight-core machine
      - default
      - equivalent
      - 103
-     - not run
-     - 
+     - not proved
+     - 200
    * - ``KIND_PERIPH``
      - min
      - equivalent
      - 93
-     - not run
-     - 
+     - not proved
+     - 183
 
-Every planted run that was made failed the target with one unproved pair, the
+Every planted run failed the target with one unproved pair, the
 node reset behind the reset stage, under the name that its net keeps (for the
 compute node ``g_ini_wide.g_cdc.u_cdc.sub_rst_n`` on the default build and
 ``g_init.u_ni_init.err_arbiter_i.rst_n`` on the minimum build). A failing build takes longer
