@@ -5,7 +5,7 @@ PNR_CORES ?= 3
 PNR_BLOCKS := router_input router_alloc router_setup router_bypass router_credit router_xbar \
   ini_rd_table ini_rd_chunk ini_slots ini_wr_table ini_wbuf ini_inject ini_qos ini_rsp ini_rpath \
   ini_stat rob_ram tgt_intake tgt_issue tgt_wgen tgt_rd_table tgt_wr_table tgt_rdata tgt_inject \
-  node_inject node_eject cdc dwc regs
+  node_inject node_eject cdc dwc port_fence regs
 
 pnr_flow = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
   WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) PNR_BLOCK=$(1)

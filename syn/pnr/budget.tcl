@@ -130,13 +130,25 @@ proc measure {} {
   puts "budget: $design $rows pins written to $::env(BUDGET_TABLE)"
 }
 
-# Scale every arrival of a netlist by one factor, the period over the delay of its worst path
-# through a unit port. A unit then gets its own delay on every path times that factor, and
-# every port keeps at least the delay behind it. A factor per net would not add up along a path
-# through a unit whose input and output lie on paths of different slack.
+# Give the launching side of every port a fixed launch allowance, and scale its arrival by one
+# factor per netlist, the period less that allowance over the delay of its worst path through a
+# unit port. A flop that drives a unit port takes little more than its clock-to-output delay in
+# the netlist, while its layout adds a clock tree, the output load and the setup uncertainty,
+# which a share in proportion to the arrival alone would not leave room for. Inside a unit the
+# allowance cancels, so a unit gets its own delay on every path times the factor, and every port
+# keeps at least the delay behind it. A factor per net would not add up along a path through a
+# unit whose input and output lie on paths of different slack.
+set launch_allowance 100
+
 proc scale_factor {worst_slack} {
-  global network_period
-  return [expr {double($network_period) / ($network_period - $worst_slack)}]
+  global network_period launch_allowance
+  return [expr {double($network_period - $launch_allowance) / ($network_period - $worst_slack)}]
+}
+
+proc port_budget {arrival worst_slack} {
+  global network_period launch_allowance
+  return [expr {min($launch_allowance + max($arrival, 0.0) * [scale_factor $worst_slack], \
+    $network_period)}]
 }
 
 # Write the bits of each bus as ranges of consecutive indices (name[first:last])
@@ -171,7 +183,7 @@ proc bit_ranges {ports} {
 
 # Merge the tables of every netlist and write one fragment per block
 proc write_fragments {} {
-  global network_period budget_grid block_instances
+  global network_period budget_grid block_instances launch_allowance
 
   # Read the rows and find the worst slack of each netlist
   set rows {}
@@ -199,8 +211,7 @@ proc write_fragments {} {
   set feedthroughs [dict create]
   foreach line $rows {
     lassign $line block port direction arrival slack design driver feedthrough instance
-    set budget [expr {min(max($arrival, 0.0) * [scale_factor [dict get $worst_slack $design]], \
-      $network_period)}]
+    set budget [port_budget $arrival [dict get $worst_slack $design]]
     dict set instance_budgets $block [list $design $instance] [list $direction $port] \
       [list $budget $arrival $slack]
     if {$feedthrough} {
@@ -312,8 +323,9 @@ proc write_fragments {} {
       applies to"
     puts $output "# (name\[first:last\] for a range)."
     foreach design $designs {
-      puts $output [format "# %s: worst slack through a unit port %.1f ps, arrivals scaled by %.3f" \
-        $design [dict get $worst_slack $design] [scale_factor [dict get $worst_slack $design]]]
+      puts $output [format "# %s: worst slack through a unit port %.1f ps, arrivals scaled by %.3f\
+        after a launch allowance of %d ps" $design [dict get $worst_slack $design] \
+        [scale_factor [dict get $worst_slack $design]] $launch_allowance]
     }
     if {[dict exists $chosen $block]} {
       lassign [dict get $chosen $block] choice filled count

@@ -53,11 +53,13 @@ PNR_PARAMS_tgt_rdata = ENTRIES 64 BUFFERS 32 RESERVE 4
 PNR_TOP_tgt_inject = wp_ni_targ_inject
 PNR_PARAMS_tgt_inject = RD_ENTRIES 64 WR_ENTRIES 32 BUFFERS 32
 
-# Node attachment, clock crossing of a wide initiator port, width converter, register block
+# Node attachment, clock crossing of a wide initiator port, width converter, fence of a wide
+# subordinate port, register block
 PNR_TOP_node_inject = wp_node_inject
 PNR_TOP_node_eject = wp_node_eject
 PNR_TOP_cdc = wp_axi_cdc
 PNR_TOP_dwc = wp_axi_dwc
+PNR_TOP_port_fence = wp_axi_port_fence
 PNR_TOP_regs = wp_regs
 PNR_PARAMS_regs = $(MESH_PARAMS) $(ROUTER_PARAMS)
 

@@ -3,6 +3,8 @@
 set network_period 2222
 set tile_period 3333
 set hold_margin 20
+set setup_uncertainty 100
+set hold_uncertainty 50
 
 # Create the clocks that the block has. The clock crossing takes the tile clock on its manager
 # side and the network clock on its subordinate side, as in an initiator node.
@@ -69,6 +71,17 @@ set output_budgets {
   mgr_*              tile_clk 0.40
   *                  clk_noc  unit
 }
+# The port fence sits at a subordinate port, on the tile clock of the default build and on the
+# network clock of the minimum build, and is laid out at the network period. Its subordinate side
+# takes the tile budget of the node constraints. Its other ports have no measured budgets,
+# because the measurement times the network clock of the default build, and get the default half
+# cycle.
+if {$::env(DESIGN_NICKNAME) eq "port_fence"} {
+  set input_budgets [concat {sub_* clk_noc 0.40 mgr_* clk_noc unit} $input_budgets]
+  set output_budgets [concat {sub_* clk_noc 0.40 mgr_* clk_noc unit} $output_budgets]
+  set unit_fraction(mgr_*,input) 0.50
+  set unit_fraction(mgr_*,output) 0.50
+}
 set unit_fraction(*_q,input) 0.05
 set unit_fraction(*,input) 0.50
 set unit_fraction(*,output) 0.50
@@ -79,10 +92,10 @@ set unit_fraction(*,output) 0.50
 set register_inputs {class_threshold fw_cfg tenant}
 set register_fraction 0.20
 
-# Take 50 ps off the delay of every unit port, measured or default. The unit netlists that the
-# budgets come from have no port buffers and ideal clocks, while a unit layout puts a buffer on
-# every port (about 30 ps at WC) and clocks its flops some 20 ps apart from the reference
-# register. Both belong to the layout of a unit alone, not to the path in the whole node.
+# Take 50 ps off the delay of every unit port, measured or default. Both layouts of a path between
+# two units take the setup uncertainty out of their checks, and the two allowances give one of
+# them back. The port buffers of a unit layout alone and the offset of its clock tree from the
+# reference register (about 80 ps on such a path) are left to the margin of the budgets.
 set unit_allowance 50
 
 # Read the measured budgets of the unit ports, written by budget.tcl
@@ -175,13 +188,21 @@ proc reference_args {clock_name} {
   return [list -reference_pin [lindex $pins 0]]
 }
 
-# Apply the input budgets. Tie-offs arrive with the clock edge and get no hold margin.
+# Apply the input budgets. Tie-offs arrive with the clock edge and get no hold margin. A unit port
+# is held by the hold check of the unit that drives it, which keeps its output for the hold
+# margin and the hold uncertainty after the edge, so the unit port takes both as its minimum
+# delay and a path between two units pays the uncertainty once.
+set unit_hold [expr {$hold_margin + $hold_uncertainty}]
 set unit_counts [dict create measured 0 default 0]
 set unit_defaults [dict create]
 dict for {key ports} [sort_ports $data_inputs $input_budgets input] {
   lassign $key clock_name kind value
   set max_delay [budget_delay $clock_name $kind $value]
-  set min_delay [expr {$kind eq "fraction" && $value == 0 ? 0 : $hold_margin}]
+  if {$kind eq "fraction"} {
+    set min_delay [expr {$value == 0 ? 0 : $hold_margin}]
+  } else {
+    set min_delay $unit_hold
+  }
   set reference [reference_args $clock_name]
   set_input_delay -max $max_delay -clock $clock_name {*}$reference $ports
   set_input_delay -min $min_delay -clock $clock_name {*}$reference $ports
@@ -220,5 +241,5 @@ if {[llength $raw_resets] > 0} {
 
 # Take the skew and jitter of the clock budget out of every check. Hold sees the skew alone,
 # because its launch and capture edges are the same edge.
-set_clock_uncertainty -setup 100 [all_clocks]
-set_clock_uncertainty -hold 50 [all_clocks]
+set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
+set_clock_uncertainty -hold $hold_uncertainty [all_clocks]
