@@ -4,41 +4,32 @@
 # of wp_node_compute, wp_node_host. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_host: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
+# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
 # Budgets of g_ini_wide.g_cdc.u_cdc in wp_node_compute, which of 2 instances leaves the unit
-# least time (957.5 ps per port)
-# Worst slack through a port of this unit: 1241.3 ps
+# least time (971.7 ps per port)
+# Worst slack through a port of this unit: 1240.0 ps
 set unit_budgets {
-  input 130 { sub_rsp[269:270] }
-  input 140 { sub_rsp[271:278] }
-  input 410 { sub_rsp[250] sub_rsp[252:253] }
-  input 420 { sub_rsp[265] }
-  input 440 { sub_rsp[183:249] sub_rsp[251] sub_rsp[254:264] sub_rsp[266] }
-  input 460 { sub_rsp[1:182] }
-  input 470 { sub_rsp[0] }
-  input 480 { sub_rsp[267] }
-  input 510 { sub_rsp[268] sub_rsp[279] sub_rsp[281] }
-  input 650 { sub_rsp[280] }
-  output 1670 { sub_req[0] }
-  output 1710 { sub_req[365] }
-  output 1750 { sub_req[92] sub_req[96] sub_req[98] sub_req[100] sub_req[102] sub_req[105]
-    sub_req[107] }
-  output 1760 { sub_req[77:91] sub_req[93:95] sub_req[97] sub_req[99] sub_req[101]
-    sub_req[103:104] sub_req[106] sub_req[108:147] sub_req[149:219] sub_req[221:233]
-    sub_req[236:337] sub_req[339:347] sub_req[349:363] }
-  output 1800 { sub_req[75] }
-  output 1810 { sub_req[234:235] }
-  output 1820 { sub_req[148] sub_req[220] sub_req[338] sub_req[348] }
-  output 1830 { sub_req[74] sub_req[439] }
-  output 1860 { sub_req[3:12] sub_req[36:44] sub_req[46] sub_req[49:50] sub_req[53:54]
-    sub_req[368:377] sub_req[401:409] sub_req[411] sub_req[414:415] sub_req[418:419] }
-  output 1870 { sub_req[1:2] sub_req[14:16] sub_req[33:35] sub_req[47:48] sub_req[51:52]
-    sub_req[55:64] sub_req[366:367] sub_req[379:381] sub_req[398:400] sub_req[412:413]
-    sub_req[416:417] sub_req[420:429] }
-  output 1880 { sub_req[17] sub_req[19] sub_req[22:32] sub_req[364] sub_req[382] sub_req[384]
-    sub_req[387:397] }
-  output 1890 { sub_req[13] sub_req[45] sub_req[378] sub_req[410] }
-  output 1900 { sub_req[65:73] sub_req[430:438] }
-  output 1910 { sub_req[18] sub_req[20:21] sub_req[383] sub_req[385:386] }
+  input 220 { sub_rsp[269:278] }
+  input 480 { sub_rsp[250] sub_rsp[252:253] sub_rsp[265] }
+  input 500 { sub_rsp[183:249] sub_rsp[251] sub_rsp[254:264] sub_rsp[266] }
+  input 520 { sub_rsp[1:182] }
+  input 530 { sub_rsp[0] }
+  input 540 { sub_rsp[267] }
+  input 570 { sub_rsp[268] sub_rsp[279] sub_rsp[281] }
+  input 690 { sub_rsp[280] }
+  output 1620 { sub_req[0] }
+  output 1660 { sub_req[365] }
+  output 1690 { sub_req[92] sub_req[100] sub_req[106] }
+  output 1700 { sub_req[77] sub_req[79:90] sub_req[93:99] sub_req[101:105] sub_req[108:140]
+    sub_req[143:282] sub_req[284:363] }
+  output 1750 { sub_req[78] sub_req[91] sub_req[107] sub_req[141:142] sub_req[283] }
+  output 1760 { sub_req[74:75] sub_req[439] }
+  output 1790 { sub_req[3:12] sub_req[29:32] sub_req[36:37] sub_req[44:45] sub_req[368:377]
+    sub_req[394:397] sub_req[401:402] sub_req[409:410] }
+  output 1800 { sub_req[1:2] sub_req[13:28] sub_req[33:35] sub_req[38:43] sub_req[46:48]
+    sub_req[366:367] sub_req[378:393] sub_req[398:400] sub_req[403:408] sub_req[411:413] }
+  output 1810 { sub_req[49:55] sub_req[59:64] sub_req[364] sub_req[414:420] sub_req[424:429] }
+  output 1830 { sub_req[65:73] sub_req[430:438] }
+  output 1840 { sub_req[56:58] sub_req[421:423] }
 }

@@ -4,110 +4,106 @@
 # of wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_periph: worst slack through a unit port 397.0 ps, arrivals scaled by 1.218
+# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
 # Budgets of g_dwc.u_dwc in wp_node_periph, which of 1 instances leaves the unit
-# least time (1270.0 ps per port)
-# Worst slack through a port of this unit: 803.6 ps
+# least time (1259.9 ps per port)
+# Worst slack through a port of this unit: 801.0 ps
 set unit_budgets {
-  input 130 { ni_dwc_ini_rsp[269:278] ni_dwc_tgt_req[1:13] ni_dwc_tgt_req[18:29]
-    ni_dwc_tgt_req[31:79] ni_dwc_tgt_req[82:370] ni_dwc_tgt_req[372:386] ni_dwc_tgt_req[388:391]
-    ni_dwc_tgt_req[394:399] ni_dwc_tgt_req[402:450] }
-  input 140 { ni_dwc_tgt_req[14:17] ni_dwc_tgt_req[30] ni_dwc_tgt_req[387]
-    ni_dwc_tgt_req[392:393] ni_dwc_tgt_req[400:401] }
-  input 320 { tile_dwc_ini_req[18] tile_dwc_ini_req[20:21] }
-  input 330 { tile_dwc_ini_req[65:73] tile_dwc_ini_req[167] tile_dwc_ini_req[169:170]
+  input 210 { ni_dwc_tgt_req[83] ni_dwc_tgt_req[85:88] ni_dwc_tgt_req[90] ni_dwc_tgt_req[92:93]
+    ni_dwc_tgt_req[95:96] ni_dwc_tgt_req[98:105] ni_dwc_tgt_req[107:111] ni_dwc_tgt_req[113:242]
+    ni_dwc_tgt_req[307:370] }
+  input 220 { ni_dwc_ini_rsp[269:278] ni_dwc_tgt_req[1:14] ni_dwc_tgt_req[17:29]
+    ni_dwc_tgt_req[31:79] ni_dwc_tgt_req[82] ni_dwc_tgt_req[84] ni_dwc_tgt_req[89]
+    ni_dwc_tgt_req[91] ni_dwc_tgt_req[94] ni_dwc_tgt_req[97] ni_dwc_tgt_req[106]
+    ni_dwc_tgt_req[112] ni_dwc_tgt_req[243:306] ni_dwc_tgt_req[372:385] ni_dwc_tgt_req[389:399]
+    ni_dwc_tgt_req[401:450] }
+  input 230 { ni_dwc_tgt_req[15:16] ni_dwc_tgt_req[30] ni_dwc_tgt_req[386:388]
+    ni_dwc_tgt_req[400] }
+  input 390 { tile_dwc_ini_req[56:58] tile_dwc_ini_req[65:73] tile_dwc_ini_req[205:207]
     tile_dwc_ini_req[214:222] }
-  input 340 { tile_dwc_ini_req[13] tile_dwc_ini_req[22:32] tile_dwc_ini_req[45]
-    tile_dwc_ini_req[162] tile_dwc_ini_req[180:181] tile_dwc_ini_req[194] }
-  input 350 { tile_dwc_ini_req[17] tile_dwc_ini_req[19] tile_dwc_ini_req[166]
-    tile_dwc_ini_req[168] tile_dwc_ini_req[171:179] }
-  input 360 { tile_dwc_ini_req[1:12] tile_dwc_ini_req[14:16] tile_dwc_ini_req[33:44]
-    tile_dwc_ini_req[46:48] tile_dwc_ini_req[51:52] tile_dwc_ini_req[55:64]
-    tile_dwc_ini_req[150:161] tile_dwc_ini_req[182:193] tile_dwc_ini_req[195:197]
-    tile_dwc_ini_req[200:201] tile_dwc_ini_req[204:213] tile_dwc_tgt_rsp[83] }
-  input 370 { tile_dwc_ini_req[49:50] tile_dwc_ini_req[53:54] tile_dwc_ini_req[163:165]
-    tile_dwc_ini_req[198:199] tile_dwc_ini_req[202:203] tile_dwc_tgt_rsp[84] tile_dwc_tgt_rsp[91]
-    tile_dwc_tgt_rsp[93:94] tile_dwc_tgt_rsp[97:98] }
-  input 380 { tile_dwc_tgt_rsp[80] tile_dwc_tgt_rsp[85:90] tile_dwc_tgt_rsp[92]
-    tile_dwc_tgt_rsp[95:96] }
-  input 390 { ni_dwc_ini_rsp[250] ni_dwc_ini_rsp[252:253] }
-  input 400 { ni_dwc_ini_rsp[265] tile_dwc_ini_req[74] tile_dwc_ini_req[223] }
-  input 410 { tile_dwc_tgt_rsp[99] }
-  input 420 { ni_dwc_ini_rsp[183:249] ni_dwc_ini_rsp[251] ni_dwc_ini_rsp[254:264]
-    ni_dwc_ini_rsp[266] tile_dwc_ini_req[75] }
-  input 430 { tile_dwc_tgt_rsp[4] tile_dwc_tgt_rsp[13] tile_dwc_tgt_rsp[15] }
-  input 440 { ni_dwc_ini_rsp[0:182] tile_dwc_tgt_rsp[74] }
-  input 450 { tile_dwc_ini_req[140:149] }
-  input 460 { tile_dwc_ini_req[76:84] tile_dwc_ini_req[108:139] tile_dwc_tgt_rsp[48:66] }
-  input 470 { tile_dwc_ini_req[85:107] tile_dwc_tgt_rsp[0] tile_dwc_tgt_rsp[2]
-    tile_dwc_tgt_rsp[14] tile_dwc_tgt_rsp[81] }
-  input 480 { ni_dwc_ini_rsp[267] ni_dwc_tgt_req[81] tile_dwc_tgt_rsp[1] tile_dwc_tgt_rsp[3]
-    tile_dwc_tgt_rsp[5:12] tile_dwc_tgt_rsp[16:47] tile_dwc_tgt_rsp[67:73]
-    tile_dwc_tgt_rsp[75:79] }
-  input 490 { tile_dwc_tgt_rsp[82] tile_dwc_tgt_rsp[101] }
-  input 500 { tile_dwc_ini_req[0] }
-  input 510 { ni_dwc_ini_rsp[268] ni_dwc_ini_rsp[279] tile_dwc_tgt_rsp[100] }
-  input 520 { ni_dwc_ini_rsp[281] ni_dwc_tgt_req[451] }
-  input 560 { ni_dwc_tgt_req[80] }
-  input 590 { ni_dwc_tgt_req[0] }
-  input 620 { ni_dwc_tgt_req[371] }
-  input 660 { ni_dwc_ini_rsp[280] }
+  input 410 { tile_dwc_ini_req[49:55] tile_dwc_ini_req[59:64] tile_dwc_ini_req[198:204]
+    tile_dwc_ini_req[208:213] }
+  input 420 { tile_dwc_ini_req[1:2] tile_dwc_ini_req[13:28] tile_dwc_ini_req[33:35]
+    tile_dwc_ini_req[38:43] tile_dwc_ini_req[46:48] tile_dwc_ini_req[150:151]
+    tile_dwc_ini_req[182:184] tile_dwc_ini_req[187:192] tile_dwc_ini_req[195:197]
+    tile_dwc_tgt_rsp[83] }
+  input 430 { tile_dwc_ini_req[3:12] tile_dwc_ini_req[29:32] tile_dwc_ini_req[36:37]
+    tile_dwc_ini_req[44:45] tile_dwc_ini_req[152:177] tile_dwc_ini_req[180:181]
+    tile_dwc_ini_req[185:186] tile_dwc_ini_req[193:194] tile_dwc_tgt_rsp[84] }
+  input 440 { tile_dwc_ini_req[178:179] tile_dwc_tgt_rsp[80] tile_dwc_tgt_rsp[86:93]
+    tile_dwc_tgt_rsp[97:98] }
+  input 450 { ni_dwc_ini_rsp[250] ni_dwc_ini_rsp[252:253] tile_dwc_tgt_rsp[85]
+    tile_dwc_tgt_rsp[94:96] }
+  input 460 { ni_dwc_ini_rsp[265] }
+  input 470 { tile_dwc_ini_req[74:75] tile_dwc_ini_req[223] tile_dwc_tgt_rsp[99] }
+  input 480 { ni_dwc_ini_rsp[183:249] ni_dwc_ini_rsp[251] ni_dwc_ini_rsp[254:264]
+    ni_dwc_ini_rsp[266] tile_dwc_tgt_rsp[82] tile_dwc_tgt_rsp[101] }
+  input 500 { ni_dwc_ini_rsp[0:182] tile_dwc_ini_req[143] tile_dwc_ini_req[145]
+    tile_dwc_ini_req[148:149] }
+  input 510 { tile_dwc_ini_req[76] tile_dwc_ini_req[135] tile_dwc_ini_req[137]
+    tile_dwc_ini_req[140:142] tile_dwc_ini_req[144] tile_dwc_ini_req[146:147]
+    tile_dwc_tgt_rsp[1:2] }
+  input 520 { ni_dwc_tgt_req[81] tile_dwc_ini_req[77:134] tile_dwc_ini_req[136]
+    tile_dwc_ini_req[138:139] tile_dwc_tgt_rsp[0] tile_dwc_tgt_rsp[3:66] }
+  input 530 { tile_dwc_ini_req[0] tile_dwc_tgt_rsp[68:78] tile_dwc_tgt_rsp[81] }
+  input 540 { ni_dwc_ini_rsp[267] tile_dwc_tgt_rsp[67] tile_dwc_tgt_rsp[79] }
+  input 560 { ni_dwc_tgt_req[80] ni_dwc_tgt_req[451] tile_dwc_tgt_rsp[100] }
+  input 570 { ni_dwc_ini_rsp[268] ni_dwc_ini_rsp[279] }
+  input 580 { ni_dwc_ini_rsp[281] }
+  input 600 { ni_dwc_tgt_req[371] }
+  input 610 { ni_dwc_tgt_req[0] }
+  input 700 { ni_dwc_ini_rsp[280] }
   output 810 { dwc_ni_tgt_rsp[0] }
-  output 880 { dwc_tile_tgt_req[81] }
-  output 890 { dwc_ni_tgt_rsp[291] }
-  output 970 { dwc_ni_tgt_rsp[71:130] dwc_ni_tgt_rsp[273] }
-  output 980 { dwc_tile_tgt_req[0] }
-  output 990 { dwc_ni_tgt_rsp[195:254] }
-  output 1000 { dwc_ni_tgt_rsp[7:66] dwc_ni_tgt_rsp[135:194] }
-  output 1030 { dwc_ni_tgt_rsp[67:70] }
-  output 1050 { dwc_ni_tgt_rsp[255:258] }
-  output 1060 { dwc_ni_tgt_rsp[3:6] dwc_ni_tgt_rsp[131:134] }
+  output 910 { dwc_tile_tgt_req[81] }
+  output 930 { dwc_ni_tgt_rsp[291] }
+  output 950 { dwc_ni_tgt_rsp[273] dwc_tile_tgt_req[0] }
+  output 960 { dwc_ni_tgt_rsp[71:130] }
+  output 970 { dwc_ni_tgt_rsp[195:254] }
+  output 980 { dwc_ni_tgt_rsp[7:66] dwc_ni_tgt_rsp[135:194] }
+  output 1010 { dwc_ni_tgt_rsp[67:70] }
+  output 1030 { dwc_ni_tgt_rsp[3:6] dwc_ni_tgt_rsp[131:134] dwc_ni_tgt_rsp[255:258] }
   output 1250 { dwc_ni_tgt_rsp[275] }
-  output 1290 { dwc_ni_tgt_rsp[276] }
-  output 1440 { dwc_ni_tgt_rsp[293] }
-  output 1460 { dwc_ni_tgt_rsp[274] }
-  output 1540 { dwc_tile_ini_rsp[88] }
-  output 1580 { dwc_tile_tgt_req[155] }
-  output 1670 { dwc_ni_tgt_rsp[1] }
-  output 1680 { dwc_ni_tgt_rsp[292] dwc_tile_ini_rsp[89] }
-  output 1690 { dwc_ni_ini_req[0] dwc_tile_ini_rsp[76] dwc_tile_ini_rsp[87] }
-  output 1700 { dwc_tile_tgt_req[93:152] }
-  output 1710 { dwc_ni_ini_req[102] dwc_ni_ini_req[105] dwc_ni_ini_req[107]
-    dwc_ni_tgt_rsp[259:265] dwc_ni_tgt_rsp[267:271] dwc_tile_tgt_req[83:89] dwc_tile_tgt_req[153] }
-  output 1720 { dwc_ni_ini_req[77] dwc_ni_ini_req[79] dwc_ni_ini_req[81] dwc_ni_ini_req[83:84]
-    dwc_ni_ini_req[92] dwc_ni_ini_req[96] dwc_ni_ini_req[98] dwc_ni_ini_req[100:101]
-    dwc_ni_ini_req[103:104] dwc_ni_ini_req[106] dwc_ni_ini_req[108] dwc_ni_ini_req[191:195]
-    dwc_ni_ini_req[255:259] dwc_ni_ini_req[302:308] dwc_ni_ini_req[319:323]
-    dwc_tile_ini_rsp[3:66] dwc_tile_ini_rsp[75] }
-  output 1730 { dwc_ni_ini_req[78] dwc_ni_ini_req[80] dwc_ni_ini_req[82] dwc_ni_ini_req[85:91]
-    dwc_ni_ini_req[93:95] dwc_ni_ini_req[97] dwc_ni_ini_req[99] dwc_ni_ini_req[109:163]
-    dwc_ni_ini_req[173:190] dwc_ni_ini_req[196:227] dwc_ni_ini_req[237:254]
-    dwc_ni_ini_req[260:291] dwc_ni_ini_req[301] dwc_ni_ini_req[309:318] dwc_ni_ini_req[324:355]
-    dwc_ni_tgt_rsp[2] dwc_tile_tgt_req[90:92] dwc_tile_tgt_req[154] }
-  output 1740 { dwc_ni_ini_req[164:172] dwc_ni_ini_req[228:236] dwc_ni_ini_req[292:300]
-    dwc_ni_ini_req[356:364] dwc_tile_ini_rsp[0] }
-  output 1750 { dwc_ni_ini_req[365] dwc_ni_tgt_rsp[266] dwc_tile_ini_rsp[1:2] }
-  output 1770 { dwc_tile_ini_rsp[67:72] dwc_tile_ini_rsp[74] }
-  output 1780 { dwc_ni_ini_req[75] }
-  output 1790 { dwc_ni_ini_req[439] dwc_tile_ini_rsp[73] dwc_tile_tgt_req[82] }
-  output 1800 { dwc_ni_ini_req[74] }
-  output 1810 { dwc_ni_tgt_rsp[272] dwc_ni_tgt_rsp[280] dwc_ni_tgt_rsp[287:288] }
-  output 1820 { dwc_ni_tgt_rsp[277:279] dwc_ni_tgt_rsp[281:286] dwc_ni_tgt_rsp[289:290] }
-  output 1830 { dwc_ni_ini_req[3:12] dwc_ni_ini_req[36:44] dwc_ni_ini_req[46]
-    dwc_ni_ini_req[49:50] dwc_ni_ini_req[53:54] dwc_ni_ini_req[368:377] dwc_ni_ini_req[379:381]
-    dwc_ni_ini_req[401:409] dwc_ni_ini_req[411] dwc_ni_ini_req[414:415] dwc_ni_ini_req[418:419] }
-  output 1840 { dwc_ni_ini_req[1:2] dwc_ni_ini_req[14:16] dwc_ni_ini_req[33:35]
-    dwc_ni_ini_req[47:48] dwc_ni_ini_req[51:52] dwc_ni_ini_req[55:64] dwc_ni_ini_req[366:367]
-    dwc_ni_ini_req[382] dwc_ni_ini_req[384] dwc_ni_ini_req[387:395] dwc_ni_ini_req[398:400]
-    dwc_ni_ini_req[412:413] dwc_ni_ini_req[416:417] dwc_ni_ini_req[420:429] }
-  output 1850 { dwc_ni_ini_req[17] dwc_ni_ini_req[19] dwc_ni_ini_req[22:32] dwc_ni_ini_req[378]
-    dwc_ni_ini_req[396:397] }
-  output 1860 { dwc_ni_ini_req[13] dwc_ni_ini_req[45] dwc_ni_ini_req[410] }
-  output 1870 { dwc_ni_ini_req[65:73] dwc_ni_ini_req[383] dwc_ni_ini_req[385:386]
+  output 1280 { dwc_ni_tgt_rsp[276] }
+  output 1480 { dwc_ni_tgt_rsp[274] dwc_ni_tgt_rsp[293] }
+  output 1500 { dwc_tile_ini_rsp[88] }
+  output 1590 { dwc_tile_tgt_req[155] }
+  output 1620 { dwc_tile_ini_rsp[89] }
+  output 1630 { dwc_ni_tgt_rsp[292] dwc_tile_ini_rsp[76] dwc_tile_ini_rsp[87] }
+  output 1650 { dwc_ni_tgt_rsp[1] dwc_ni_tgt_rsp[259] dwc_ni_tgt_rsp[264:265]
+    dwc_ni_tgt_rsp[268:269] dwc_ni_tgt_rsp[271] dwc_tile_tgt_req[83:154] }
+  output 1660 { dwc_ni_ini_req[106] dwc_ni_tgt_rsp[260:263] dwc_ni_tgt_rsp[266:267]
+    dwc_ni_tgt_rsp[270] dwc_tile_ini_rsp[75] }
+  output 1670 { dwc_ni_ini_req[0] dwc_ni_ini_req[77] dwc_ni_ini_req[79] dwc_ni_ini_req[83:84]
+    dwc_ni_ini_req[92] dwc_ni_ini_req[100:105] dwc_ni_ini_req[107:108] dwc_ni_ini_req[110:115]
+    dwc_ni_ini_req[126:135] dwc_ni_ini_req[137] dwc_ni_ini_req[174:179] dwc_ni_ini_req[190:199]
+    dwc_ni_ini_req[201] dwc_ni_ini_req[238:243] dwc_ni_ini_req[254:263] dwc_ni_ini_req[265]
+    dwc_ni_ini_req[302:307] dwc_ni_ini_req[318:327] dwc_ni_ini_req[329] dwc_tile_ini_rsp[3:66] }
+  output 1680 { dwc_ni_ini_req[78] dwc_ni_ini_req[80:82] dwc_ni_ini_req[85:91]
+    dwc_ni_ini_req[93:99] dwc_ni_ini_req[109] dwc_ni_ini_req[116:125] dwc_ni_ini_req[136]
+    dwc_ni_ini_req[138:163] dwc_ni_ini_req[173] dwc_ni_ini_req[180:189] dwc_ni_ini_req[200]
+    dwc_ni_ini_req[202:227] dwc_ni_ini_req[237] dwc_ni_ini_req[244:253] dwc_ni_ini_req[264]
+    dwc_ni_ini_req[266:291] dwc_ni_ini_req[301] dwc_ni_ini_req[308:317] dwc_ni_ini_req[328]
+    dwc_ni_ini_req[330:355] dwc_ni_tgt_rsp[2] }
+  output 1690 { dwc_ni_ini_req[164:172] dwc_ni_ini_req[228:236] dwc_ni_ini_req[292:300]
+    dwc_ni_ini_req[356:364] dwc_tile_ini_rsp[0:2] }
+  output 1700 { dwc_ni_ini_req[365] }
+  output 1710 { dwc_tile_ini_rsp[67:72] dwc_tile_ini_rsp[74] }
+  output 1730 { dwc_ni_ini_req[439] dwc_tile_ini_rsp[73] }
+  output 1740 { dwc_ni_ini_req[74:75] }
+  output 1750 { dwc_ni_tgt_rsp[272] dwc_ni_tgt_rsp[277] dwc_ni_tgt_rsp[286:288] }
+  output 1760 { dwc_ni_ini_req[394:395] dwc_ni_tgt_rsp[278:285] dwc_ni_tgt_rsp[289:290]
+    dwc_tile_tgt_req[82] }
+  output 1770 { dwc_ni_ini_req[3:12] dwc_ni_ini_req[29:32] dwc_ni_ini_req[36:37]
+    dwc_ni_ini_req[44:45] dwc_ni_ini_req[368:393] dwc_ni_ini_req[396:397] dwc_ni_ini_req[401:402]
+    dwc_ni_ini_req[409:410] }
+  output 1780 { dwc_ni_ini_req[1:2] dwc_ni_ini_req[13:28] dwc_ni_ini_req[33:35]
+    dwc_ni_ini_req[38:43] dwc_ni_ini_req[46:48] dwc_ni_ini_req[366:367] dwc_ni_ini_req[398:400]
+    dwc_ni_ini_req[403:408] dwc_ni_ini_req[411:413] }
+  output 1790 { dwc_ni_ini_req[49:55] dwc_ni_ini_req[59:64] dwc_ni_ini_req[414:420]
+    dwc_ni_ini_req[424:429] }
+  output 1810 { dwc_ni_ini_req[56:58] dwc_ni_ini_req[65:73] dwc_ni_ini_req[421:423]
     dwc_ni_ini_req[430:438] }
-  output 1880 { dwc_ni_ini_req[18] dwc_ni_ini_req[20:21] }
-  output 2060 { dwc_tile_ini_rsp[79:86] }
-  output 2070 { dwc_tile_ini_rsp[77:78] dwc_tile_tgt_req[80] }
-  output 2080 { dwc_tile_tgt_req[235] }
-  output 2100 { dwc_tile_tgt_req[1:79] dwc_tile_tgt_req[156:234] }
+  output 1970 { dwc_tile_tgt_req[80] }
+  output 1980 { dwc_tile_ini_rsp[77:86] dwc_tile_tgt_req[235] }
+  output 2010 { dwc_tile_tgt_req[1:79] dwc_tile_tgt_req[156:234] }
 }

@@ -4,85 +4,93 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_host: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_periph: worst slack through a unit port 397.0 ps, arrivals scaled by 1.218
+# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
 # Budgets of g_init.u_ni_init/g_inject[1].inject_i in wp_node_compute, which of 6 instances leaves the unit
-# least time (1377.4 ps per port)
-# Worst slack through a port of this unit: 417.0 ps
+# least time (1355.3 ps per port)
+# Worst slack through a port of this unit: 422.2 ps
 set unit_budgets {
-  input 120 { reg_urgency[0:1] }
-  input 130 { err_ready rd_chunk[0:19] rd_chunk[22:41] rd_chunk[44:47] rd_chunk[49:52]
+  input 210 { reg_urgency[0:1] }
+  input 220 { err_ready rd_chunk[0:19] rd_chunk[22:41] rd_chunk[44:47] rd_chunk[49:52]
     rd_chunk[55:56] rd_chunk[58:59] rd_chunk[61:63] rd_chunk[66:81] rd_chunk[83:86]
-    rd_chunk[89:95] rd_fw_logged[45] }
-  input 140 { rd_chunk[20:21] rd_chunk[42:43] rd_chunk[48] rd_chunk[53:54] rd_chunk[57]
-    rd_chunk[60] rd_chunk[64:65] rd_chunk[82] rd_chunk[87:88] rd_fw_logged[19] rd_fw_logged[25]
-    rd_fw_logged[35:37] rd_fw_logged[39] rd_fw_logged[44] rd_fw_logged[47] rd_fw_logged[55]
-    wr_fw_failed[8] wr_fw_failed[10] wr_fw_failed[12] wr_fw_failed[18] wr_fw_failed[20]
-    wr_fw_failed[22] wr_fw_failed[24] wr_fw_failed[26] wr_fw_failed[28] wr_fw_failed[30] }
-  input 150 { rd_fw_logged[0:18] rd_fw_logged[20:24] rd_fw_logged[26:34] rd_fw_logged[38]
-    rd_fw_logged[40:43] rd_fw_logged[46] rd_fw_logged[48:54] rd_fw_logged[56:63]
-    wr_fw_failed[0:7] wr_fw_failed[9] wr_fw_failed[11] wr_fw_failed[13:17] wr_fw_failed[19]
-    wr_fw_failed[21] wr_fw_failed[23] wr_fw_failed[25] wr_fw_failed[27] wr_fw_failed[29]
-    wr_fw_failed[31] }
-  input 170 { time_now[11:12] }
-  input 180 { rd_valid time_now[10] time_now[15] }
-  input 190 { reg_pass }
-  input 200 { time_now[8] }
-  input 210 { time_now[2] time_now[7] time_now[14] }
-  input 220 { time_now[3:4] time_now[6] }
-  input 230 { time_now[5] time_now[13] }
-  input 240 { time_now[1] }
-  input 250 { time_now[0] time_now[9] wr_strb[64:68] wr_strb[127] }
-  input 260 { wr_strb[7] }
-  input 270 { wr_data[0:255] wr_strb[0:2] }
-  input 280 { wr_strb[56] }
-  input 310 { wr_strb[119:126] }
-  input 320 { wr_chunk[79:81] wr_chunk[83] }
-  input 330 { wr_chunk[2:16] wr_chunk[76:78] wr_chunk[82] }
-  input 340 { wr_chunk[0:1] wr_chunk[24:41] wr_chunk[44:45] wr_chunk[47] wr_chunk[49:52]
-    wr_chunk[55:56] wr_chunk[58:59] wr_chunk[62:63] wr_chunk[68:75] wr_strb[69:118] }
-  input 350 { wr_chunk[17:19] wr_chunk[22:23] wr_chunk[46] wr_chunk[61] wr_chunk[66:67]
-    wr_strb[3:6] wr_strb[8:55] wr_strb[57:63] }
-  input 370 { wr_chunk[20:21] wr_chunk[42] wr_chunk[48] wr_chunk[54] wr_chunk[64] wr_chunk[84]
-    wr_chunk[86] wr_valid }
-  input 380 { wr_chunk[43] wr_chunk[65] wr_chunk[87:88] }
-  input 390 { wr_chunk[53] wr_chunk[57] wr_chunk[60] wr_chunk[85] }
-  input 470 { halt }
-  input 790 { out_ready }
-  output 770 { rd_local_valid rd_sent_valid }
-  output 850 { err_valid }
-  output 860 { rd_ready reg_spend }
-  output 880 { wr_drop_valid }
-  output 900 { rd_fw_log_valid wr_offer_valid wr_ready }
+    rd_chunk[89:95] rd_fw_logged[4] rd_fw_logged[28] rd_fw_logged[33:35] rd_fw_logged[39:40]
+    rd_fw_logged[43] rd_fw_logged[46:48] rd_fw_logged[52:56] rd_fw_logged[59] }
+  input 230 { rd_chunk[20:21] rd_chunk[42:43] rd_chunk[48] rd_chunk[53:54] rd_chunk[57]
+    rd_chunk[60] rd_chunk[64:65] rd_chunk[82] rd_chunk[87:88] rd_fw_logged[0] rd_fw_logged[2]
+    rd_fw_logged[6] rd_fw_logged[8] rd_fw_logged[10:12] rd_fw_logged[14] rd_fw_logged[17:18]
+    rd_fw_logged[32] rd_fw_logged[36] rd_fw_logged[38] rd_fw_logged[45] rd_fw_logged[60]
+    wr_fw_failed[0] wr_fw_failed[3] wr_fw_failed[8] wr_fw_failed[10] wr_fw_failed[12]
+    wr_fw_failed[14:16] wr_fw_failed[18] wr_fw_failed[20] wr_fw_failed[22] wr_fw_failed[24]
+    wr_fw_failed[26] wr_fw_failed[28] wr_fw_failed[30] }
+  input 240 { rd_fw_logged[1] rd_fw_logged[3] rd_fw_logged[5] rd_fw_logged[7] rd_fw_logged[9]
+    rd_fw_logged[13] rd_fw_logged[15:16] rd_fw_logged[19:27] rd_fw_logged[29:31] rd_fw_logged[37]
+    rd_fw_logged[41:42] rd_fw_logged[44] rd_fw_logged[49:51] rd_fw_logged[57:58]
+    rd_fw_logged[61:63] wr_fw_failed[1:2] wr_fw_failed[4:7] wr_fw_failed[9] wr_fw_failed[11]
+    wr_fw_failed[13] wr_fw_failed[17] wr_fw_failed[19] wr_fw_failed[21] wr_fw_failed[23]
+    wr_fw_failed[25] wr_fw_failed[27] wr_fw_failed[29] wr_fw_failed[31] }
+  input 260 { rd_valid time_now[11:12] }
+  input 270 { time_now[10] time_now[15] }
+  input 280 { reg_pass time_now[8] }
+  input 290 { time_now[7] }
+  input 300 { time_now[2:4] time_now[6] time_now[14] }
+  input 310 { time_now[5] time_now[13] }
+  input 320 { time_now[1] }
+  input 330 { time_now[0] time_now[9] }
+  input 350 { wr_data[0:255] }
+  input 360 { wr_strb[98:100] wr_strb[109] wr_strb[125] }
+  input 370 { wr_strb[110] wr_strb[113] }
+  input 380 { wr_strb[0:1] wr_strb[5] wr_strb[7] wr_strb[10] wr_strb[12] wr_strb[16] wr_strb[18]
+    wr_strb[20:21] wr_strb[47] wr_strb[49] wr_strb[51] wr_strb[53:55] wr_strb[57] wr_strb[60:61]
+    wr_strb[63:69] wr_strb[117:122] wr_strb[124] wr_strb[126:127] }
+  input 390 { wr_strb[2:4] wr_strb[6] wr_strb[8:9] wr_strb[11] wr_strb[13:15] wr_strb[17]
+    wr_strb[19] wr_strb[22:25] wr_strb[27:29] wr_strb[31] wr_strb[33:36] wr_strb[38]
+    wr_strb[42:46] wr_strb[70:97] wr_strb[101:104] wr_strb[106:108] wr_strb[111:112]
+    wr_strb[114:116] }
+  input 400 { wr_chunk[2:16] wr_chunk[76:81] wr_chunk[83] wr_strb[26] wr_strb[30] wr_strb[32]
+    wr_strb[37] wr_strb[39:41] wr_strb[48] wr_strb[50] wr_strb[52] wr_strb[56] wr_strb[58:59]
+    wr_strb[62] }
+  input 410 { wr_chunk[0:1] wr_chunk[24:39] wr_chunk[68:75] wr_chunk[82] wr_strb[105]
+    wr_strb[123] }
+  input 420 { wr_chunk[18:19] wr_chunk[40:41] wr_chunk[44:47] wr_chunk[49:52] wr_chunk[55:56]
+    wr_chunk[58:59] wr_chunk[61:63] wr_chunk[66:67] }
+  input 430 { wr_chunk[17] wr_chunk[22:23] }
+  input 440 { wr_chunk[20:21] wr_chunk[42:43] wr_chunk[48] wr_chunk[54] wr_chunk[64:65]
+    wr_chunk[84] wr_chunk[86] wr_valid }
+  input 450 { wr_chunk[85] wr_chunk[87:88] }
+  input 460 { wr_chunk[53] wr_chunk[57] wr_chunk[60] }
+  input 540 { halt }
+  input 830 { out_ready }
+  output 790 { rd_local_valid }
+  output 800 { rd_sent_valid }
+  output 870 { err_valid rd_ready reg_spend }
+  output 890 { wr_drop_valid }
+  output 910 { wr_offer_valid }
+  output 920 { rd_fw_log_valid wr_ready }
   output 950 { rd_offer_valid }
-  output 970 { wr_fail_valid }
-  output 1240 { reg_hold }
-  output 1280 { wr_data_flit[0] }
-  output 1290 { wr_data_flit[1] }
-  output 1350 { reg_bytes[7] }
-  output 1370 { reg_bytes[4] }
-  output 1380 { reg_bytes[3] }
-  output 1390 { reg_bytes[5] }
-  output 1400 { reg_bytes[6] }
-  output 1430 { reg_bytes[2] }
-  output 1440 { err_event[42:50] err_event[53] reg_bytes[0] }
-  output 1450 { reg_bytes[1] }
-  output 1500 { err_event[3:41] }
-  output 1650 { err_event[0:2] }
-  output 1660 { err_event[52] }
-  output 1690 { reg_wait }
-  output 1700 { err_event[51] }
-  output 1780 { wr_drop_entry[1] wr_offer_entry[1] }
-  output 1790 { wr_drop_entry[3:4] wr_offer_entry[3:4] }
-  output 1800 { wr_data_read wr_drop_entry[2] wr_offer_entry[2] }
-  output 1810 { wr_drop_entry[0] wr_offer_entry[0] }
-  output 1860 { busy wr_drop_resp[0] }
-  output 2040 { rd_fw_log_entry[4] rd_sent_entry[3:4] }
-  output 2050 { rd_fw_log_entry[0] rd_fw_log_entry[2:3] rd_fw_log_entry[5] rd_offer_slot[0]
-    rd_offer_slot[2] rd_offer_slot[5] rd_sent_entry[0] rd_sent_entry[2] rd_sent_entry[5] }
-  output 2060 { rd_fw_log_entry[1] rd_local_resp[0] rd_local_slot[0] rd_local_slot[3:5]
-    rd_offer_slot[1] rd_offer_slot[3:4] rd_sent_entry[1] }
-  output 2070 { out_valid rd_local_slot[1:2] }
-  output 2100 { out_flit[0:257] }
+  output 980 { wr_fail_valid }
+  output 1220 { reg_hold }
+  output 1260 { wr_data_flit[0:1] }
+  output 1340 { reg_bytes[4] reg_bytes[7] }
+  output 1350 { reg_bytes[5] }
+  output 1360 { reg_bytes[3] }
+  output 1380 { reg_bytes[2] reg_bytes[6] }
+  output 1410 { err_event[42:50] err_event[53] }
+  output 1420 { reg_bytes[0:1] }
+  output 1470 { err_event[3:41] }
+  output 1600 { err_event[0:2] }
+  output 1610 { err_event[52] }
+  output 1630 { reg_wait }
+  output 1650 { err_event[51] }
+  output 1720 { wr_drop_entry[1] wr_drop_entry[4] wr_offer_entry[1] wr_offer_entry[4] }
+  output 1730 { wr_data_read wr_drop_entry[3] wr_offer_entry[3] }
+  output 1740 { wr_drop_entry[0] wr_drop_entry[2] wr_offer_entry[0] wr_offer_entry[2] }
+  output 1790 { wr_drop_resp[0] }
+  output 1800 { busy }
+  output 1960 { rd_fw_log_entry[3:4] rd_sent_entry[4] }
+  output 1970 { rd_fw_log_entry[0:2] rd_fw_log_entry[5] rd_local_slot[3:5] rd_offer_slot[1]
+    rd_offer_slot[4] rd_sent_entry[0:3] rd_sent_entry[5] }
+  output 1980 { out_valid rd_local_resp[0] rd_local_slot[0:2] rd_offer_slot[0] rd_offer_slot[2:3]
+    rd_offer_slot[5] }
+  output 2010 { out_flit[0:257] }
 }

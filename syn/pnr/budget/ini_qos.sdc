@@ -4,26 +4,27 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_host: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_periph: worst slack through a unit port 397.0 ps, arrivals scaled by 1.218
+# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
 # Budgets of g_init.u_ni_init/g_regulator.qos_reg_i in wp_node_compute, which of 3 instances leaves the unit
-# least time (1083.2 ps per port)
-# Worst slack through a port of this unit: 417.0 ps
+# least time (1080.5 ps per port)
+# Worst slack through a port of this unit: 351.5 ps
 set unit_budgets {
-  input 540 { ni_reg_wait[0:1] }
-  input 780 { ni_reg_bytes[9] }
-  input 790 { ni_reg_bytes[8] }
-  input 800 { ni_reg_bytes[0] }
-  input 810 { ni_reg_bytes[1] ni_reg_bytes[10] }
-  input 830 { ni_reg_bytes[14] }
-  input 840 { ni_reg_bytes[2] ni_reg_bytes[6] ni_reg_bytes[13] }
-  input 850 { ni_reg_bytes[3] ni_reg_bytes[11] }
-  input 860 { ni_reg_bytes[12] }
-  input 870 { ni_reg_bytes[5] ni_reg_bytes[7] }
-  input 880 { ni_reg_bytes[4] ni_reg_bytes[15] }
-  input 1370 { ni_reg_spend[0:1] }
-  output 2030 { reg_ni_pass[0] }
-  output 2040 { reg_ni_pass[1] }
-  output 2110 { reg_ni_urgency[0:3] }
+  input 600 { ni_reg_wait[0:1] }
+  input 810 { ni_reg_bytes[8] }
+  input 820 { ni_reg_bytes[9] }
+  input 840 { ni_reg_bytes[1] }
+  input 850 { ni_reg_bytes[0] ni_reg_bytes[10] }
+  input 860 { ni_reg_bytes[14] }
+  input 870 { ni_reg_bytes[2:3] ni_reg_bytes[11] }
+  input 880 { ni_reg_bytes[6] ni_reg_bytes[13] }
+  input 890 { ni_reg_bytes[12] }
+  input 900 { ni_reg_bytes[5] ni_reg_bytes[7] ni_reg_bytes[15] }
+  input 910 { ni_reg_bytes[4] }
+  input 1330 { ni_reg_spend[0] }
+  input 1370 { ni_reg_spend[1] }
+  output 1950 { reg_ni_pass[1] }
+  output 1970 { reg_ni_pass[0] }
+  output 2020 { reg_ni_urgency[0:3] }
 }

@@ -4,65 +4,64 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_host: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_periph: worst slack through a unit port 397.0 ps, arrivals scaled by 1.218
+# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
 # Budgets of g_init.u_ni_init/rd_chunk_i in wp_node_periph, which of 3 instances leaves the unit
-# least time (776.5 ps per port)
-# Worst slack through a port of this unit: 397.0 ps
+# least time (798.9 ps per port)
+# Worst slack through a port of this unit: 287.9 ps
 set unit_budgets {
-  input 140 { alloc_ready }
-  input 150 { req[8:10] req[12:32] }
-  input 200 { req[33:56] }
-  input 210 { req[59] req[61:65] req[67] req[70:71] req[73:77] req[79:80] }
-  input 220 { req[57:58] req[60] req[66] req[68:69] req[72] req[78] }
-  input 280 { alloc_slot[1] }
-  input 340 { alloc_slot[2] alloc_slot[5] }
-  input 350 { alloc_slot[0] alloc_slot[3:4] }
-  input 430 { req[0] }
-  input 450 { req[1] }
-  input 460 { req[2] req[5:6] }
-  input 470 { req[4] }
-  input 480 { halt }
-  input 490 { req[3] }
-  input 610 { req_entry[5] }
-  input 700 { req_entry[4] }
-  input 710 { req_entry[2] }
-  input 760 { req_entry[3] }
-  input 790 { req_entry[1] }
-  input 800 { flush }
-  input 830 { req[11] req_entry[0] }
-  input 980 { req[7] }
-  input 1360 { chunk_ready[0:1] }
-  input 1510 { req_valid }
-  output 670 { alloc_desc[6] }
-  output 800 { alloc_desc[25] }
-  output 850 { alloc_desc[21:22] }
-  output 860 { alloc_desc[19] alloc_desc[23:24] }
-  output 880 { alloc_desc[20] alloc_desc[26] }
-  output 960 { alloc_desc[27:28] }
-  output 1020 { alloc_desc[12] }
-  output 1030 { alloc_desc[13:14] }
-  output 1040 { alloc_desc[7] alloc_desc[10] }
-  output 1050 { alloc_desc[11] }
-  output 1080 { alloc_desc[8] }
+  input 230 { alloc_ready }
+  input 240 { req[8:10] req[12:32] }
+  input 280 { req[33:56] }
+  input 290 { req[59] req[61:67] req[69:71] req[73:80] }
+  input 300 { req[57:58] req[60] req[68] req[72] }
+  input 330 { alloc_slot[0] alloc_slot[2:3] alloc_slot[5] }
+  input 340 { alloc_slot[1] alloc_slot[4] }
+  input 490 { req[0] }
+  input 510 { req[1] }
+  input 520 { req[4:5] }
+  input 530 { req[2] req[6] }
+  input 540 { halt req[3] }
+  input 650 { req_entry[5] }
+  input 720 { req_entry[4] }
+  input 730 { req_entry[0] }
+  input 750 { req_entry[2] }
+  input 770 { req_entry[3] }
+  input 780 { flush req[11] }
+  input 840 { req_entry[1] }
+  input 1050 { req[7] }
+  input 1330 { chunk_ready[0:1] }
+  input 1500 { req_valid }
+  output 730 { alloc_desc[6] }
+  output 850 { alloc_desc[24] }
+  output 880 { alloc_desc[25] }
+  output 890 { alloc_desc[22] }
+  output 900 { alloc_desc[23] }
+  output 910 { alloc_desc[26] }
+  output 920 { alloc_desc[20:21] }
+  output 950 { alloc_desc[19] }
+  output 1060 { alloc_desc[28] }
+  output 1080 { alloc_desc[27] }
   output 1090 { alloc_desc[9] }
-  output 1150 { req_ready }
-  output 1270 { alloc_owner[1:2] }
-  output 1280 { alloc_owner[0] alloc_owner[3:4] }
-  output 1290 { alloc_owner[5] }
-  output 1300 { alloc_first_valid }
-  output 1320 { alloc_first_entry[0:4] link_valid }
-  output 1330 { alloc_first_entry[5] link_slot[0] link_slot[3:5] }
-  output 1350 { link_slot[1:2] }
-  output 1360 { alloc_desc[16] alloc_desc[33:34] alloc_valid }
-  output 1410 { alloc_desc[15] alloc_desc[29:32] }
-  output 1420 { alloc_desc[17:18] }
-  output 1430 { alloc_desc[35] }
-  output 1500 { alloc_first }
-  output 2060 { chunk_valid[0:1] }
-  output 2090 { chunk[20] chunk[53] chunk[57] chunk[60] chunk[88] chunk[116] chunk[149]
-    chunk[153] chunk[156] chunk[184] }
-  output 2100 { chunk[0:19] chunk[21:52] chunk[54:56] chunk[58:59] chunk[61:87] chunk[89:115]
-    chunk[117:148] chunk[150:152] chunk[154:155] chunk[157:183] chunk[185:191] }
+  output 1100 { alloc_desc[12:13] }
+  output 1120 { alloc_desc[11] req_ready }
+  output 1150 { alloc_desc[7] alloc_desc[14] }
+  output 1160 { alloc_desc[8] alloc_desc[10] }
+  output 1350 { alloc_owner[1:2] }
+  output 1360 { alloc_owner[0] alloc_owner[3:5] }
+  output 1370 { alloc_desc[15] alloc_desc[34] }
+  output 1380 { alloc_desc[16:17] alloc_desc[31] alloc_desc[33] }
+  output 1390 { link_slot[5] }
+  output 1400 { alloc_desc[35] alloc_first_entry[0:5] alloc_first_valid link_slot[0]
+    link_slot[3:4] link_valid }
+  output 1410 { alloc_desc[18] }
+  output 1420 { alloc_desc[29:30] alloc_desc[32] link_slot[1:2] }
+  output 1440 { alloc_first }
+  output 1530 { alloc_valid }
+  output 1970 { chunk_valid[0:1] }
+  output 2010 { chunk[17] chunk[20:23] chunk[40:67] chunk[82] chunk[84:95] chunk[113]
+    chunk[116:119] chunk[136:163] chunk[178] chunk[180:191] }
+  output 2020 { chunk[0:16] chunk[18:19] chunk[24:39] chunk[68:81] chunk[83] chunk[96:112]
+    chunk[114:115] chunk[120:135] chunk[164:177] chunk[179] }
 }

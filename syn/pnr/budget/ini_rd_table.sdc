@@ -4,93 +4,89 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_host: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_periph: worst slack through a unit port 397.0 ps, arrivals scaled by 1.218
+# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
 # Budgets of g_init.u_ni_init/rd_table_i in wp_node_periph, which of 3 instances leaves the unit
-# least time (977.2 ps per port)
-# Worst slack through a port of this unit: 397.0 ps
+# least time (993.5 ps per port)
+# Worst slack through a port of this unit: 287.9 ps
 set unit_budgets {
-  input 120 { err_ready }
-  input 130 { finish_entry[0:5] }
-  input 170 { fw_log_set_entry[0] fw_log_set_entry[7] sent_entry[0] sent_entry[7] time_now[11:12] }
-  input 180 { fw_log_set_entry[1:3] fw_log_set_entry[5:6] fw_log_set_entry[8:9]
-    fw_log_set_entry[11] sent_entry[1:2] sent_entry[5:6] sent_entry[8] sent_entry[11]
-    time_now[10] time_now[15] }
-  input 190 { fw_log_set_entry[4] fw_log_set_entry[10] sent_entry[3:4] sent_entry[9:10] }
-  input 200 { time_now[8] }
-  input 210 { time_now[2] time_now[7] time_now[14] }
-  input 220 { time_now[3:6] time_now[13] }
-  input 230 { time_now[1] }
-  input 240 { time_now[9] }
-  input 250 { time_now[0] }
-  input 280 { alloc_first_slot[1] }
-  input 340 { alloc_first_slot[2] alloc_first_slot[5] }
-  input 350 { alloc_first_slot[0] alloc_first_slot[3:4] ar[17] ar[19:20] }
-  input 360 { ar[64:72] }
-  input 370 { ar[12] ar[44] }
-  input 380 { ar[16] ar[18] ar[21:31] }
-  input 390 { ar[0:1] ar[32:34] ar[46:47] ar[50:51] ar[54:63] }
-  input 400 { ar[2:11] ar[13:15] ar[35:43] ar[45] ar[48:49] ar[52:53] }
-  input 480 { halt }
-  input 520 { ar_valid }
-  input 660 { first_filled_entry[4] }
-  input 670 { first_filled_entry[0] first_filled_entry[3] first_filled_entry[5] }
-  input 680 { first_filled_entry[2] first_filled_entry[10] }
-  input 690 { first_filled_entry[1] first_filled_entry[6:9] first_filled_entry[11] }
-  input 730 { finish_valid }
-  input 800 { flush }
-  input 900 { alloc_first_entry[5] }
-  input 910 { alloc_first_entry[0:4] }
-  input 930 { alloc_first_valid }
-  input 1070 { pick_take }
-  input 1080 { req_ready }
-  input 1090 { first_filled_entry[12] first_filled_entry[14] }
-  input 1100 { first_filled_entry[13] first_filled_entry[15:17] }
-  input 1230 { first_filled_valid[2] }
-  input 1310 { fw_log_set_valid[0:1] }
-  input 1440 { sent_valid[0:1] }
-  input 1630 { first_filled_valid[0:1] }
-  output 460 { pick_slot[3:4] }
-  output 470 { pick_class pick_id[0] pick_id[2:3] pick_time[2] pick_time[5] pick_time[11]
-    pick_time[13] }
-  output 480 { pick_id[1] pick_id[6:7] pick_slot[1] pick_slot[5] pick_time[0] pick_time[3:4]
-    pick_time[7:9] pick_time[14:15] }
-  output 490 { pick_id[4:5] pick_slot[0] pick_time[1] pick_time[6] pick_time[10] pick_time[12] }
-  output 500 { pick_slot[2] }
-  output 690 { pick_entry[3] }
-  output 700 { pick_entry[2] }
-  output 720 { pick_entry[4] }
-  output 730 { err_valid req_valid }
-  output 750 { pick_entry[1] pick_entry[5] }
-  output 780 { pick_entry[0] }
-  output 1250 { req[7] }
-  output 1400 { req[11] }
-  output 1410 { req_entry[0] }
-  output 1440 { req_entry[1] }
-  output 1470 { req_entry[3] }
-  output 1520 { req_entry[2] }
-  output 1530 { req_entry[4] }
-  output 1620 { req_entry[5] }
-  output 1740 { req[3] }
-  output 1760 { req[4] }
-  output 1770 { req[2] req[5:6] }
-  output 1790 { req[1] }
-  output 1800 { req[0] }
-  output 2010 { req[57:58] req[60] req[68] }
-  output 2020 { req[59] req[61:62] req[66:67] req[69:80] }
-  output 2030 { req[33:56] req[63:65] }
-  output 2080 { fw_logged[1] fw_logged[3] fw_logged[5] fw_logged[7] fw_logged[9] fw_logged[11]
-    fw_logged[13] fw_logged[15:18] fw_logged[20:24] fw_logged[26:31] fw_logged[33]
-    fw_logged[41:42] fw_logged[49:53] fw_logged[57] fw_logged[59] fw_logged[61] fw_logged[63]
-    req[8:10] req[12:32] }
-  output 2090 { ar_ready err_event[8] err_event[35:36] err_event[38] err_event[46:47]
-    err_event[50] fw_logged[0] fw_logged[2] fw_logged[4] fw_logged[6] fw_logged[8] fw_logged[10]
-    fw_logged[12] fw_logged[14] fw_logged[32] fw_logged[34] fw_logged[36] fw_logged[38]
-    fw_logged[40] fw_logged[43] fw_logged[46] fw_logged[48] fw_logged[54] fw_logged[56]
-    fw_logged[58] fw_logged[60] fw_logged[62] }
-  output 2100 { err_event[3:7] err_event[9:34] err_event[37] err_event[39:45] err_event[48:49]
-    fw_logged[19] fw_logged[25] fw_logged[35] fw_logged[37] fw_logged[39] fw_logged[44:45]
-    fw_logged[47] fw_logged[55] }
-  output 2110 { pick_valid }
+  input 210 { err_ready }
+  input 220 { finish_entry[0:5] }
+  input 250 { time_now[11:12] }
+  input 260 { fw_log_set_entry[0:2] fw_log_set_entry[5:8] fw_log_set_entry[11] sent_entry[0:3]
+    sent_entry[5:9] sent_entry[11] time_now[10] time_now[15] }
+  input 270 { fw_log_set_entry[3:4] fw_log_set_entry[9:10] sent_entry[4] sent_entry[10] }
+  input 280 { time_now[8] }
+  input 290 { time_now[2] time_now[7] time_now[14] }
+  input 300 { time_now[3:6] time_now[13] }
+  input 310 { time_now[1] }
+  input 320 { time_now[0] time_now[9] }
+  input 330 { alloc_first_slot[0] alloc_first_slot[2:3] alloc_first_slot[5] }
+  input 340 { alloc_first_slot[1] alloc_first_slot[4] }
+  input 420 { ar[55:57] }
+  input 430 { ar[64:72] }
+  input 440 { ar[48:54] ar[58:63] }
+  input 450 { ar[0:1] }
+  input 460 { ar[2:47] }
+  input 540 { halt }
+  input 580 { ar_valid }
+  input 690 { first_filled_entry[7] }
+  input 710 { first_filled_entry[3:4] first_filled_entry[10:11] }
+  input 720 { first_filled_entry[0:1] first_filled_entry[5:6] first_filled_entry[8:9] }
+  input 730 { first_filled_entry[2] }
+  input 760 { finish_valid }
+  input 780 { flush }
+  input 830 { alloc_first_entry[0:5] alloc_first_valid }
+  input 1060 { first_filled_entry[14] }
+  input 1080 { first_filled_entry[15] }
+  input 1100 { first_filled_entry[16] }
+  input 1110 { first_filled_entry[12] first_filled_valid[2] }
+  input 1120 { req_ready }
+  input 1130 { first_filled_entry[17] }
+  input 1140 { pick_take }
+  input 1150 { first_filled_entry[13] }
+  input 1290 { fw_log_set_valid[0:1] }
+  input 1400 { sent_valid[0:1] }
+  input 1490 { first_filled_valid[0] }
+  input 1570 { first_filled_valid[1] }
+  output 500 { pick_slot[4] pick_time[8] pick_time[10] }
+  output 510 { pick_class pick_id[0] pick_id[2] pick_slot[3] pick_slot[5] pick_time[0]
+    pick_time[3:5] pick_time[7] pick_time[11] pick_time[14:15] }
+  output 520 { pick_id[1] pick_id[3:4] pick_id[6:7] pick_slot[0:1] pick_time[1] pick_time[6]
+    pick_time[9] pick_time[12:13] }
+  output 530 { pick_time[2] }
+  output 540 { pick_id[5] pick_slot[2] }
+  output 710 { pick_entry[2] }
+  output 720 { err_valid }
+  output 730 { req_valid }
+  output 740 { pick_entry[3] }
+  output 750 { pick_entry[1] }
+  output 790 { pick_entry[4] }
+  output 820 { pick_entry[5] }
+  output 890 { pick_entry[0] }
+  output 1180 { req[7] }
+  output 1390 { req_entry[1] }
+  output 1450 { req[11] }
+  output 1460 { req_entry[3] }
+  output 1480 { req_entry[2] }
+  output 1510 { req_entry[0] req_entry[4] }
+  output 1580 { req_entry[5] }
+  output 1690 { req[3] }
+  output 1710 { req[2] req[4:6] }
+  output 1720 { req[1] }
+  output 1740 { req[0] }
+  output 1930 { req[58] }
+  output 1940 { req[57] req[59:62] req[66:80] }
+  output 1950 { req[33:56] req[63:65] }
+  output 1990 { fw_logged[3] fw_logged[5] fw_logged[7] fw_logged[16:19] fw_logged[21]
+    fw_logged[23:25] fw_logged[28:31] fw_logged[35] fw_logged[41] fw_logged[44] fw_logged[49:51]
+    fw_logged[57] fw_logged[61] fw_logged[63] req[8:10] req[12:32] }
+  output 2000 { fw_logged[0:2] fw_logged[6] fw_logged[8:9] fw_logged[13] fw_logged[32]
+    fw_logged[34] fw_logged[36] fw_logged[38] fw_logged[40] fw_logged[43] fw_logged[45:46]
+    fw_logged[48] fw_logged[54] fw_logged[56] fw_logged[58] fw_logged[62] }
+  output 2010 { ar_ready err_event[3:10] err_event[35:50] fw_logged[10:12] fw_logged[14:15]
+    fw_logged[20] fw_logged[22] fw_logged[26:27] fw_logged[33] fw_logged[37] fw_logged[39]
+    fw_logged[42] fw_logged[47] fw_logged[52:53] fw_logged[55] fw_logged[59:60] }
+  output 2020 { err_event[11:34] fw_logged[4] pick_valid }
 }

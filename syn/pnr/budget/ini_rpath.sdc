@@ -4,54 +4,60 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_host: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_periph: worst slack through a unit port 397.0 ps, arrivals scaled by 1.218
+# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
 # Budgets of g_init.u_ni_init/rpath_i in wp_node_periph, which of 3 instances leaves the unit
-# least time (1062.5 ps per port)
-# Worst slack through a port of this unit: 695.4 ps
+# least time (1068.3 ps per port)
+# Worst slack through a port of this unit: 664.2 ps
 set unit_budgets {
-  input 120 { pick_valid }
-  input 240 { stat_ready[0:1] }
-  input 340 { ram_data[0:255] }
-  input 480 { halt }
-  input 580 { r_ready }
-  input 610 { state_local_resp[0:1] }
-  input 630 { state_filled state_local }
-  input 740 { codes[0:15] }
-  input 800 { flush }
-  input 850 { desc[0:18] desc[20:35] }
-  input 860 { desc[19] }
-  input 1450 { pick_entry[0] }
-  input 1480 { pick_entry[1] pick_entry[5] }
-  input 1510 { pick_entry[4] }
+  input 220 { pick_valid }
+  input 310 { stat_ready[1] }
+  input 320 { stat_ready[0] }
+  input 410 { ram_data[0:255] }
+  input 540 { halt }
+  input 610 { r_ready }
+  input 650 { state_local_resp[0:1] }
+  input 670 { state_filled state_local }
+  input 770 { codes[0:15] }
+  input 780 { flush }
+  input 810 { desc[20] desc[22:23] desc[25:26] }
+  input 820 { desc[0:19] desc[21] desc[24] desc[27:35] }
+  input 1340 { pick_entry[0] }
+  input 1410 { pick_entry[5] }
+  input 1440 { pick_entry[4] }
+  input 1480 { pick_entry[1] }
+  input 1500 { pick_entry[3] }
   input 1530 { pick_entry[2] }
-  input 1550 { pick_entry[3] }
-  input 1740 { pick_id[4:5] pick_slot[0] pick_slot[2] pick_time[1] pick_time[6] pick_time[10]
-    pick_time[12] }
-  input 1750 { pick_id[1] pick_id[6:7] pick_slot[5] pick_time[0] pick_time[3:4] pick_time[7:9]
-    pick_time[14:15] }
-  input 1760 { pick_id[0] pick_id[2:3] pick_slot[1] pick_time[2] pick_time[5] pick_time[11]
-    pick_time[13] }
-  input 1770 { pick_class pick_slot[3:4] }
-  output 1160 { pick_take }
-  output 1440 { release_valid }
-  output 1460 { ram_read }
-  output 1500 { finish_valid }
-  output 1710 { ram_addr[1] }
-  output 1760 { r_time[4] r_time[10:13] ram_addr[0] }
-  output 1770 { r_time[1:2] r_time[5:9] r_time[14] }
-  output 1780 { r_time[0] r_time[3] }
-  output 1790 { r[0:182] r_class r_time[15] }
-  output 1810 { r[183:249] r[251] r[254:264] r[266] }
-  output 1840 { r[250] r[252:253] r[265] }
-  output 1900 { desc_slot[0:5] ram_addr[4] }
-  output 1910 { codes_flit[1] ram_addr[2:3] ram_addr[5:6] }
-  output 1950 { codes_flit[0] }
-  output 1970 { r_valid }
-  output 2040 { release_slot[2] }
-  output 2050 { release_slot[0] release_slot[3] state_slot[2:3] state_slot[5] }
-  output 2060 { ram_addr[7] release_slot[1] release_slot[4:5] state_slot[0:1] state_slot[4] }
-  output 2090 { codes_slot[2] }
-  output 2100 { codes_slot[0:1] codes_slot[3:5] finish_entry[0:5] }
+  input 1690 { pick_id[5] pick_slot[2] }
+  input 1700 { pick_time[2] }
+  input 1710 { pick_id[1] pick_id[3:4] pick_id[6:7] pick_slot[0] pick_time[6] pick_time[9]
+    pick_time[12:13] }
+  input 1720 { pick_class pick_id[0] pick_id[2] pick_slot[1] pick_slot[5] pick_time[0:1]
+    pick_time[4:5] pick_time[7] pick_time[14] }
+  input 1730 { pick_slot[3:4] pick_time[3] pick_time[8] pick_time[10:11] pick_time[15] }
+  output 1090 { pick_take }
+  output 1450 { ram_read }
+  output 1460 { release_valid }
+  output 1470 { finish_valid }
+  output 1670 { ram_addr[1] }
+  output 1700 { r_time[10] ram_addr[0] }
+  output 1710 { r_time[4:6] r_time[8] r_time[11:14] }
+  output 1720 { r_time[0:3] r_time[7] r_time[9] }
+  output 1730 { r[0] r_class r_time[15] }
+  output 1740 { r[1:182] }
+  output 1750 { r[183:249] r[251] r[254:264] r[266] }
+  output 1770 { r[265] }
+  output 1780 { r[250] r[252:253] }
+  output 1830 { ram_addr[4] }
+  output 1840 { ram_addr[2:3] ram_addr[5:6] }
+  output 1850 { codes_flit[1] }
+  output 1870 { codes_flit[0] }
+  output 1880 { desc_slot[0:5] }
+  output 1900 { r_valid }
+  output 1960 { release_slot[2] state_slot[2] }
+  output 1970 { release_slot[0:1] release_slot[3:5] state_slot[3] state_slot[5] }
+  output 1980 { ram_addr[7] state_slot[0:1] state_slot[4] }
+  output 2010 { codes_slot[0:5] finish_entry[1] }
+  output 2020 { finish_entry[0] finish_entry[2:5] }
 }

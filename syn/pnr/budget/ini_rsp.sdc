@@ -4,28 +4,30 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_host: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_periph: worst slack through a unit port 397.0 ps, arrivals scaled by 1.218
+# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
 # Budgets of g_init.u_ni_init/rsp_i in wp_node_periph, which of 3 instances leaves the unit
-# least time (1458.4 ps per port)
-# Worst slack through a port of this unit: 768.2 ps
+# least time (1426.4 ps per port)
+# Worst slack through a port of this unit: 642.7 ps
 set unit_budgets {
-  input 130 { rsp_flit[0:519] }
-  input 180 { rsp_valid[0:1] }
-  output 1630 { ram_addr[6] }
-  output 1650 { ram_addr[0:5] }
-  output 1690 { ram_data[25] }
-  output 1700 { ram_data[20:24] ram_data[26:54] ram_data[65:74] ram_data[120:183] }
-  output 1710 { codes_slot[5] ram_data[12] ram_data[55:64] ram_data[75:119] ram_data[184:255] }
-  output 1720 { codes_slot[0] codes_slot[3:4] wr_entry[4] }
-  output 1730 { codes[0:1] codes_slot[1:2] wr_entry[0:3] wr_resp[0:1] }
-  output 1740 { codes[2:63] fill_slot[3] fill_valid }
-  output 1750 { fill_slot[5] ram_data[0:11] ram_data[13:19] }
-  output 1760 { fill_slot[2] }
-  output 1770 { fill_slot[0:1] wr_valid }
-  output 1790 { ram_write rsp_ready[1] }
-  output 1800 { fill_slot[4] ram_addr[7] }
-  output 1830 { codes_valid }
-  output 1910 { rsp_ready[0] }
+  input 210 { rsp_flit[258:259] rsp_flit[518:519] }
+  input 220 { rsp_flit[0:257] rsp_flit[260:517] }
+  input 260 { rsp_valid[0:1] }
+  output 1590 { ram_addr[6] }
+  output 1600 { ram_addr[0:5] }
+  output 1640 { ram_data[24] ram_data[120:121] }
+  output 1650 { ram_data[20:21] ram_data[23] ram_data[25:119] ram_data[122:183] }
+  output 1660 { codes_slot[4] ram_data[12:13] ram_data[184:255] }
+  output 1670 { codes[0:1] codes_slot[0] codes_slot[3] codes_slot[5] wr_entry[0:1] wr_entry[4]
+    wr_resp[0:1] }
+  output 1680 { codes[2:63] codes_slot[1] wr_entry[3] }
+  output 1690 { fill_valid ram_data[22] }
+  output 1700 { fill_slot[1] fill_slot[3] ram_data[0:11] ram_data[14:19] }
+  output 1710 { codes_slot[2] fill_slot[0] fill_slot[5] wr_entry[2] }
+  output 1720 { fill_slot[2] wr_valid }
+  output 1730 { fill_slot[4] rsp_ready[1] }
+  output 1740 { ram_addr[7] ram_write }
+  output 1770 { codes_valid }
+  output 1840 { rsp_ready[0] }
 }

@@ -4,81 +4,79 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_host: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_periph: worst slack through a unit port 397.0 ps, arrivals scaled by 1.218
+# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
 # Budgets of g_init.u_ni_init/slots_i in wp_node_compute, which of 3 instances leaves the unit
-# least time (1375.7 ps per port)
-# Worst slack through a port of this unit: 418.6 ps
+# least time (1353.2 ps per port)
+# Worst slack through a port of this unit: 339.2 ps
 set unit_budgets {
-  input 140 { codes_slot[0:5] }
-  input 160 { local_slot[0] local_slot[3:4] local_slot[7:8] }
-  input 170 { local_resp[0] local_resp[2] local_slot[1] local_slot[5:6] local_slot[9:11]
-    offer_slot[1] offer_slot[7] state_slot[0:1] state_slot[4] }
-  input 180 { local_slot[2] offer_slot[0] offer_slot[2:6] offer_slot[8:11] release_slot[0:2]
-    release_slot[4:5] state_slot[2] state_slot[5] }
-  input 190 { release_slot[3] state_slot[3] }
-  input 290 { codes_flit[0] }
-  input 330 { codes_flit[1] }
-  input 340 { desc_slot[0:5] }
-  input 400 { rsp_codes_valid }
-  input 440 { rsp_fill_slot[4] }
-  input 470 { rsp_fill_slot[0:3] rsp_fill_slot[5] }
-  input 480 { rsp_fill_valid }
-  input 500 { rsp_codes[2:63] }
-  input 510 { rsp_codes[0:1] rsp_codes_slot[1:2] }
-  input 520 { rsp_codes_slot[0] rsp_codes_slot[3:4] }
-  input 530 { rsp_codes_slot[5] }
-  input 590 { fw_mark }
-  input 740 { alloc_first }
+  input 220 { codes_slot[0:2] codes_slot[5] }
+  input 230 { codes_slot[3:4] }
+  input 250 { local_slot[4:8] offer_slot[0:1] offer_slot[3] offer_slot[6] offer_slot[8]
+    offer_slot[11] }
+  input 260 { local_resp[0] local_resp[2] local_slot[0:3] local_slot[9:11] offer_slot[2]
+    offer_slot[4:5] offer_slot[7] offer_slot[9:10] release_slot[0] release_slot[5]
+    state_slot[0:2] state_slot[5] }
+  input 270 { release_slot[1:4] state_slot[3:4] }
+  input 350 { desc_slot[0:5] }
+  input 370 { codes_flit[0] }
+  input 390 { codes_flit[1] }
+  input 470 { rsp_codes_valid }
+  input 510 { rsp_fill_slot[4] }
+  input 530 { rsp_fill_slot[1:3] }
+  input 540 { rsp_fill_slot[0] }
+  input 550 { rsp_fill_slot[5] rsp_fill_valid }
+  input 560 { rsp_codes[0:63] rsp_codes_slot[1:2] }
+  input 570 { rsp_codes_slot[0] rsp_codes_slot[3:4] }
+  input 580 { rsp_codes_slot[5] }
+  input 650 { fw_mark }
+  input 720 { alloc_valid }
   input 790 { release_valid }
-  input 800 { flush }
-  input 810 { alloc_desc[17:18] alloc_desc[35] }
-  input 820 { alloc_desc[15] alloc_desc[29:32] }
-  input 850 { alloc_valid }
-  input 870 { alloc_desc[16] alloc_desc[34] }
-  input 880 { alloc_desc[33] link_slot[0:2] }
-  input 900 { link_slot[4] }
-  input 910 { link_slot[3] link_slot[5] link_valid }
-  input 950 { alloc_owner[5] }
-  input 960 { alloc_owner[0] alloc_owner[2:4] }
-  input 970 { alloc_owner[1] }
-  input 1160 { alloc_desc[8:9] }
-  input 1190 { alloc_desc[11] }
-  input 1200 { alloc_desc[7] alloc_desc[10] }
-  input 1210 { alloc_desc[13:14] }
-  input 1220 { alloc_desc[12] }
+  input 800 { alloc_first }
+  input 830 { alloc_desc[29:30] alloc_desc[32] flush }
+  input 840 { link_slot[0] link_slot[3:5] }
+  input 850 { alloc_desc[18] alloc_desc[35] link_slot[1:2] }
+  input 860 { alloc_desc[31] link_valid }
+  input 880 { alloc_desc[15:17] alloc_desc[33:34] alloc_owner[5] }
+  input 890 { alloc_owner[0] alloc_owner[3:4] }
+  input 900 { alloc_owner[1:2] }
+  input 1090 { alloc_desc[8] alloc_desc[10] }
+  input 1110 { alloc_desc[7] alloc_desc[14] }
+  input 1140 { alloc_desc[11] }
+  input 1160 { alloc_desc[12:13] }
+  input 1170 { alloc_desc[9] }
+  input 1180 { alloc_desc[27] }
+  input 1200 { alloc_desc[28] }
   input 1280 { offer_valid[0:1] }
-  input 1290 { alloc_desc[27:28] }
-  input 1360 { alloc_desc[20] }
-  input 1370 { alloc_desc[26] }
-  input 1380 { alloc_desc[23] }
-  input 1390 { alloc_desc[19] alloc_desc[24] }
-  input 1400 { alloc_desc[21:22] }
-  input 1450 { alloc_desc[25] }
-  input 1460 { local_valid[0:1] }
-  input 1580 { alloc_desc[6] }
-  output 690 { first_filled_valid[0:1] }
-  output 990 { first_filled_valid[2] }
-  output 1110 { first_filled_entry[15:16] }
-  output 1120 { first_filled_entry[13] }
-  output 1140 { first_filled_entry[12] first_filled_entry[14] first_filled_entry[17] }
-  output 1360 { desc[19] }
-  output 1370 { desc[0:18] desc[20:35] }
-  output 1480 { codes[0:15] }
-  output 1520 { first_filled_entry[1] }
-  output 1530 { first_filled_entry[0] first_filled_entry[3] }
-  output 1540 { first_filled_entry[2] first_filled_entry[5] }
-  output 1560 { first_filled_entry[4] }
-  output 1580 { first_filled_entry[7] first_filled_entry[11] }
-  output 1590 { first_filled_entry[6] first_filled_entry[8:10] state_local }
-  output 1600 { state_filled state_local_resp[0:1] }
-  output 1880 { alloc_slot[3] }
-  output 1890 { alloc_slot[0] }
-  output 1900 { alloc_slot[1] }
-  output 1910 { alloc_slot[2] }
-  output 1940 { alloc_slot[4] }
-  output 1950 { alloc_slot[5] }
-  output 2090 { alloc_ready }
-  output 2110 { drain_busy }
+  input 1310 { alloc_desc[19] }
+  input 1340 { alloc_desc[20] }
+  input 1350 { alloc_desc[21] }
+  input 1360 { alloc_desc[26] }
+  input 1370 { alloc_desc[22:23] }
+  input 1380 { alloc_desc[25] }
+  input 1410 { alloc_desc[24] }
+  input 1420 { local_valid[0] }
+  input 1440 { local_valid[1] }
+  input 1540 { alloc_desc[6] }
+  output 600 { first_filled_valid[0] }
+  output 730 { first_filled_valid[1] }
+  output 1010 { first_filled_valid[2] }
+  output 1100 { first_filled_entry[12] first_filled_entry[14] }
+  output 1110 { first_filled_entry[13] first_filled_entry[16:17] }
+  output 1120 { first_filled_entry[15] }
+  output 1390 { desc[19] desc[31] desc[34] }
+  output 1400 { desc[0:18] desc[20:30] desc[32:33] desc[35] }
+  output 1440 { codes[0:15] }
+  output 1530 { first_filled_entry[2] first_filled_entry[5] }
+  output 1540 { first_filled_entry[0] }
+  output 1550 { first_filled_entry[4] first_filled_entry[6:11] state_filled state_local }
+  output 1560 { first_filled_entry[1] first_filled_entry[3] }
+  output 1570 { state_local_resp[0:1] }
+  output 1790 { alloc_slot[0] }
+  output 1800 { alloc_slot[2] }
+  output 1810 { alloc_slot[4] }
+  output 1820 { alloc_slot[1] alloc_slot[3] alloc_slot[5] }
+  output 2000 { alloc_ready }
+  output 2020 { drain_busy }
 }

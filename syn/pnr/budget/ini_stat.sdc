@@ -4,30 +4,30 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_host: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_periph: worst slack through a unit port 397.0 ps, arrivals scaled by 1.218
+# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
 # Budgets of g_init.u_ni_init/g_stat[0].stat_i in wp_node_compute, which of 6 instances leaves the unit
-# least time (1893.4 ps per port)
-# Worst slack through a port of this unit: 1292.9 ps
+# least time (1821.8 ps per port)
+# Worst slack through a port of this unit: 1318.5 ps
 set unit_budgets {
-  input 130 { write_time[15] }
-  input 140 { write_time[0:2] write_time[5:6] write_time[8:14] }
-  input 150 { write_time[3:4] write_time[7] }
-  input 170 { time_now[11:12] }
-  input 180 { time_now[10] time_now[15] }
-  input 200 { time_now[8] }
-  input 210 { time_now[2] time_now[7] time_now[14] }
-  input 220 { time_now[3:4] time_now[6] }
-  input 230 { time_now[5] time_now[13] }
-  input 240 { time_now[1] }
-  input 250 { time_now[0] time_now[9] }
-  input 450 { read_time[15] }
-  input 460 { read_time[0] read_time[2:3] read_time[7] read_time[9] }
-  input 470 { read_time[1] read_time[4:6] read_time[8] read_time[12:14] }
-  input 480 { read_time[10:11] }
-  input 570 { write_done }
-  input 620 { read_done }
-  input 1060 { stall }
-  output 1980 { ready }
+  input 220 { write_time[11] write_time[15] }
+  input 230 { write_time[0:2] write_time[5:10] write_time[12:14] }
+  input 240 { write_time[3:4] }
+  input 260 { time_now[11:12] }
+  input 270 { time_now[10] time_now[15] }
+  input 280 { time_now[8] }
+  input 290 { time_now[7] }
+  input 300 { time_now[2:4] time_now[6] time_now[14] }
+  input 310 { time_now[5] time_now[13] }
+  input 320 { time_now[1] }
+  input 330 { time_now[0] time_now[9] }
+  input 510 { read_time[15] }
+  input 520 { read_time[0] read_time[2:3] read_time[9] }
+  input 530 { read_time[1] read_time[4:8] read_time[12:14] }
+  input 540 { read_time[10:11] }
+  input 600 { write_done }
+  input 670 { read_done }
+  input 1070 { stall }
+  output 1900 { ready }
 }

@@ -4,63 +4,57 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_host: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_periph: worst slack through a unit port 397.0 ps, arrivals scaled by 1.218
+# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
 # Budgets of g_init.u_ni_init/wbuf_i in wp_node_periph, which of 3 instances leaves the unit
-# least time (954.9 ps per port)
-# Worst slack through a port of this unit: 487.7 ps
+# least time (966.2 ps per port)
+# Worst slack through a port of this unit: 422.2 ps
 set unit_budgets {
-  input 130 { req[8:10] req[12:20] req[23] req[29] req[31:32] }
-  input 140 { req[21:22] req[24:28] req[30] }
-  input 170 { req[33:34] req[38] req[43] req[45:59] req[61:65] req[79:80] }
-  input 180 { req[35:37] req[39] req[42] req[44] req[66:78] }
-  input 190 { req[40:41] req[60] }
-  input 350 { req[0] }
-  input 360 { req[1] req[5] }
-  input 380 { req[4] }
-  input 390 { req[3] }
-  input 400 { req[6] }
-  input 410 { req[2] }
-  input 480 { halt }
-  input 490 { w[88:96] w[152:160] w[216:224] w[280:288] }
-  input 500 { w[11] w[18:19] w[56:87] w[120:151] w[184:215] w[248:279] }
-  input 510 { w[1:10] w[12:17] w[20:25] w[27:28] w[30] w[32:55] w[97:119] w[161:183] w[225:247] }
-  input 520 { w[26] w[29] w[31] }
-  input 530 { w_valid }
-  input 590 { data_read }
-  input 630 { req_entry[3] }
-  input 650 { req_entry[4] }
+  input 220 { req[8:10] req[12:19] req[22:24] req[27] req[29] req[31:32] }
+  input 230 { req[20:21] req[25:26] req[28] req[30] }
+  input 250 { req[40:41] req[45:56] req[63:65] req[79] }
+  input 260 { req[33:36] req[38] req[43:44] req[61:62] req[66:78] req[80] }
+  input 270 { req[37] req[39] req[42] req[57:60] }
+  input 470 { req[5] }
+  input 480 { req[0:1] }
+  input 490 { req[2] }
+  input 500 { req[3:4] req[6] }
+  input 540 { halt w[88:96] w[152:160] w[216:224] w[280:288] }
+  input 550 { w[19] w[21] w[72:87] w[136:151] w[200:215] w[264:279] }
+  input 560 { w[1:18] w[20] w[22:29] w[31:71] w[97:135] w[161:199] w[225:263] }
+  input 570 { w[30] w_valid }
+  input 600 { req_entry[4] }
+  input 630 { data_read }
+  input 640 { req_entry[3] }
   input 680 { req_entry[2] }
-  input 800 { flush }
-  input 860 { req_entry[1] }
-  input 880 { req[11] }
-  input 900 { req[7] }
-  input 910 { req_entry[0] }
-  input 1040 { req_valid }
-  input 1220 { data_flit[1] }
-  input 1240 { data_flit[0] }
-  input 1350 { chunk_ready }
-  output 1630 { w_ready }
-  output 1840 { chunk[57] }
-  output 1850 { chunk[53] chunk[60] chunk[85] chunk[88] }
-  output 1860 { chunk[42:43] chunk[54] chunk[64:65] chunk[86:87] }
-  output 1870 { chunk[20:21] chunk[48] chunk[84] }
-  output 1880 { chunk[17:19] chunk[22:23] chunk[61] chunk[66:67] chunk_strb[8:9]
-    chunk_strb[12:14] chunk_strb[16:19] chunk_strb[21] chunk_strb[24] chunk_strb[26]
-    chunk_strb[28] chunk_strb[32:34] chunk_strb[39:41] chunk_strb[44] }
-  output 1890 { chunk[40:41] chunk[44:47] chunk[49:52] chunk[55:56] chunk[58:59] chunk[62:63]
-    chunk_strb[3:6] chunk_strb[10:11] chunk_strb[15] chunk_strb[20] chunk_strb[22:23]
-    chunk_strb[25] chunk_strb[27] chunk_strb[29:31] chunk_strb[35:38] chunk_strb[42:43]
-    chunk_strb[45:55] chunk_strb[57:63] }
-  output 1900 { chunk[0:1] chunk[24:39] chunk[68:75] chunk[82] chunk_strb[69:118] }
-  output 1910 { chunk[2:16] chunk[76:81] chunk[83] }
-  output 1920 { req_ready }
-  output 1930 { chunk_strb[119:126] }
-  output 1950 { chunk_strb[56] }
-  output 1960 { data[0:255] }
-  output 1970 { chunk_strb[0:2] chunk_strb[7] }
-  output 1980 { chunk_strb[64:66] chunk_strb[127] }
-  output 1990 { chunk_strb[67:68] }
-  output 2010 { chunk_valid }
+  input 780 { flush }
+  input 820 { req[11] req_entry[1] }
+  input 860 { req_entry[0] }
+  input 870 { req[7] }
+  input 1160 { req_valid }
+  input 1200 { data_flit[1] }
+  input 1220 { data_flit[0] }
+  input 1320 { chunk_ready }
+  output 1580 { w_ready }
+  output 1780 { chunk[53] chunk[57] }
+  output 1790 { chunk[60] chunk[85] chunk[87:88] }
+  output 1800 { chunk[20:21] chunk[42:43] chunk[48] chunk[54] chunk[64:65] chunk[84] chunk[86] }
+  output 1820 { chunk[17:19] chunk[22:23] chunk[40:41] chunk[44:47] chunk[49:52] chunk[55:56]
+    chunk[58:59] chunk[61:63] chunk[66:67] }
+  output 1830 { chunk[0:1] chunk[24:39] chunk[68:75] chunk[82] chunk_strb[105] chunk_strb[123] }
+  output 1840 { chunk[2:16] chunk[76:81] chunk[83] chunk_strb[26] chunk_strb[30] chunk_strb[32]
+    chunk_strb[37] chunk_strb[39:41] chunk_strb[48] chunk_strb[50] chunk_strb[52] chunk_strb[56]
+    chunk_strb[58:59] chunk_strb[62] }
+  output 1850 { chunk_strb[2:4] chunk_strb[6] chunk_strb[8:9] chunk_strb[11] chunk_strb[13:15]
+    chunk_strb[17] chunk_strb[19] chunk_strb[22:25] chunk_strb[27:29] chunk_strb[31]
+    chunk_strb[33:36] chunk_strb[38] chunk_strb[42:46] chunk_strb[70:97] chunk_strb[101:104]
+    chunk_strb[106:108] chunk_strb[111:112] chunk_strb[114:116] req_ready }
+  output 1860 { chunk_strb[0:1] chunk_strb[5] chunk_strb[7] chunk_strb[10] chunk_strb[12]
+    chunk_strb[16] chunk_strb[18] chunk_strb[20:21] chunk_strb[47] chunk_strb[49] chunk_strb[51]
+    chunk_strb[53:55] chunk_strb[57] chunk_strb[60:61] chunk_strb[63:69] chunk_strb[117:122]
+    chunk_strb[124] chunk_strb[126:127] }
+  output 1870 { chunk_strb[98:100] chunk_strb[109:110] chunk_strb[113] chunk_strb[125] }
+  output 1890 { data[0:255] }
+  output 1930 { chunk_valid }
 }

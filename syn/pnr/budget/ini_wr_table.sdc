@@ -4,71 +4,68 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_host: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_periph: worst slack through a unit port 397.0 ps, arrivals scaled by 1.218
+# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
 # Budgets of g_init.u_ni_init/wr_table_i in wp_node_periph, which of 3 instances leaves the unit
-# least time (767.0 ps per port)
-# Worst slack through a port of this unit: 529.1 ps
-# Ports whose delay leaves less than an instance took: 2, worst -5.8 ps
+# least time (800.1 ps per port)
+# Worst slack through a port of this unit: 519.1 ps
 set unit_budgets {
-  input 110 { err_ready }
-  input 170 { time_now[11:12] }
-  input 180 { time_now[10] time_now[15] }
-  input 200 { time_now[8] }
-  input 210 { time_now[2] time_now[7] time_now[14] }
-  input 220 { time_now[3:6] time_now[13] }
-  input 230 { time_now[1] }
-  input 240 { stat_ready[0:1] time_now[9] }
-  input 250 { time_now[0] }
-  input 310 { req_ready }
-  input 360 { aw[64:72] }
-  input 370 { aw[17] aw[19:20] aw[44] }
-  input 380 { aw[12] aw[30:31] }
-  input 390 { aw[0:1] aw[16] aw[18] aw[21:29] aw[32:34] aw[46:47] aw[50:51] aw[54:63] }
-  input 400 { aw[2:11] aw[35:43] aw[45] aw[48:49] aw[52:53] }
-  input 410 { aw[13:15] }
-  input 460 { rsp_valid }
-  input 480 { halt }
-  input 500 { rsp_entry[0:3] rsp_resp[0:1] }
-  input 510 { rsp_entry[4] }
-  input 520 { aw_valid }
-  input 530 { b_ready }
-  input 600 { fw_mark }
-  input 800 { flush }
-  input 1290 { fail_valid }
-  input 1380 { offer_valid }
-  input 1400 { offer_entry[0:1] }
-  input 1410 { drop_valid offer_entry[3] }
-  input 1420 { offer_entry[2] offer_entry[4] }
-  input 1440 { drop_resp[0] }
-  input 1450 { drop_resp[1] }
-  input 1480 { drop_entry[0:4] fail_entry[0:4] }
-  output 1190 { err_valid req_valid }
-  output 1320 { req_entry[0] }
-  output 1340 { req[7] }
-  output 1350 { req[11] }
-  output 1370 { req_entry[1] }
+  input 200 { err_ready }
+  input 250 { time_now[11:12] }
+  input 260 { time_now[10] time_now[15] }
+  input 280 { time_now[8] }
+  input 290 { time_now[2] time_now[7] time_now[14] }
+  input 300 { time_now[3:6] time_now[13] }
+  input 310 { stat_ready[1] time_now[1] }
+  input 320 { stat_ready[0] time_now[0] time_now[9] }
+  input 380 { req_ready }
+  input 420 { aw[55:57] }
+  input 430 { aw[64:72] }
+  input 440 { aw[48:54] aw[58:63] }
+  input 450 { aw[0:1] }
+  input 460 { aw[2:11] aw[30:47] }
+  input 470 { aw[12:29] }
+  input 510 { rsp_valid }
+  input 520 { rsp_entry[2] }
+  input 540 { halt }
+  input 550 { rsp_entry[3] }
+  input 560 { rsp_entry[0:1] rsp_entry[4] rsp_resp[0:1] }
+  input 570 { b_ready }
+  input 580 { aw_valid }
+  input 630 { fw_mark }
+  input 780 { flush }
+  input 1270 { fail_valid }
+  input 1340 { offer_valid }
+  input 1370 { drop_valid offer_entry[1] offer_entry[3] }
+  input 1380 { offer_entry[0] offer_entry[2] offer_entry[4] }
+  input 1400 { drop_resp[0] }
+  input 1410 { drop_resp[1] }
+  input 1420 { drop_entry[2:3] fail_entry[2:3] }
+  input 1430 { drop_entry[0] fail_entry[0] }
+  input 1440 { drop_entry[1] drop_entry[4] fail_entry[1] fail_entry[4] }
+  output 1010 { err_valid }
+  output 1070 { req_valid }
+  output 1360 { req[7] }
+  output 1370 { req_entry[0] }
+  output 1410 { req[11] req_entry[1] }
   output 1550 { req_entry[2] }
-  output 1580 { req_entry[4] }
-  output 1600 { req_entry[3] }
-  output 1790 { drain_busy }
-  output 1820 { req[2] }
-  output 1840 { req[6] }
-  output 1850 { req[3:4] }
-  output 1870 { req[1] req[5] }
-  output 1880 { req[0] }
-  output 2040 { req[60] }
-  output 2050 { req[35:37] req[39:41] req[44] req[66] req[68:72] }
-  output 2060 { req[33:34] req[38] req[42:43] req[45:59] req[61:65] req[67] req[73:80] }
-  output 2080 { fw_failed[1:2] fw_failed[4:7] fw_failed[9] fw_failed[13] fw_failed[17]
-    fw_failed[21] fw_failed[23] fw_failed[25] fw_failed[27] fw_failed[29] }
-  output 2090 { aw_ready b_time[0:1] b_time[3:10] b_time[13:14] b_valid err_event[14:15]
-    err_event[17:19] err_event[38] err_event[44] err_event[48:49] fw_failed[0] fw_failed[3]
-    fw_failed[8] fw_failed[10] fw_failed[12] fw_failed[14] fw_failed[16] fw_failed[18]
-    fw_failed[20] fw_failed[22] fw_failed[24] fw_failed[26] fw_failed[28] fw_failed[30:31]
-    req[22] req[24:25] req[28] req[30] }
-  output 2100 { b[0:9] b_class b_time[2] b_time[11:12] b_time[15] err_event[3:13] err_event[16]
-    err_event[20:37] err_event[39:43] err_event[45:47] err_event[50] fw_failed[11] fw_failed[15]
-    fw_failed[19] req[8:10] req[12:21] req[23] req[26:27] req[29] req[31:32] }
+  output 1590 { req_entry[3] }
+  output 1630 { req_entry[4] }
+  output 1690 { drain_busy }
+  output 1730 { req[3:4] req[6] }
+  output 1740 { req[2] }
+  output 1750 { req[0:1] }
+  output 1760 { req[5] }
+  output 1960 { req[42] req[57:58] }
+  output 1970 { req[36:39] req[43:44] req[59:61] req[66:70] req[72:78] }
+  output 1980 { req[33:35] req[40:41] req[45:56] req[62:65] req[71] req[79:80] }
+  output 1990 { fw_failed[1:2] fw_failed[4:7] fw_failed[15] fw_failed[17] }
+  output 2000 { b_time[0] b_time[3:4] b_time[6:7] b_time[13:14] b_valid err_event[35:36]
+    fw_failed[0] fw_failed[3] fw_failed[8:14] fw_failed[16] fw_failed[18:22] fw_failed[24:31]
+    req[20] req[25] req[28] }
+  output 2010 { aw_ready b[2:9] b_class b_time[1:2] b_time[5] b_time[8:12] b_time[15]
+    err_event[3:22] err_event[37:50] fw_failed[23] req[8:10] req[12:19] req[21:24] req[26:27]
+    req[29:32] }
+  output 2020 { b[0:1] err_event[23:34] }
 }

@@ -4,33 +4,30 @@
 # of wp_node_compute, wp_node_hbm, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_hbm: worst slack through a unit port 690.8 ps, arrivals scaled by 1.451
-# wp_node_host: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_periph: worst slack through a unit port 397.0 ps, arrivals scaled by 1.218
+# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_hbm: worst slack through a unit port 689.0 ps, arrivals scaled by 1.384 after a launch allowance of 100 ps
+# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
 # Budgets of g_local.u_eject in wp_node_periph, which of 4 instances leaves the unit
-# least time (130.6 ps per port)
-# Worst slack through a port of this unit: 768.2 ps
+# least time (214.5 ps per port)
+# Worst slack through a port of this unit: 642.7 ps
 set unit_budgets {
-  input 330 { init_node_rsp_ready[0] }
-  input 450 { init_node_rsp_ready[1] }
-  input 820 { targ_node_req_ready[1] }
-  input 830 { targ_node_req_ready[0] }
-  output 2050 { node_init_rsp_valid[0:1] }
-  output 2060 { node_targ_req_valid[0:1] }
-  output 2090 { node_targ_req_flit[6:11] node_targ_req_flit[14:16] node_targ_req_flit[20:35]
-    node_targ_req_flit[41:79] node_targ_req_flit[81] node_targ_req_flit[83]
-    node_targ_req_flit[89:99] node_targ_req_flit[120:247] node_targ_req_flit[266:271]
-    node_targ_req_flit[274:276] node_targ_req_flit[280:295] node_targ_req_flit[301:339]
-    node_targ_req_flit[341] node_targ_req_flit[343] node_targ_req_flit[349:359]
-    node_targ_req_flit[380:507] }
-  output 2100 { node_init_rsp_flit[0:257] node_init_rsp_flit[260:517] node_targ_req_flit[0:5]
-    node_targ_req_flit[12:13] node_targ_req_flit[17:19] node_targ_req_flit[36:40]
-    node_targ_req_flit[80] node_targ_req_flit[82] node_targ_req_flit[84:88]
-    node_targ_req_flit[100:119] node_targ_req_flit[248:257] node_targ_req_flit[260:265]
-    node_targ_req_flit[272:273] node_targ_req_flit[277:279] node_targ_req_flit[296:300]
-    node_targ_req_flit[340] node_targ_req_flit[342] node_targ_req_flit[344:348]
-    node_targ_req_flit[360:379] node_targ_req_flit[508:517] }
-  output 2110 { node_init_rsp_flit[258:259] node_init_rsp_flit[518:519]
-    node_targ_req_flit[258:259] node_targ_req_flit[518:519] }
+  input 400 { init_node_rsp_ready[0] }
+  input 500 { init_node_rsp_ready[1] }
+  input 850 { targ_node_req_ready[0:1] }
+  output 1970 { node_init_rsp_valid[0:1] node_targ_req_valid[0] }
+  output 1980 { node_targ_req_valid[1] }
+  output 2000 { node_targ_req_flit[40] node_targ_req_flit[76] node_targ_req_flit[81]
+    node_targ_req_flit[88] node_targ_req_flit[300] node_targ_req_flit[336]
+    node_targ_req_flit[341] node_targ_req_flit[348] }
+  output 2010 { node_init_rsp_flit[12:13] node_init_rsp_flit[20:25] node_init_rsp_flit[257]
+    node_init_rsp_flit[272:273] node_init_rsp_flit[280:285] node_init_rsp_flit[516]
+    node_targ_req_flit[0:39] node_targ_req_flit[41:75] node_targ_req_flit[77:80]
+    node_targ_req_flit[82:87] node_targ_req_flit[89:119] node_targ_req_flit[248:256]
+    node_targ_req_flit[260:299] node_targ_req_flit[301:335] node_targ_req_flit[337:340]
+    node_targ_req_flit[342:347] node_targ_req_flit[349:379] node_targ_req_flit[508:516] }
+  output 2020 { node_init_rsp_flit[0:11] node_init_rsp_flit[14:19] node_init_rsp_flit[26:256]
+    node_init_rsp_flit[258:271] node_init_rsp_flit[274:279] node_init_rsp_flit[286:515]
+    node_init_rsp_flit[517:519] node_targ_req_flit[120:247] node_targ_req_flit[257:259]
+    node_targ_req_flit[380:507] node_targ_req_flit[517:519] }
 }

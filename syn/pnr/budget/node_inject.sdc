@@ -4,25 +4,26 @@
 # of wp_node_compute, wp_node_hbm, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_hbm: worst slack through a unit port 690.8 ps, arrivals scaled by 1.451
-# wp_node_host: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_periph: worst slack through a unit port 397.0 ps, arrivals scaled by 1.218
+# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_hbm: worst slack through a unit port 689.0 ps, arrivals scaled by 1.384 after a launch allowance of 100 ps
+# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
 # Budgets of g_local.u_inject in wp_node_hbm, which of 4 instances leaves the unit
-# least time (1793.4 ps per port)
+# least time (1713.6 ps per port)
 # 520 ports that it does not time from g_local.u_inject in wp_node_compute
-# Worst slack through a port of this unit: 585.1 ps
+# Worst slack through a port of this unit: 483.6 ps
 set unit_budgets {
-  input 130 { init_node_req_flit[0:257] init_node_req_flit[260:517] }
-  input 160 { init_node_req_valid[0:1] }
-  input 250 { targ_node_rsp_valid[0:1] }
-  input 370 { targ_node_rsp_flit[260:300] targ_node_rsp_flit[500] targ_node_rsp_flit[502:517] }
-  input 380 { targ_node_rsp_flit[0:40] targ_node_rsp_flit[240] targ_node_rsp_flit[242:257] }
-  input 410 { targ_node_rsp_flit[41:50] targ_node_rsp_flit[301:310] }
-  input 450 { targ_node_rsp_flit[51:239] targ_node_rsp_flit[241] targ_node_rsp_flit[311:499]
+  input 220 { init_node_req_flit[0:257] init_node_req_flit[260:517] }
+  input 250 { init_node_req_valid[0:1] }
+  input 340 { targ_node_rsp_valid[0] }
+  input 350 { targ_node_rsp_valid[1] }
+  input 460 { targ_node_rsp_flit[0:40] targ_node_rsp_flit[240] targ_node_rsp_flit[242:257]
+    targ_node_rsp_flit[260:300] targ_node_rsp_flit[500] targ_node_rsp_flit[502:517] }
+  input 500 { targ_node_rsp_flit[41:50] targ_node_rsp_flit[301:310] }
+  input 530 { targ_node_rsp_flit[51:239] targ_node_rsp_flit[241] targ_node_rsp_flit[311:499]
     targ_node_rsp_flit[501] }
-  output 1260 { node_targ_rsp_ready[0] }
-  output 1370 { node_targ_rsp_ready[1] }
-  output 1400 { node_init_req_ready[0] }
-  output 1440 { node_init_req_ready[1] }
+  output 1210 { node_targ_rsp_ready[0] }
+  output 1310 { node_targ_rsp_ready[1] }
+  output 1370 { node_init_req_ready[0] }
+  output 1410 { node_init_req_ready[1] }
 }

@@ -4,24 +4,26 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_host: worst slack through a unit port 417.0 ps, arrivals scaled by 1.231
-# wp_node_periph: worst slack through a unit port 397.0 ps, arrivals scaled by 1.218
+# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
 # Budgets of g_init.u_ni_init/data_ram_i in wp_node_compute, which of 3 instances leaves the unit
-# least time (1044.3 ps per port)
-# Worst slack through a port of this unit: 1214.6 ps
+# least time (1049.8 ps per port)
+# Worst slack through a port of this unit: 1161.8 ps
 set unit_budgets {
-  input 170 { read_addr[7] }
-  input 330 { read_addr[2:6] }
-  input 430 { write_addr[7] }
-  input 440 { write_enable }
-  input 480 { read_addr[0] }
-  input 490 { write_data[0:11] write_data[13:19] }
-  input 520 { read_addr[1] }
-  input 530 { write_data[12] write_data[55:64] write_data[75:119] write_data[122:255] }
-  input 540 { write_data[20:54] write_data[65:74] write_data[120:121] }
-  input 590 { write_addr[0:5] }
-  input 610 { write_addr[6] }
-  input 770 { read_enable }
-  output 1890 { read_data[0:255] }
+  input 260 { read_addr[7] }
+  input 400 { read_addr[2:4] read_addr[6] }
+  input 410 { read_addr[5] }
+  input 500 { write_addr[7] }
+  input 510 { write_enable }
+  input 550 { read_addr[0] write_data[0:11] write_data[13:19] }
+  input 570 { read_addr[1] }
+  input 580 { write_data[12] write_data[55:64] write_data[75:119] write_data[184:255] }
+  input 590 { write_data[20:24] write_data[26:54] write_data[65:74] write_data[120:183] }
+  input 600 { write_data[25] }
+  input 640 { write_addr[0:5] }
+  input 660 { write_addr[6] }
+  input 800 { read_enable }
+  output 1810 { read_data[254] }
+  output 1820 { read_data[0:253] read_data[255] }
 }

@@ -4,295 +4,286 @@
 # of wp_router. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.810
+# wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.774 after a launch allowance of 100 ps
 # Budgets of u_alloc in wp_router, which of 1 instances leaves the unit
-# least time (1357.9 ps per port)
+# least time (1301.7 ps per port)
 # Worst slack through a port of this unit: -519.7 ps
-# Ports whose delay leaves less than an instance took: 830, worst -453.8 ps
+# Ports whose delay leaves less than an instance took: 831, worst -549.2 ps
 set unit_budgets {
-  input 80 { bypass_alloc_hint_q[1] bypass_alloc_hint_q[3] credit_alloc_due_q[12]
-    credit_alloc_due_q[14:19] setup_alloc_grant_q[0] setup_alloc_grant_q[2] }
-  input 90 { credit_alloc_count_q[11] credit_alloc_count_q[38] credit_alloc_count_q[44]
-    credit_alloc_count_q[47] credit_alloc_count_q[50] credit_alloc_count_q[56]
-    credit_alloc_count_q[59] credit_alloc_due_q[0:3] credit_alloc_due_q[6:10]
-    credit_alloc_due_q[13] credit_alloc_token_q[7] setup_alloc_aged_q[3] setup_alloc_aged_q[6:7]
+  input 180 { bypass_alloc_hint_q[1] bypass_alloc_hint_q[3] credit_alloc_due_q[12:19]
     setup_alloc_aged_q[10:11] setup_alloc_aged_q[14] setup_alloc_aged_q[18]
-    setup_alloc_grant_q[1] setup_alloc_grant_q[4:6] setup_alloc_grant_q[8:12]
-    setup_alloc_grant_q[14] setup_alloc_grant_q[16:19] }
-  input 100 { bypass_alloc_hint_q[0] bypass_alloc_hint_q[2] credit_alloc_count_q[2]
-    credit_alloc_count_q[5] credit_alloc_count_q[8] credit_alloc_count_q[14]
-    credit_alloc_count_q[17] credit_alloc_count_q[20] credit_alloc_count_q[23]
-    credit_alloc_count_q[26] credit_alloc_count_q[29] credit_alloc_count_q[32]
-    credit_alloc_count_q[35] credit_alloc_count_q[41] credit_alloc_count_q[49]
-    credit_alloc_count_q[55] credit_alloc_count_q[58] credit_alloc_due_q[4:5]
-    credit_alloc_due_q[11] credit_alloc_token_q[0] credit_alloc_token_q[4]
-    credit_alloc_token_q[6] credit_alloc_token_q[8:9] credit_alloc_token_q[12]
-    setup_alloc_aged_q[0:2] setup_alloc_aged_q[5] setup_alloc_aged_q[9] setup_alloc_aged_q[12:13]
-    setup_alloc_aged_q[16] setup_alloc_grant_q[13] }
-  input 110 { credit_alloc_count_q[10] credit_alloc_count_q[37] credit_alloc_count_q[43]
-    credit_alloc_count_q[46] credit_alloc_count_q[48] credit_alloc_count_q[51:54]
-    credit_alloc_count_q[57] credit_alloc_token_q[1:3] credit_alloc_token_q[5]
-    credit_alloc_token_q[10:11] credit_alloc_token_q[13:15] setup_alloc_aged_q[4]
-    setup_alloc_aged_q[8] setup_alloc_aged_q[15] setup_alloc_aged_q[17] setup_alloc_grant_q[3]
-    setup_alloc_grant_q[7] setup_alloc_grant_q[15] setup_alloc_held_q[16]
-    setup_alloc_held_q[18:19] }
-  input 120 { credit_alloc_count_q[0:1] credit_alloc_count_q[3:4] credit_alloc_count_q[6:7]
-    credit_alloc_count_q[9] credit_alloc_count_q[12:13] credit_alloc_count_q[15:16]
-    credit_alloc_count_q[19] credit_alloc_count_q[22] credit_alloc_count_q[24:25]
-    credit_alloc_count_q[27:28] credit_alloc_count_q[30:31] credit_alloc_count_q[33:34]
-    credit_alloc_count_q[36] credit_alloc_count_q[39:40] credit_alloc_count_q[42]
-    credit_alloc_count_q[45] setup_alloc_aged_q[19] setup_alloc_held_q[17] }
-  input 130 { bypass_alloc_pass_q[0] bypass_alloc_pass_q[2] credit_alloc_count_q[18]
-    credit_alloc_count_q[21] setup_alloc_held_q[0] setup_alloc_held_q[4:5]
-    setup_alloc_held_q[7:8] setup_alloc_held_q[10:13] }
-  input 140 { bypass_alloc_pass_q[1] setup_alloc_held_q[2] setup_alloc_held_q[9]
-    setup_alloc_held_q[14:15] }
-  input 150 { bypass_alloc_pass_q[3] setup_alloc_held_q[1] setup_alloc_held_q[3]
-    setup_alloc_held_q[6] }
-  input 210 { input_alloc_front_setup[189] input_alloc_front_setup[227]
-    input_alloc_front_setup[341] input_alloc_front_setup[379] input_alloc_front_setup[493] }
-  input 220 { input_alloc_front_setup[75] input_alloc_front_setup[265]
-    input_alloc_front_setup[531] }
-  input 230 { input_alloc_front_setup[37] input_alloc_front_setup[76]
+    setup_alloc_grant_q[0:2] setup_alloc_grant_q[4] setup_alloc_grant_q[6] setup_alloc_grant_q[8]
+    setup_alloc_grant_q[10:11] setup_alloc_grant_q[14] }
+  input 190 { credit_alloc_count_q[2] credit_alloc_count_q[5] credit_alloc_count_q[8]
+    credit_alloc_count_q[11] credit_alloc_count_q[14] credit_alloc_count_q[17]
+    credit_alloc_count_q[20] credit_alloc_count_q[23] credit_alloc_count_q[26]
+    credit_alloc_count_q[29] credit_alloc_count_q[35] credit_alloc_count_q[38]
+    credit_alloc_count_q[41] credit_alloc_count_q[44] credit_alloc_count_q[47]
+    credit_alloc_count_q[50] credit_alloc_count_q[56] credit_alloc_count_q[59]
+    credit_alloc_due_q[0:11] credit_alloc_token_q[7] credit_alloc_token_q[9]
+    setup_alloc_aged_q[0:1] setup_alloc_aged_q[3] setup_alloc_aged_q[5:7] setup_alloc_aged_q[9]
+    setup_alloc_aged_q[13] setup_alloc_grant_q[5] setup_alloc_grant_q[9]
+    setup_alloc_grant_q[12:13] setup_alloc_grant_q[16:19] }
+  input 200 { bypass_alloc_hint_q[0] bypass_alloc_hint_q[2] credit_alloc_count_q[32]
+    credit_alloc_count_q[49] credit_alloc_count_q[51:55] credit_alloc_count_q[58]
+    credit_alloc_token_q[0:1] credit_alloc_token_q[3:4] credit_alloc_token_q[6]
+    credit_alloc_token_q[8] credit_alloc_token_q[12:15] setup_alloc_aged_q[2]
+    setup_alloc_aged_q[4] setup_alloc_aged_q[12] setup_alloc_aged_q[15:16] setup_alloc_grant_q[7]
+    setup_alloc_grant_q[15] }
+  input 210 { credit_alloc_count_q[0:1] credit_alloc_count_q[3:4] credit_alloc_count_q[7]
+    credit_alloc_count_q[9:10] credit_alloc_count_q[12:13] credit_alloc_count_q[15:16]
+    credit_alloc_count_q[19] credit_alloc_count_q[22] credit_alloc_count_q[25]
+    credit_alloc_count_q[27:28] credit_alloc_count_q[30] credit_alloc_count_q[33:34]
+    credit_alloc_count_q[36:37] credit_alloc_count_q[39:40] credit_alloc_count_q[42:43]
+    credit_alloc_count_q[45:46] credit_alloc_count_q[48] credit_alloc_count_q[57]
+    credit_alloc_token_q[2] credit_alloc_token_q[5] credit_alloc_token_q[10:11]
+    setup_alloc_aged_q[8] setup_alloc_aged_q[17] setup_alloc_aged_q[19] setup_alloc_grant_q[3]
+    setup_alloc_held_q[16:19] }
+  input 220 { bypass_alloc_pass_q[0] bypass_alloc_pass_q[2] credit_alloc_count_q[6]
+    credit_alloc_count_q[18] credit_alloc_count_q[21] credit_alloc_count_q[24]
+    credit_alloc_count_q[31] setup_alloc_held_q[7:8] setup_alloc_held_q[12] }
+  input 230 { bypass_alloc_pass_q[1] setup_alloc_held_q[0] setup_alloc_held_q[2]
+    setup_alloc_held_q[4:5] setup_alloc_held_q[9:11] setup_alloc_held_q[13:15] }
+  input 240 { bypass_alloc_pass_q[3] setup_alloc_held_q[3] setup_alloc_held_q[6] }
+  input 250 { setup_alloc_held_q[1] }
+  input 300 { input_alloc_front_setup[189] input_alloc_front_setup[227]
+    input_alloc_front_setup[341] }
+  input 310 { input_alloc_front_setup[75] input_alloc_front_setup[265]
+    input_alloc_front_setup[379] input_alloc_front_setup[493] input_alloc_front_setup[531] }
+  input 320 { input_alloc_front_setup[37] input_alloc_front_setup[76]
     input_alloc_front_setup[152:154] input_alloc_front_setup[190:195]
     input_alloc_front_setup[228] input_alloc_front_setup[304:306]
     input_alloc_front_setup[342:347] input_alloc_front_setup[380] input_alloc_front_setup[417]
     input_alloc_front_setup[455:458] input_alloc_front_setup[494:499]
     input_alloc_front_setup[532] input_alloc_front_setup[569] }
-  input 240 { input_alloc_front_setup[73:74] input_alloc_front_setup[77:78]
+  input 330 { input_alloc_front_setup[73:74] input_alloc_front_setup[77:78]
     input_alloc_front_setup[113] input_alloc_front_setup[155:158]
-    input_alloc_front_setup[196:198] input_alloc_front_setup[307:310]
-    input_alloc_front_setup[418] input_alloc_front_setup[459:461] }
-  input 250 { input_alloc_front_setup[79:86] input_alloc_front_setup[111:112]
+    input_alloc_front_setup[196:199] input_alloc_front_setup[229]
+    input_alloc_front_setup[307:310] input_alloc_front_setup[348:350]
+    input_alloc_front_setup[381] input_alloc_front_setup[418:419]
+    input_alloc_front_setup[459:461] input_alloc_front_setup[533] }
+  input 340 { input_alloc_front_setup[79:87] input_alloc_front_setup[111:112]
     input_alloc_front_setup[151] input_alloc_front_setup[159:167]
-    input_alloc_front_setup[187:188] input_alloc_front_setup[199:205]
-    input_alloc_front_setup[225:226] input_alloc_front_setup[229:236]
-    input_alloc_front_setup[263:264] input_alloc_front_setup[303]
+    input_alloc_front_setup[187:188] input_alloc_front_setup[200:205]
+    input_alloc_front_setup[225:226] input_alloc_front_setup[230:237]
+    input_alloc_front_setup[242] input_alloc_front_setup[263:264] input_alloc_front_setup[303]
     input_alloc_front_setup[311:319] input_alloc_front_setup[339:340]
-    input_alloc_front_setup[348:357] input_alloc_front_setup[377:378]
-    input_alloc_front_setup[381] input_alloc_front_setup[415:416] input_alloc_front_setup[419]
+    input_alloc_front_setup[351:357] input_alloc_front_setup[377:378]
+    input_alloc_front_setup[382:388] input_alloc_front_setup[394]
+    input_alloc_front_setup[415:416] input_alloc_front_setup[420:426]
     input_alloc_front_setup[432] input_alloc_front_setup[453:454]
-    input_alloc_front_setup[462:469] input_alloc_front_setup[471]
-    input_alloc_front_setup[500:508] input_alloc_front_setup[529]
-    input_alloc_front_setup[533:540] input_alloc_front_setup[567:568]
-    input_alloc_front_setup[607] input_alloc_front_setup[759] }
-  input 260 { input_alloc_front_setup[33] input_alloc_front_setup[35]
-    input_alloc_front_setup[87:91] input_alloc_front_setup[237:243]
-    input_alloc_front_setup[382:395] input_alloc_front_setup[420:431]
-    input_alloc_front_setup[433] input_alloc_front_setup[470] input_alloc_front_setup[491:492]
-    input_alloc_front_setup[509] input_alloc_front_setup[530] input_alloc_front_setup[541:547]
+    input_alloc_front_setup[462:469] input_alloc_front_setup[471] input_alloc_front_setup[491]
+    input_alloc_front_setup[500:509] input_alloc_front_setup[529:530]
+    input_alloc_front_setup[534:541] input_alloc_front_setup[546]
+    input_alloc_front_setup[567:568] input_alloc_front_setup[607] input_alloc_front_setup[759] }
+  input 350 { input_alloc_front_setup[33] input_alloc_front_setup[35]
+    input_alloc_front_setup[88:91] input_alloc_front_setup[118] input_alloc_front_setup[120:122]
+    input_alloc_front_setup[238:241] input_alloc_front_setup[243]
+    input_alloc_front_setup[389:393] input_alloc_front_setup[395]
+    input_alloc_front_setup[427:431] input_alloc_front_setup[433] input_alloc_front_setup[470]
+    input_alloc_front_setup[492] input_alloc_front_setup[542:545] input_alloc_front_setup[547]
     input_alloc_front_setup[622] input_alloc_front_setup[641] input_alloc_front_setup[643]
     input_alloc_front_setup[681] input_alloc_front_setup[717] input_alloc_front_setup[719]
     input_alloc_front_setup[721] input_alloc_front_setup[755] }
-  input 270 { input_alloc_front_setup[0:8] input_alloc_front_setup[36]
-    input_alloc_front_setup[38:46] input_alloc_front_setup[52] input_alloc_front_setup[71]
-    input_alloc_front_setup[114:118] input_alloc_front_setup[120:129]
+  input 360 { input_alloc_front_setup[0:10] input_alloc_front_setup[15]
+    input_alloc_front_setup[36] input_alloc_front_setup[38:46] input_alloc_front_setup[52]
+    input_alloc_front_setup[71] input_alloc_front_setup[114:117] input_alloc_front_setup[123:129]
     input_alloc_front_setup[149:150] input_alloc_front_setup[266:267]
     input_alloc_front_setup[337] input_alloc_front_setup[527] input_alloc_front_setup[565]
     input_alloc_front_setup[570:571] input_alloc_front_setup[757] }
-  input 280 { input_alloc_front_setup[9:13] input_alloc_front_setup[15]
-    input_alloc_front_setup[47:51] input_alloc_front_setup[53] input_alloc_front_setup[185]
-    input_alloc_front_setup[223] input_alloc_front_setup[261] input_alloc_front_setup[280]
-    input_alloc_front_setup[301:302] input_alloc_front_setup[375] input_alloc_front_setup[413]
-    input_alloc_front_setup[451] input_alloc_front_setup[489] input_alloc_front_setup[584]
+  input 370 { input_alloc_front_setup[11:13] input_alloc_front_setup[47:51]
+    input_alloc_front_setup[53] input_alloc_front_setup[109] input_alloc_front_setup[185]
+    input_alloc_front_setup[223] input_alloc_front_setup[261] input_alloc_front_setup[268:274]
+    input_alloc_front_setup[280] input_alloc_front_setup[301:302] input_alloc_front_setup[375]
+    input_alloc_front_setup[413] input_alloc_front_setup[451] input_alloc_front_setup[489]
+    input_alloc_front_setup[572:578] input_alloc_front_setup[584]
     input_alloc_front_setup[605:606] input_alloc_front_setup[611]
-    input_alloc_front_setup[614:615] input_alloc_front_setup[642] input_alloc_front_setup[691]
-    input_alloc_front_setup[718] }
-  input 290 { input_alloc_front_setup[14] input_alloc_front_setup[109]
-    input_alloc_front_setup[147] input_alloc_front_setup[268:279] input_alloc_front_setup[281]
-    input_alloc_front_setup[572:583] input_alloc_front_setup[585]
+    input_alloc_front_setup[614:615] input_alloc_front_setup[617] input_alloc_front_setup[642]
+    input_alloc_front_setup[687] input_alloc_front_setup[690:691] input_alloc_front_setup[718]
+    input_alloc_front_setup[729] input_alloc_front_setup[756] }
+  input 380 { input_alloc_front_setup[14] input_alloc_front_setup[147]
+    input_alloc_front_setup[275:279] input_alloc_front_setup[281]
+    input_alloc_front_setup[579:583] input_alloc_front_setup[585]
     input_alloc_front_setup[608:610] input_alloc_front_setup[612:613]
-    input_alloc_front_setup[616:617] input_alloc_front_setup[644]
-    input_alloc_front_setup[684:690] input_alloc_front_setup[692] input_alloc_front_setup[725]
-    input_alloc_front_setup[728:729] input_alloc_front_setup[756] }
-  input 300 { input_alloc_front_setup[618:621] input_alloc_front_setup[623]
-    input_alloc_front_setup[646:648] input_alloc_front_setup[650:651]
-    input_alloc_front_setup[654] input_alloc_front_setup[656:661] input_alloc_front_setup[682]
-    input_alloc_front_setup[693:694] input_alloc_front_setup[699] input_alloc_front_setup[720]
+    input_alloc_front_setup[616] input_alloc_front_setup[618] input_alloc_front_setup[644]
+    input_alloc_front_setup[684:686] input_alloc_front_setup[688:689]
+    input_alloc_front_setup[692:694] input_alloc_front_setup[725] input_alloc_front_setup[728] }
+  input 390 { input_alloc_front_setup[299] input_alloc_front_setup[619:621]
+    input_alloc_front_setup[623] input_alloc_front_setup[646:648]
+    input_alloc_front_setup[650:651] input_alloc_front_setup[654]
+    input_alloc_front_setup[656:661] input_alloc_front_setup[682]
+    input_alloc_front_setup[695:699] input_alloc_front_setup[720]
     input_alloc_front_setup[722:724] input_alloc_front_setup[726:727]
-    input_alloc_front_setup[730:732] }
-  input 310 { input_alloc_front_setup[119] input_alloc_front_setup[224]
-    input_alloc_front_setup[299] input_alloc_front_setup[566] input_alloc_front_setup[603]
-    input_alloc_front_setup[649] input_alloc_front_setup[652:653] input_alloc_front_setup[679]
-    input_alloc_front_setup[695:698] input_alloc_front_setup[733:737]
-    input_alloc_front_setup[758] }
-  input 320 { input_alloc_ahead[33] input_alloc_front_setup[34] input_alloc_front_setup[72]
-    input_alloc_front_setup[110] input_alloc_front_setup[186] input_alloc_front_setup[262]
-    input_alloc_front_setup[338] input_alloc_front_setup[376] input_alloc_front_setup[414]
-    input_alloc_front_setup[452] input_alloc_front_setup[490] input_alloc_front_setup[528]
-    input_alloc_front_setup[645] input_alloc_front_setup[655] input_alloc_front_setup[683] }
-  input 330 { input_alloc_ahead[34] input_alloc_ahead[109] input_alloc_ahead[261]
-    input_alloc_ahead[565] }
-  input 340 { input_alloc_ahead[147] input_alloc_ahead[413] input_alloc_front_setup[680] }
-  input 350 { credit_alloc_avail_setup[16] credit_alloc_avail_setup[19]
-    credit_alloc_token_setup[0:1] credit_alloc_token_setup[4:5] credit_alloc_token_setup[8]
-    credit_alloc_token_setup[11:13] input_alloc_ahead[71] input_alloc_ahead[148]
-    input_alloc_ahead[262] input_alloc_ahead[299:300] input_alloc_front_setup[300] }
-  input 360 { credit_alloc_avail_setup[0:3] credit_alloc_avail_setup[5]
-    credit_alloc_avail_setup[8:10] credit_alloc_avail_setup[12] credit_alloc_avail_setup[18]
-    credit_alloc_token_setup[2:3] credit_alloc_token_setup[6:7] credit_alloc_token_setup[9:10]
-    credit_alloc_token_setup[14:15] input_alloc_ahead[72] input_alloc_ahead[110]
-    input_alloc_ahead[146] input_alloc_ahead[451] input_alloc_ahead[566] input_alloc_ahead[603]
-    input_alloc_ahead[716] input_alloc_front_setup[148] input_alloc_front_setup[604] }
-  input 370 { credit_alloc_avail_setup[4] credit_alloc_avail_setup[6:7]
-    credit_alloc_avail_setup[11] credit_alloc_avail_setup[13:15] input_alloc_ahead[414]
-    input_alloc_ahead[527:528] input_alloc_ahead[718] input_alloc_ahead[754] }
-  input 380 { credit_alloc_avail_setup[17] input_alloc_ahead[108] input_alloc_ahead[185:186]
-    input_alloc_ahead[260] input_alloc_ahead[298] input_alloc_ahead[531]
-    input_alloc_ahead[684:689] input_alloc_ahead[721] setup_alloc_vc_ok[3:4] }
-  input 390 { input_alloc_ahead[189] input_alloc_ahead[224] input_alloc_ahead[376]
-    input_alloc_ahead[452] input_alloc_ahead[564] input_alloc_ahead[678]
-    input_alloc_ahead[722:727] input_alloc_ahead[755:756] }
-  input 400 { input_alloc_ahead[32] input_alloc_ahead[151] input_alloc_ahead[223]
-    input_alloc_ahead[337] input_alloc_ahead[412] input_alloc_ahead[489:490]
-    input_alloc_ahead[526] input_alloc_ahead[604] input_alloc_ahead[702:703]
-    input_alloc_ahead[705] input_alloc_ahead[710] input_alloc_ahead[714] input_alloc_ahead[717]
-    input_alloc_ahead[720] input_alloc_ahead[759] setup_alloc_vc_ok[1] }
-  input 410 { input_alloc_ahead[16:17] input_alloc_ahead[21] input_alloc_ahead[70]
-    input_alloc_ahead[184] input_alloc_ahead[227] input_alloc_ahead[265] input_alloc_ahead[303]
-    input_alloc_ahead[338] input_alloc_ahead[375] input_alloc_ahead[379] input_alloc_ahead[450]
-    input_alloc_ahead[602] input_alloc_ahead[640] input_alloc_ahead[683] input_alloc_ahead[692]
-    input_alloc_ahead[700:701] input_alloc_ahead[704] input_alloc_ahead[706:709]
-    input_alloc_ahead[711:713] input_alloc_ahead[715] }
-  input 420 { input_alloc_ahead[18] input_alloc_ahead[113] input_alloc_ahead[336]
-    input_alloc_ahead[341] input_alloc_ahead[488] input_alloc_ahead[493]
-    input_alloc_ahead[608:613] input_alloc_ahead[646:650] input_alloc_ahead[690]
-    input_alloc_ahead[693:699] input_alloc_ahead[719] input_alloc_ahead[738:743]
-    input_alloc_ahead[745:753] input_alloc_ahead[758] setup_alloc_vc_ok[2] }
-  input 430 { input_alloc_ahead[19:20] input_alloc_ahead[152] input_alloc_ahead[166]
-    input_alloc_ahead[187] input_alloc_ahead[222] input_alloc_ahead[417]
-    input_alloc_ahead[510:511] input_alloc_ahead[514:515] input_alloc_ahead[529:530]
-    input_alloc_ahead[569] input_alloc_ahead[614] input_alloc_ahead[642] input_alloc_ahead[644]
-    input_alloc_ahead[663] input_alloc_ahead[665] input_alloc_ahead[667]
+    input_alloc_front_setup[730:732] input_alloc_front_setup[737] input_alloc_front_setup[758] }
+  input 400 { input_alloc_ahead[33] input_alloc_front_setup[110] input_alloc_front_setup[119]
+    input_alloc_front_setup[224] input_alloc_front_setup[376] input_alloc_front_setup[490]
+    input_alloc_front_setup[566] input_alloc_front_setup[603] input_alloc_front_setup[645]
+    input_alloc_front_setup[649] input_alloc_front_setup[652:653] input_alloc_front_setup[655]
+    input_alloc_front_setup[679] input_alloc_front_setup[733:736] }
+  input 410 { input_alloc_ahead[34] input_alloc_ahead[261] input_alloc_front_setup[34]
+    input_alloc_front_setup[72] input_alloc_front_setup[186] input_alloc_front_setup[262]
+    input_alloc_front_setup[338] input_alloc_front_setup[414] input_alloc_front_setup[452]
+    input_alloc_front_setup[528] input_alloc_front_setup[683] }
+  input 420 { input_alloc_ahead[109] input_alloc_ahead[147] input_alloc_ahead[565] }
+  input 430 { credit_alloc_token_setup[0:1] credit_alloc_token_setup[4:5]
+    credit_alloc_token_setup[8] credit_alloc_token_setup[11:13] input_alloc_ahead[71]
+    input_alloc_ahead[262] input_alloc_ahead[299] input_alloc_ahead[413]
+    input_alloc_front_setup[680] }
+  input 440 { credit_alloc_avail_setup[0:1] credit_alloc_avail_setup[16]
+    credit_alloc_avail_setup[18:19] credit_alloc_token_setup[2:3] credit_alloc_token_setup[6:7]
+    credit_alloc_token_setup[9:10] credit_alloc_token_setup[14:15] input_alloc_ahead[148]
+    input_alloc_ahead[300] input_alloc_ahead[451] input_alloc_ahead[566] input_alloc_ahead[716]
+    input_alloc_front_setup[148] input_alloc_front_setup[300] input_alloc_front_setup[604] }
+  input 450 { credit_alloc_avail_setup[2:15] input_alloc_ahead[72] input_alloc_ahead[110]
+    input_alloc_ahead[146] input_alloc_ahead[528] input_alloc_ahead[603] }
+  input 460 { input_alloc_ahead[186] input_alloc_ahead[260] input_alloc_ahead[298]
+    input_alloc_ahead[414] input_alloc_ahead[527] input_alloc_ahead[531]
+    input_alloc_ahead[684:689] input_alloc_ahead[718] input_alloc_ahead[754]
+    setup_alloc_vc_ok[3:4] }
+  input 470 { credit_alloc_avail_setup[17] input_alloc_ahead[108] input_alloc_ahead[185]
+    input_alloc_ahead[224] input_alloc_ahead[678] input_alloc_ahead[721:727]
+    input_alloc_ahead[756] }
+  input 480 { input_alloc_ahead[189] input_alloc_ahead[223] input_alloc_ahead[337]
+    input_alloc_ahead[376] input_alloc_ahead[412] input_alloc_ahead[452] input_alloc_ahead[489]
+    input_alloc_ahead[526] input_alloc_ahead[564] input_alloc_ahead[604] input_alloc_ahead[717]
+    input_alloc_ahead[720] input_alloc_ahead[755] input_alloc_ahead[759] setup_alloc_vc_ok[1] }
+  input 490 { input_alloc_ahead[21] input_alloc_ahead[32] input_alloc_ahead[151]
+    input_alloc_ahead[184] input_alloc_ahead[227] input_alloc_ahead[265] input_alloc_ahead[338]
+    input_alloc_ahead[375] input_alloc_ahead[379] input_alloc_ahead[450] input_alloc_ahead[490]
+    input_alloc_ahead[640] input_alloc_ahead[700:705] input_alloc_ahead[707:710]
+    input_alloc_ahead[712:715] }
+  input 500 { input_alloc_ahead[16:18] input_alloc_ahead[70] input_alloc_ahead[113]
+    input_alloc_ahead[303] input_alloc_ahead[336] input_alloc_ahead[341] input_alloc_ahead[488]
+    input_alloc_ahead[493] input_alloc_ahead[602] input_alloc_ahead[608:613]
+    input_alloc_ahead[683] input_alloc_ahead[690] input_alloc_ahead[692:699]
+    input_alloc_ahead[706] input_alloc_ahead[711] input_alloc_ahead[719]
+    input_alloc_ahead[738:743] input_alloc_ahead[745:750] input_alloc_ahead[752:753]
+    input_alloc_ahead[758] setup_alloc_vc_ok[2] }
+  input 510 { input_alloc_ahead[19:20] input_alloc_ahead[152] input_alloc_ahead[166]
+    input_alloc_ahead[222] input_alloc_ahead[417] input_alloc_ahead[510:511]
+    input_alloc_ahead[514] input_alloc_ahead[529] input_alloc_ahead[569] input_alloc_ahead[614]
+    input_alloc_ahead[642] input_alloc_ahead[644] input_alloc_ahead[646:650]
     input_alloc_ahead[670:671] input_alloc_ahead[677] input_alloc_ahead[679:680]
-    input_alloc_ahead[682] input_alloc_ahead[691] input_alloc_ahead[728] input_alloc_ahead[730]
-    input_alloc_ahead[733:736] input_alloc_ahead[744] setup_alloc_vc_ok[0] }
-  input 440 { input_alloc_ahead[31] input_alloc_ahead[37] input_alloc_ahead[131]
-    input_alloc_ahead[175] input_alloc_ahead[178:179] input_alloc_ahead[188]
+    input_alloc_ahead[691] input_alloc_ahead[728] input_alloc_ahead[730]
+    input_alloc_ahead[733:736] input_alloc_ahead[744] input_alloc_ahead[751] }
+  input 520 { input_alloc_ahead[31] input_alloc_ahead[37] input_alloc_ahead[131]
+    input_alloc_ahead[175] input_alloc_ahead[178:179] input_alloc_ahead[187:188]
     input_alloc_ahead[374] input_alloc_ahead[495:499] input_alloc_ahead[512:513]
-    input_alloc_ahead[622] input_alloc_ahead[645] input_alloc_ahead[651:658]
-    input_alloc_ahead[660] input_alloc_ahead[662] input_alloc_ahead[664] input_alloc_ahead[666]
-    input_alloc_ahead[668:669] input_alloc_ahead[672:676] input_alloc_ahead[729]
-    input_alloc_ahead[731:732] input_alloc_ahead[737] input_alloc_ahead[757] }
-  input 450 { input_alloc_ahead[22] input_alloc_ahead[25:28] input_alloc_ahead[30]
-    input_alloc_ahead[35] input_alloc_ahead[130] input_alloc_ahead[132:135]
-    input_alloc_ahead[149] input_alloc_ahead[176] input_alloc_ahead[180]
-    input_alloc_ahead[190:196] input_alloc_ahead[225] input_alloc_ahead[248:249]
-    input_alloc_ahead[282:283] input_alloc_ahead[285:287] input_alloc_ahead[342:347]
-    input_alloc_ahead[455] input_alloc_ahead[494] input_alloc_ahead[500] input_alloc_ahead[607]
-    input_alloc_ahead[641] input_alloc_ahead[659] input_alloc_ahead[661] input_alloc_ahead[681] }
-  input 460 { input_alloc_ahead[0:15] input_alloc_ahead[23:24] input_alloc_ahead[36]
-    input_alloc_ahead[38:42] input_alloc_ahead[54:56] input_alloc_ahead[58] input_alloc_ahead[75]
-    input_alloc_ahead[93] input_alloc_ahead[114:115] input_alloc_ahead[119]
-    input_alloc_ahead[145] input_alloc_ahead[150] input_alloc_ahead[153:157]
-    input_alloc_ahead[169] input_alloc_ahead[171] input_alloc_ahead[177] input_alloc_ahead[206]
-    input_alloc_ahead[208] input_alloc_ahead[210:211] input_alloc_ahead[226]
-    input_alloc_ahead[244:246] input_alloc_ahead[263] input_alloc_ahead[284]
+    input_alloc_ahead[515] input_alloc_ahead[530] input_alloc_ahead[622] input_alloc_ahead[645]
+    input_alloc_ahead[651:658] input_alloc_ahead[660] input_alloc_ahead[662:669]
+    input_alloc_ahead[672:676] input_alloc_ahead[682] input_alloc_ahead[729]
+    input_alloc_ahead[731:732] input_alloc_ahead[737] input_alloc_ahead[757] setup_alloc_vc_ok[0] }
+  input 530 { input_alloc_ahead[22] input_alloc_ahead[25:28] input_alloc_ahead[30]
+    input_alloc_ahead[35] input_alloc_ahead[38:42] input_alloc_ahead[130]
+    input_alloc_ahead[132:135] input_alloc_ahead[149] input_alloc_ahead[176]
+    input_alloc_ahead[180] input_alloc_ahead[190:196] input_alloc_ahead[225]
+    input_alloc_ahead[248:249] input_alloc_ahead[282:283] input_alloc_ahead[285:287]
+    input_alloc_ahead[342:347] input_alloc_ahead[455] input_alloc_ahead[494]
+    input_alloc_ahead[500] input_alloc_ahead[607] input_alloc_ahead[641] input_alloc_ahead[659]
+    input_alloc_ahead[661] input_alloc_ahead[681] }
+  input 540 { input_alloc_ahead[0:15] input_alloc_ahead[23:24] input_alloc_ahead[36]
+    input_alloc_ahead[54:56] input_alloc_ahead[58] input_alloc_ahead[75] input_alloc_ahead[93]
+    input_alloc_ahead[114:115] input_alloc_ahead[119] input_alloc_ahead[145]
+    input_alloc_ahead[150] input_alloc_ahead[153:157] input_alloc_ahead[169]
+    input_alloc_ahead[171] input_alloc_ahead[177] input_alloc_ahead[206] input_alloc_ahead[208]
+    input_alloc_ahead[210:211] input_alloc_ahead[226] input_alloc_ahead[229:233]
+    input_alloc_ahead[244:247] input_alloc_ahead[263] input_alloc_ahead[284]
     input_alloc_ahead[301] input_alloc_ahead[304] input_alloc_ahead[339] input_alloc_ahead[348]
     input_alloc_ahead[360:361] input_alloc_ahead[363] input_alloc_ahead[377:378]
-    input_alloc_ahead[456] input_alloc_ahead[491:492] input_alloc_ahead[501:508]
-    input_alloc_ahead[516:517] input_alloc_ahead[519:525] input_alloc_ahead[532:538]
-    input_alloc_ahead[548] input_alloc_ahead[567] input_alloc_ahead[615:618]
-    input_alloc_ahead[620:621] }
-  input 470 { input_alloc_ahead[29] input_alloc_ahead[57] input_alloc_ahead[92]
-    input_alloc_ahead[94:97] input_alloc_ahead[111] input_alloc_ahead[136:138]
-    input_alloc_ahead[140] input_alloc_ahead[144] input_alloc_ahead[159:162]
-    input_alloc_ahead[165] input_alloc_ahead[167:168] input_alloc_ahead[170]
-    input_alloc_ahead[172] input_alloc_ahead[174] input_alloc_ahead[181] input_alloc_ahead[183]
-    input_alloc_ahead[207] input_alloc_ahead[209] input_alloc_ahead[228:239]
-    input_alloc_ahead[241:242] input_alloc_ahead[247] input_alloc_ahead[252]
-    input_alloc_ahead[254:255] input_alloc_ahead[257:259] input_alloc_ahead[264]
-    input_alloc_ahead[266:280] input_alloc_ahead[288:290] input_alloc_ahead[293]
-    input_alloc_ahead[297] input_alloc_ahead[302] input_alloc_ahead[321:322]
-    input_alloc_ahead[325:326] input_alloc_ahead[328:329] input_alloc_ahead[332:335]
-    input_alloc_ahead[340] input_alloc_ahead[362] input_alloc_ahead[400:401]
-    input_alloc_ahead[472:473] input_alloc_ahead[476:480] input_alloc_ahead[485]
-    input_alloc_ahead[487] input_alloc_ahead[509] input_alloc_ahead[518]
-    input_alloc_ahead[549:551] input_alloc_ahead[553] input_alloc_ahead[619]
-    input_alloc_ahead[623:625] input_alloc_ahead[627] input_alloc_ahead[629]
-    input_alloc_ahead[633] input_alloc_ahead[636] input_alloc_ahead[638:639]
-    input_alloc_ahead[643] }
-  input 480 { input_alloc_ahead[59] input_alloc_ahead[76:82] input_alloc_ahead[116:118]
-    input_alloc_ahead[120:122] input_alloc_ahead[139] input_alloc_ahead[141:143]
-    input_alloc_ahead[158] input_alloc_ahead[163:164] input_alloc_ahead[173]
-    input_alloc_ahead[197:203] input_alloc_ahead[205] input_alloc_ahead[240]
-    input_alloc_ahead[243] input_alloc_ahead[250:251] input_alloc_ahead[253]
-    input_alloc_ahead[256] input_alloc_ahead[281] input_alloc_ahead[292] input_alloc_ahead[318]
-    input_alloc_ahead[324] input_alloc_ahead[327] input_alloc_ahead[330:331]
-    input_alloc_ahead[350:354] input_alloc_ahead[357:359] input_alloc_ahead[415]
-    input_alloc_ahead[434:435] input_alloc_ahead[437:438] input_alloc_ahead[457:461]
-    input_alloc_ahead[470] input_alloc_ahead[474:475] input_alloc_ahead[481:484]
-    input_alloc_ahead[539:544] input_alloc_ahead[546] input_alloc_ahead[552]
-    input_alloc_ahead[568] input_alloc_ahead[588:591] input_alloc_ahead[626]
-    input_alloc_ahead[628] input_alloc_ahead[630:632] input_alloc_ahead[634:635]
-    input_alloc_ahead[637] }
-  input 490 { input_alloc_ahead[43] input_alloc_ahead[46:48] input_alloc_ahead[51]
-    input_alloc_ahead[60] input_alloc_ahead[64] input_alloc_ahead[66] input_alloc_ahead[68:69]
-    input_alloc_ahead[83:86] input_alloc_ahead[88:91] input_alloc_ahead[98]
+    input_alloc_ahead[456] input_alloc_ahead[473] input_alloc_ahead[476:477]
+    input_alloc_ahead[491:492] input_alloc_ahead[501:509] input_alloc_ahead[516:517]
+    input_alloc_ahead[519:525] input_alloc_ahead[532:538] input_alloc_ahead[548]
+    input_alloc_ahead[567] input_alloc_ahead[615:618] input_alloc_ahead[620:621] }
+  input 550 { input_alloc_ahead[29] input_alloc_ahead[57] input_alloc_ahead[59]
+    input_alloc_ahead[92] input_alloc_ahead[94:97] input_alloc_ahead[111]
+    input_alloc_ahead[136:138] input_alloc_ahead[140] input_alloc_ahead[144]
+    input_alloc_ahead[158:162] input_alloc_ahead[165] input_alloc_ahead[167:168]
+    input_alloc_ahead[170] input_alloc_ahead[172] input_alloc_ahead[174] input_alloc_ahead[181]
+    input_alloc_ahead[183] input_alloc_ahead[207] input_alloc_ahead[209] input_alloc_ahead[228]
+    input_alloc_ahead[234:243] input_alloc_ahead[252] input_alloc_ahead[254:259]
+    input_alloc_ahead[264] input_alloc_ahead[266:280] input_alloc_ahead[288:290]
+    input_alloc_ahead[293] input_alloc_ahead[297] input_alloc_ahead[302]
+    input_alloc_ahead[321:322] input_alloc_ahead[325:326] input_alloc_ahead[328:329]
+    input_alloc_ahead[332:335] input_alloc_ahead[340] input_alloc_ahead[362]
+    input_alloc_ahead[400:401] input_alloc_ahead[470] input_alloc_ahead[472]
+    input_alloc_ahead[478:480] input_alloc_ahead[485] input_alloc_ahead[487]
+    input_alloc_ahead[518] input_alloc_ahead[549:551] input_alloc_ahead[553]
+    input_alloc_ahead[619] input_alloc_ahead[623:625] input_alloc_ahead[627:630]
+    input_alloc_ahead[633] input_alloc_ahead[636:639] input_alloc_ahead[643] }
+  input 560 { input_alloc_ahead[76:82] input_alloc_ahead[116:118] input_alloc_ahead[120:122]
+    input_alloc_ahead[139] input_alloc_ahead[141:143] input_alloc_ahead[163:164]
+    input_alloc_ahead[173] input_alloc_ahead[197:205] input_alloc_ahead[214:217]
+    input_alloc_ahead[219:221] input_alloc_ahead[250:251] input_alloc_ahead[253]
+    input_alloc_ahead[281] input_alloc_ahead[291:292] input_alloc_ahead[306:309]
+    input_alloc_ahead[318] input_alloc_ahead[320] input_alloc_ahead[324] input_alloc_ahead[327]
+    input_alloc_ahead[330:331] input_alloc_ahead[349:355] input_alloc_ahead[357:359]
+    input_alloc_ahead[398] input_alloc_ahead[415] input_alloc_ahead[434:435]
+    input_alloc_ahead[437:438] input_alloc_ahead[457:461] input_alloc_ahead[474:475]
+    input_alloc_ahead[481:484] input_alloc_ahead[539:544] input_alloc_ahead[546]
+    input_alloc_ahead[552] input_alloc_ahead[554:555] input_alloc_ahead[557]
+    input_alloc_ahead[559] input_alloc_ahead[561] input_alloc_ahead[563] input_alloc_ahead[568]
+    input_alloc_ahead[588:591] input_alloc_ahead[626] input_alloc_ahead[631:632]
+    input_alloc_ahead[634:635] }
+  input 570 { input_alloc_ahead[43] input_alloc_ahead[45:48] input_alloc_ahead[51]
+    input_alloc_ahead[60] input_alloc_ahead[63:64] input_alloc_ahead[66] input_alloc_ahead[68:69]
+    input_alloc_ahead[83:86] input_alloc_ahead[88:91] input_alloc_ahead[98:99]
     input_alloc_ahead[101:104] input_alloc_ahead[106:107] input_alloc_ahead[112]
-    input_alloc_ahead[182] input_alloc_ahead[204] input_alloc_ahead[214:221]
-    input_alloc_ahead[291] input_alloc_ahead[294:296] input_alloc_ahead[305:309]
-    input_alloc_ahead[320] input_alloc_ahead[323] input_alloc_ahead[349]
-    input_alloc_ahead[355:356] input_alloc_ahead[364] input_alloc_ahead[366:371]
+    input_alloc_ahead[182] input_alloc_ahead[212] input_alloc_ahead[218]
+    input_alloc_ahead[294:296] input_alloc_ahead[305] input_alloc_ahead[323]
+    input_alloc_ahead[356] input_alloc_ahead[364] input_alloc_ahead[366:371]
     input_alloc_ahead[373] input_alloc_ahead[380:386] input_alloc_ahead[388]
-    input_alloc_ahead[391] input_alloc_ahead[396:399] input_alloc_ahead[416]
-    input_alloc_ahead[436] input_alloc_ahead[439] input_alloc_ahead[486] input_alloc_ahead[545]
-    input_alloc_ahead[547] input_alloc_ahead[554:555] input_alloc_ahead[557:561]
-    input_alloc_ahead[563] }
-  input 500 { input_alloc_ahead[44:45] input_alloc_ahead[49:50] input_alloc_ahead[52:53]
-    input_alloc_ahead[61:63] input_alloc_ahead[65] input_alloc_ahead[73:74] input_alloc_ahead[87]
-    input_alloc_ahead[99:100] input_alloc_ahead[105] input_alloc_ahead[125:128]
-    input_alloc_ahead[212:213] input_alloc_ahead[310:317] input_alloc_ahead[319]
-    input_alloc_ahead[387] input_alloc_ahead[389:390] input_alloc_ahead[392:395]
-    input_alloc_ahead[402] input_alloc_ahead[404:405] input_alloc_ahead[410:411]
-    input_alloc_ahead[440:446] input_alloc_ahead[448:449] input_alloc_ahead[453]
-    input_alloc_ahead[462:469] input_alloc_ahead[471] input_alloc_ahead[556]
-    input_alloc_ahead[562] input_alloc_ahead[586:587] input_alloc_ahead[595]
-    input_alloc_ahead[598] input_alloc_ahead[601] }
-  input 510 { input_alloc_ahead[67] input_alloc_ahead[123:124] input_alloc_ahead[129]
-    input_alloc_ahead[365] input_alloc_ahead[372] input_alloc_ahead[403]
-    input_alloc_ahead[408:409] input_alloc_ahead[418:425] input_alloc_ahead[447]
-    input_alloc_ahead[570:576] input_alloc_ahead[594] input_alloc_ahead[596:597]
-    input_alloc_ahead[599:600] input_alloc_ahead[605] setup_alloc_eligible_setup[4:5] }
-  input 520 { input_alloc_ahead[406:407] input_alloc_ahead[426:429] input_alloc_ahead[431:433]
-    input_alloc_ahead[454] input_alloc_ahead[577:579] input_alloc_ahead[582:585]
-    input_alloc_ahead[592:593] input_alloc_ahead[606] setup_alloc_eligible_setup[3]
-    setup_alloc_eligible_setup[6] setup_alloc_eligible_setup[10:12]
-    setup_alloc_eligible_setup[14] setup_alloc_eligible_setup[18:19] }
-  input 530 { input_alloc_ahead[430] input_alloc_ahead[580:581] setup_alloc_eligible_setup[0:1]
-    setup_alloc_eligible_setup[7:9] setup_alloc_eligible_setup[13]
-    setup_alloc_eligible_setup[15:17] }
-  input 540 { setup_alloc_eligible_setup[2] }
-  input 1400 { link_alloc_flit[0:1043] }
-  output 1920 { alloc_input_own_setup[16] }
-  output 1940 { alloc_input_own_setup[1] alloc_input_own_setup[11] alloc_input_own_setup[15]
-    alloc_input_own_setup[17] }
-  output 1950 { alloc_input_own_setup[5] alloc_input_own_setup[8:9] alloc_input_own_setup[12]
+    input_alloc_ahead[391] input_alloc_ahead[396:397] input_alloc_ahead[399]
+    input_alloc_ahead[416] input_alloc_ahead[436] input_alloc_ahead[439]
+    input_alloc_ahead[463:467] input_alloc_ahead[471] input_alloc_ahead[486]
+    input_alloc_ahead[545] input_alloc_ahead[547] input_alloc_ahead[558] input_alloc_ahead[560]
+    input_alloc_ahead[586] }
+  input 580 { input_alloc_ahead[44] input_alloc_ahead[49:50] input_alloc_ahead[52:53]
+    input_alloc_ahead[61:62] input_alloc_ahead[65] input_alloc_ahead[73:74] input_alloc_ahead[87]
+    input_alloc_ahead[100] input_alloc_ahead[105] input_alloc_ahead[123:128]
+    input_alloc_ahead[213] input_alloc_ahead[310:317] input_alloc_ahead[319]
+    input_alloc_ahead[365] input_alloc_ahead[372] input_alloc_ahead[387]
+    input_alloc_ahead[389:390] input_alloc_ahead[392:395] input_alloc_ahead[402:405]
+    input_alloc_ahead[408:411] input_alloc_ahead[440:446] input_alloc_ahead[448:449]
+    input_alloc_ahead[453] input_alloc_ahead[462] input_alloc_ahead[468:469]
+    input_alloc_ahead[556] input_alloc_ahead[562] input_alloc_ahead[587] input_alloc_ahead[595]
+    input_alloc_ahead[598] input_alloc_ahead[600:601] input_alloc_ahead[605]
+    setup_alloc_eligible_setup[4:5] }
+  input 590 { input_alloc_ahead[67] input_alloc_ahead[129] input_alloc_ahead[406:407]
+    input_alloc_ahead[418:425] input_alloc_ahead[447] input_alloc_ahead[454]
+    input_alloc_ahead[570:576] input_alloc_ahead[592] input_alloc_ahead[594]
+    input_alloc_ahead[596:597] input_alloc_ahead[599] }
+  input 600 { input_alloc_ahead[426:433] input_alloc_ahead[577:585] input_alloc_ahead[593]
+    input_alloc_ahead[606] setup_alloc_eligible_setup[0:1] setup_alloc_eligible_setup[3]
+    setup_alloc_eligible_setup[6] setup_alloc_eligible_setup[10:14]
+    setup_alloc_eligible_setup[16:19] }
+  input 610 { setup_alloc_eligible_setup[2] setup_alloc_eligible_setup[7:9]
+    setup_alloc_eligible_setup[15] }
+  input 1440 { link_alloc_flit[0:1043] }
+  output 1840 { alloc_input_own_setup[16] }
+  output 1850 { alloc_input_own_setup[15] alloc_input_own_setup[17] }
+  output 1860 { alloc_input_own_setup[1] alloc_input_own_setup[8:9] alloc_input_own_setup[11] }
+  output 1870 { alloc_input_own_setup[5] alloc_input_own_setup[10] alloc_input_own_setup[12]
     alloc_input_own_setup[19] }
-  output 1960 { alloc_input_own_setup[10] alloc_input_own_setup[18] }
-  output 1970 { alloc_input_own_setup[3] }
-  output 1980 { alloc_input_own_setup[0] alloc_input_own_setup[2] alloc_input_own_setup[4]
-    alloc_input_own_setup[7] alloc_input_own_setup[13:14] }
-  output 1990 { alloc_input_own_setup[6] }
-  output 2050 { alloc_setup_cand[104] }
-  output 2090 { alloc_setup_cand[22] alloc_setup_cand[28] alloc_setup_cand[50]
-    alloc_setup_cand[57] alloc_setup_cand[80] }
-  output 2100 { alloc_setup_cand[21] alloc_setup_cand[51] alloc_setup_cand[79]
-    alloc_setup_cand[133] }
-  output 2110 { alloc_setup_cand[17] alloc_setup_cand[75] alloc_setup_cand[86]
-    alloc_setup_cand[108] alloc_setup_cand[137] }
-  output 2120 { alloc_setup_cand[9:10] alloc_setup_cand[25] alloc_setup_cand[38:39]
-    alloc_setup_cand[46] alloc_setup_cand[67] alloc_setup_cand[109] alloc_setup_cand[138:139]
-    alloc_setup_cand[142:144] }
-  output 2130 { alloc_setup_cand[49] alloc_setup_cand[68] alloc_setup_cand[96:97]
-    alloc_setup_cand[106] alloc_setup_cand[115] }
-  output 2140 { alloc_setup_cand[20] alloc_setup_cand[23:24] alloc_setup_cand[26:27]
-    alloc_setup_cand[48] alloc_setup_cand[52:56] alloc_setup_cand[76] alloc_setup_cand[81:85]
-    alloc_setup_cand[107] alloc_setup_cand[112] alloc_setup_cand[134:135]
+  output 1880 { alloc_input_own_setup[3] alloc_input_own_setup[18] }
+  output 1890 { alloc_input_own_setup[0] alloc_input_own_setup[4] alloc_input_own_setup[13:14] }
+  output 1900 { alloc_input_own_setup[2] alloc_input_own_setup[6:7] }
+  output 1960 { alloc_setup_cand[104] }
+  output 1990 { alloc_setup_cand[28] alloc_setup_cand[50] alloc_setup_cand[57] }
+  output 2000 { alloc_setup_cand[22] alloc_setup_cand[80] }
+  output 2010 { alloc_setup_cand[21] alloc_setup_cand[51] alloc_setup_cand[79]
+    alloc_setup_cand[86] alloc_setup_cand[108] alloc_setup_cand[133] }
+  output 2020 { alloc_setup_cand[17] alloc_setup_cand[25] alloc_setup_cand[46]
+    alloc_setup_cand[75] alloc_setup_cand[137:139] alloc_setup_cand[142:144] }
+  output 2030 { alloc_setup_cand[9:10] alloc_setup_cand[38:39] alloc_setup_cand[49]
+    alloc_setup_cand[67:68] alloc_setup_cand[96:97] alloc_setup_cand[109] }
+  output 2040 { alloc_setup_cand[20] alloc_setup_cand[23:24] alloc_setup_cand[26:27]
+    alloc_setup_cand[48] alloc_setup_cand[52:56] alloc_setup_cand[81:85]
+    alloc_setup_cand[106:107] alloc_setup_cand[112] alloc_setup_cand[115] alloc_setup_cand[135]
     alloc_setup_cand[140:141] }
-  output 2150 { alloc_setup_cand[0:8] alloc_setup_cand[16] alloc_setup_cand[18:19]
-    alloc_setup_cand[29:37] alloc_setup_cand[45] alloc_setup_cand[47] alloc_setup_cand[58:66]
-    alloc_setup_cand[74] alloc_setup_cand[77:78] alloc_setup_cand[87:95] alloc_setup_cand[103]
-    alloc_setup_cand[105] alloc_setup_cand[110:111] alloc_setup_cand[113:114]
+  output 2050 { alloc_setup_cand[8] alloc_setup_cand[18:19] alloc_setup_cand[29:37]
+    alloc_setup_cand[45] alloc_setup_cand[47] alloc_setup_cand[58:66] alloc_setup_cand[74]
+    alloc_setup_cand[76:78] alloc_setup_cand[87:95] alloc_setup_cand[103] alloc_setup_cand[105]
+    alloc_setup_cand[110:111] alloc_setup_cand[113:114] alloc_setup_cand[134]
     alloc_setup_cand[136] }
+  output 2060 { alloc_setup_cand[0:7] alloc_setup_cand[16] }
 }

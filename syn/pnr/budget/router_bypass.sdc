@@ -4,88 +4,90 @@
 # of wp_router. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.810
+# wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.774 after a launch allowance of 100 ps
 # Budgets of gen_bypass.u_bypass in wp_router, which of 1 instances leaves the unit
-# least time (901.5 ps per port)
+# least time (878.0 ps per port)
 # Worst slack through a port of this unit: -338.5 ps
-# Ports whose delay leaves less than an instance took: 292, worst -350.7 ps
+# Ports whose delay leaves less than an instance took: 189, worst -361.2 ps
 set unit_budgets {
-  input 110 { alloc_bypass_straight_q[7] alloc_bypass_straight_q[11:12] }
-  input 120 { alloc_bypass_straight_q[0:2] alloc_bypass_straight_q[4:6]
-    alloc_bypass_straight_q[8:10] alloc_bypass_straight_q[13:15] }
-  input 130 { alloc_bypass_held_q[0] alloc_bypass_held_q[4:5] alloc_bypass_held_q[7:8]
-    alloc_bypass_held_q[10:13] alloc_bypass_straight_q[3] }
-  input 140 { alloc_bypass_held_q[2] alloc_bypass_held_q[9] alloc_bypass_held_q[14:15] }
-  input 150 { alloc_bypass_held_q[1] alloc_bypass_held_q[3] alloc_bypass_held_q[6] }
-  input 210 { input_bypass_valid_setup[4:5] input_bypass_valid_setup[8:9]
-    input_bypass_valid_setup[12] }
-  input 220 { input_bypass_valid_setup[1] input_bypass_valid_setup[6]
-    input_bypass_valid_setup[13] }
-  input 230 { input_bypass_valid_setup[0] input_bypass_valid_setup[10:11]
+  input 210 { alloc_bypass_straight_q[0] alloc_bypass_straight_q[4] alloc_bypass_straight_q[6:8]
+    alloc_bypass_straight_q[11:12] }
+  input 220 { alloc_bypass_held_q[7:8] alloc_bypass_held_q[12] alloc_bypass_straight_q[1:3]
+    alloc_bypass_straight_q[5] alloc_bypass_straight_q[9:10] alloc_bypass_straight_q[13:15] }
+  input 230 { alloc_bypass_held_q[0] alloc_bypass_held_q[2] alloc_bypass_held_q[4:5]
+    alloc_bypass_held_q[9:11] alloc_bypass_held_q[13:15] }
+  input 240 { alloc_bypass_held_q[3] alloc_bypass_held_q[6] }
+  input 250 { alloc_bypass_held_q[1] }
+  input 300 { input_bypass_valid_setup[4:5] input_bypass_valid_setup[8] }
+  input 310 { input_bypass_valid_setup[1] input_bypass_valid_setup[6] input_bypass_valid_setup[9]
+    input_bypass_valid_setup[12:13] }
+  input 320 { input_bypass_valid_setup[0] input_bypass_valid_setup[10:11]
     input_bypass_valid_setup[14] }
-  input 240 { input_bypass_valid_setup[2] }
-  input 250 { input_bypass_valid_setup[3] input_bypass_valid_setup[7]
-    input_bypass_valid_setup[15] setup_bypass_aged_wait_setup[0:1]
-    setup_bypass_aged_wait_setup[3:5] setup_bypass_aged_wait_setup[7:9]
-    setup_bypass_aged_wait_setup[11:14] }
-  input 260 { setup_bypass_aged_wait_setup[2] setup_bypass_aged_wait_setup[6]
-    setup_bypass_aged_wait_setup[10] setup_bypass_aged_wait_setup[15] }
-  input 350 { credit_bypass_token_setup[0:1] credit_bypass_token_setup[4:5]
+  input 330 { input_bypass_valid_setup[2] setup_bypass_aged_wait_setup[1]
+    setup_bypass_aged_wait_setup[5] setup_bypass_aged_wait_setup[9] }
+  input 340 { input_bypass_valid_setup[3] input_bypass_valid_setup[7]
+    input_bypass_valid_setup[15] setup_bypass_aged_wait_setup[0]
+    setup_bypass_aged_wait_setup[3:4] setup_bypass_aged_wait_setup[7:8]
+    setup_bypass_aged_wait_setup[11:15] }
+  input 350 { setup_bypass_aged_wait_setup[2] setup_bypass_aged_wait_setup[6]
+    setup_bypass_aged_wait_setup[10] }
+  input 430 { credit_bypass_token_setup[0:1] credit_bypass_token_setup[4:5]
     credit_bypass_token_setup[8] credit_bypass_token_setup[11:13] }
-  input 360 { credit_bypass_avail_setup[0:3] credit_bypass_avail_setup[5]
-    credit_bypass_avail_setup[8:10] credit_bypass_avail_setup[12] credit_bypass_token_setup[2:3]
+  input 440 { credit_bypass_avail_setup[0:1] credit_bypass_token_setup[2:3]
     credit_bypass_token_setup[6:7] credit_bypass_token_setup[9:10]
     credit_bypass_token_setup[14:15] }
-  input 370 { credit_bypass_avail_setup[4] credit_bypass_avail_setup[6:7]
-    credit_bypass_avail_setup[11] credit_bypass_avail_setup[13:15] }
-  input 1400 { link_bypass_flit[0:1043] }
-  output 730 { bypass_alloc_release_trav[0:2] bypass_alloc_release_trav[4:6]
-    bypass_alloc_release_trav[8:10] bypass_alloc_release_trav[12:13]
-    bypass_credit_restore_trav[0:15] }
-  output 740 { bypass_alloc_release_trav[3] bypass_alloc_release_trav[7]
-    bypass_alloc_release_trav[11] bypass_alloc_release_trav[14:15] }
-  output 750 { bypass_token_restore_trav[0] bypass_token_restore_trav[2]
-    bypass_token_restore_trav[4] bypass_token_restore_trav[6] bypass_token_restore_trav[8]
-    bypass_token_restore_trav[10] bypass_token_restore_trav[12] bypass_token_restore_trav[14] }
-  output 760 { bypass_token_restore_trav[1] bypass_token_restore_trav[3]
-    bypass_token_restore_trav[5] bypass_token_restore_trav[7] bypass_token_restore_trav[9]
-    bypass_token_restore_trav[11] bypass_token_restore_trav[13] bypass_token_restore_trav[15] }
-  output 770 { bypass_credit_land_trav[0:2] bypass_credit_land_trav[4:6]
-    bypass_credit_land_trav[8:10] }
-  output 780 { bypass_credit_land_trav[12:14] }
-  output 800 { bypass_credit_land_trav[3] bypass_credit_land_trav[7] bypass_credit_land_trav[11]
+  input 450 { credit_bypass_avail_setup[2:15] }
+  input 1440 { link_bypass_flit[0:1043] }
+  output 690 { bypass_credit_restore_trav[0:2] bypass_credit_restore_trav[10] }
+  output 700 { bypass_alloc_release_trav[0:2] bypass_alloc_release_trav[4:6]
+    bypass_alloc_release_trav[8:10] bypass_alloc_release_trav[12:14]
+    bypass_credit_restore_trav[3:9] bypass_credit_restore_trav[11:15] }
+  output 710 { bypass_alloc_release_trav[3] bypass_alloc_release_trav[7]
+    bypass_alloc_release_trav[11] bypass_alloc_release_trav[15] bypass_token_restore_trav[0]
+    bypass_token_restore_trav[2] bypass_token_restore_trav[4] bypass_token_restore_trav[6]
+    bypass_token_restore_trav[8] bypass_token_restore_trav[10] bypass_token_restore_trav[12]
+    bypass_token_restore_trav[14] }
+  output 720 { bypass_token_restore_trav[1] bypass_token_restore_trav[3]
+    bypass_token_restore_trav[9] bypass_token_restore_trav[11] bypass_token_restore_trav[15] }
+  output 730 { bypass_token_restore_trav[5] bypass_token_restore_trav[7]
+    bypass_token_restore_trav[13] }
+  output 740 { bypass_credit_land_trav[0:2] bypass_credit_land_trav[4:6]
+    bypass_credit_land_trav[8:10] bypass_credit_land_trav[12:14] }
+  output 770 { bypass_credit_land_trav[3] bypass_credit_land_trav[7] bypass_credit_land_trav[11]
     bypass_credit_land_trav[15] }
-  output 920 { bypass_alloc_claim_setup[14:15] bypass_credit_spend_setup[14]
+  output 880 { bypass_alloc_claim_setup[14:15] bypass_credit_spend_setup[14]
     bypass_token_spend_setup[14] }
-  output 930 { bypass_alloc_claim_setup[9] bypass_alloc_claim_setup[11:13]
-    bypass_credit_spend_setup[9] bypass_credit_spend_setup[11:13] bypass_token_spend_setup[9]
+  output 890 { bypass_alloc_claim_setup[9] bypass_alloc_claim_setup[11:13]
+    bypass_credit_spend_setup[9:13] bypass_credit_spend_setup[15] bypass_token_spend_setup[9]
     bypass_token_spend_setup[11:13] }
-  output 940 { bypass_credit_pass_setup[1] bypass_credit_pass_setup[3]
-    bypass_credit_spend_setup[0:3] bypass_credit_spend_setup[10] bypass_credit_spend_setup[15]
-    bypass_token_spend_setup[10] bypass_token_spend_setup[15] }
-  output 950 { bypass_alloc_claim_setup[8] bypass_alloc_claim_setup[10]
-    bypass_credit_pass_setup[2] bypass_credit_spend_setup[4:7] bypass_token_spend_setup[0:3] }
-  output 960 { bypass_alloc_claim_setup[6:7] bypass_credit_pass_setup[0]
-    bypass_credit_pass_setup[4:6] bypass_token_spend_setup[4:5] bypass_token_spend_setup[8] }
-  output 970 { bypass_alloc_claim_setup[0:5] bypass_credit_pass_setup[7]
-    bypass_credit_spend_setup[8] bypass_token_spend_setup[6:7] }
-  output 980 { bypass_credit_pass_setup[8:11] bypass_credit_pass_setup[15] }
-  output 990 { bypass_credit_pass_setup[12:14] }
-  output 1310 { bypass_alloc_local_win_setup[3] }
-  output 1320 { bypass_alloc_local_win_setup[1] }
-  output 1330 { bypass_alloc_local_win_setup[0] }
-  output 1340 { bypass_alloc_local_win_setup[2] }
-  output 2050 { bypass_xbar_select_q[1] }
-  output 2060 { bypass_expect_vc_q[0] bypass_expect_vc_q[2] bypass_expect_vc_q[4]
+  output 900 { bypass_alloc_claim_setup[10] bypass_credit_pass_setup[1]
+    bypass_credit_pass_setup[3] bypass_credit_spend_setup[0:3] bypass_token_spend_setup[10]
+    bypass_token_spend_setup[15] }
+  output 910 { bypass_alloc_claim_setup[7:8] bypass_credit_pass_setup[2]
+    bypass_credit_pass_setup[4] bypass_credit_pass_setup[6] bypass_credit_spend_setup[4:7]
+    bypass_token_spend_setup[0:3] }
+  output 920 { bypass_alloc_claim_setup[0] bypass_alloc_claim_setup[2]
+    bypass_alloc_claim_setup[6] bypass_credit_pass_setup[0] bypass_credit_pass_setup[5]
+    bypass_token_spend_setup[4:8] }
+  output 930 { bypass_alloc_claim_setup[1] bypass_alloc_claim_setup[3:5]
+    bypass_credit_pass_setup[7:11] bypass_credit_spend_setup[8] }
+  output 940 { bypass_credit_pass_setup[12:15] }
+  output 1250 { bypass_alloc_local_win_setup[3] }
+  output 1260 { bypass_alloc_local_win_setup[1] }
+  output 1270 { bypass_alloc_local_win_setup[0] }
+  output 1280 { bypass_alloc_local_win_setup[2] }
+  output 1950 { bypass_xbar_select_q[1] }
+  output 1960 { bypass_expect_vc_q[0] bypass_expect_vc_q[2] bypass_expect_vc_q[4]
     bypass_expect_vc_q[6] bypass_xbar_select_q[3] }
-  output 2070 { bypass_input_land_q[3] bypass_xbar_select_q[0] bypass_xbar_select_q[2] }
-  output 2080 { bypass_expect_vc_q[1] bypass_expect_vc_q[3] bypass_expect_vc_q[5]
-    bypass_input_land_q[1] bypass_input_pass_q[3] }
-  output 2090 { bypass_input_land_q[0] bypass_input_land_q[2] }
-  output 2100 { bypass_expect_vc_q[7] bypass_input_pass_q[1] }
-  output 2110 { bypass_input_pass_q[0] bypass_input_pass_q[2] }
-  output 2130 { bypass_alloc_hint_q[0] bypass_alloc_hint_q[2] bypass_expect_valid_q[3] }
-  output 2140 { bypass_expect_head_q[0:3] bypass_expect_tail_q[0:3] bypass_expect_valid_q[0:2]
-    bypass_input_plan_q[0:63] }
-  output 2150 { bypass_alloc_hint_q[1] bypass_alloc_hint_q[3] bypass_expect_cut_q[0:3] }
+  output 1980 { bypass_expect_vc_q[1] bypass_expect_vc_q[3] bypass_input_land_q[3]
+    bypass_xbar_select_q[0] bypass_xbar_select_q[2] }
+  output 1990 { bypass_expect_vc_q[5] bypass_input_land_q[0:2] bypass_input_pass_q[3] }
+  output 2000 { bypass_input_pass_q[1] }
+  output 2010 { bypass_expect_vc_q[7] bypass_input_pass_q[0] bypass_input_pass_q[2] }
+  output 2030 { bypass_alloc_hint_q[0] bypass_expect_valid_q[3] }
+  output 2040 { bypass_alloc_hint_q[2] bypass_expect_head_q[0] bypass_expect_tail_q[0]
+    bypass_expect_valid_q[1] bypass_input_plan_q[14] bypass_input_plan_q[16:63] }
+  output 2050 { bypass_alloc_hint_q[1] bypass_alloc_hint_q[3] bypass_expect_cut_q[0:3]
+    bypass_expect_head_q[1:3] bypass_expect_tail_q[1:3] bypass_expect_valid_q[0]
+    bypass_expect_valid_q[2] bypass_input_plan_q[0:13] bypass_input_plan_q[15] }
 }

@@ -4,92 +4,84 @@
 # of wp_router. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.810
+# wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.774 after a launch allowance of 100 ps
 # Budgets of u_credit in wp_router, which of 1 instances leaves the unit
-# least time (698.5 ps per port)
+# least time (710.5 ps per port)
 # Worst slack through a port of this unit: -477.9 ps
-# Ports whose delay leaves less than an instance took: 152, worst -453.8 ps
+# Ports whose delay leaves less than an instance took: 32, worst -549.2 ps
 set unit_budgets {
-  input 80 { alloc_input_grant_q[0] alloc_input_grant_q[2] }
-  input 90 { alloc_input_grant_q[1] alloc_input_grant_q[4:6] alloc_input_grant_q[8:12]
-    alloc_input_grant_q[14] alloc_input_grant_q[16:19] }
-  input 100 { alloc_input_grant_q[13] }
-  input 110 { alloc_input_grant_q[3] alloc_input_grant_q[7] alloc_input_grant_q[15] }
-  input 680 { alloc_credit_spend_setup[16] alloc_credit_spend_setup[18] }
-  input 700 { alloc_credit_spend_setup[19] }
-  input 720 { alloc_credit_spend_setup[17] }
-  input 1030 { alloc_token_spend_setup[8:11] }
-  input 1040 { alloc_credit_spend_setup[12] alloc_token_spend_setup[12] }
-  input 1050 { alloc_credit_spend_setup[1:3] alloc_credit_spend_setup[8:10]
-    alloc_token_spend_setup[1:3] }
-  input 1060 { alloc_credit_spend_setup[0] alloc_credit_spend_setup[11]
+  input 180 { alloc_input_grant_q[0:2] alloc_input_grant_q[4] alloc_input_grant_q[6]
+    alloc_input_grant_q[8] alloc_input_grant_q[10:11] alloc_input_grant_q[14] }
+  input 190 { alloc_input_grant_q[5] alloc_input_grant_q[9] alloc_input_grant_q[12:13]
+    alloc_input_grant_q[16:19] }
+  input 200 { alloc_input_grant_q[7] alloc_input_grant_q[15] }
+  input 210 { alloc_input_grant_q[3] }
+  input 750 { alloc_credit_spend_setup[16] alloc_credit_spend_setup[18] }
+  input 770 { alloc_credit_spend_setup[19] }
+  input 790 { alloc_credit_spend_setup[17] }
+  input 1090 { alloc_credit_spend_setup[12] alloc_token_spend_setup[8:12] }
+  input 1100 { alloc_credit_spend_setup[8:10] alloc_token_spend_setup[1:3] }
+  input 1110 { alloc_credit_spend_setup[0:3] alloc_credit_spend_setup[11]
     alloc_credit_spend_setup[14] alloc_token_spend_setup[0] alloc_token_spend_setup[4:7]
-    alloc_token_spend_setup[13:14] }
-  input 1070 { alloc_credit_spend_setup[4:7] alloc_credit_spend_setup[13] }
-  input 1080 { alloc_credit_spend_setup[15] alloc_token_spend_setup[15] }
-  input 1090 { alloc_credit_free_setup[2] alloc_credit_free_setup[16:17]
+    alloc_token_spend_setup[14] }
+  input 1120 { alloc_credit_spend_setup[13] alloc_token_spend_setup[13] }
+  input 1130 { alloc_credit_spend_setup[4:7] alloc_credit_spend_setup[15]
+    alloc_token_spend_setup[15] }
+  input 1140 { alloc_credit_free_setup[2] alloc_credit_free_setup[16:17]
     alloc_credit_free_setup[19] }
-  input 1100 { alloc_credit_free_setup[5] alloc_credit_free_setup[8:9]
-    alloc_credit_free_setup[13] }
-  input 1110 { alloc_credit_free_setup[0:1] alloc_credit_free_setup[6]
+  input 1150 { alloc_credit_free_setup[5] alloc_credit_free_setup[9] alloc_credit_free_setup[13] }
+  input 1160 { alloc_credit_free_setup[0:1] alloc_credit_free_setup[6] alloc_credit_free_setup[8]
     alloc_credit_free_setup[11] alloc_credit_free_setup[14] }
-  input 1120 { alloc_credit_free_setup[4] alloc_credit_free_setup[7] alloc_credit_free_setup[12]
+  input 1170 { alloc_credit_free_setup[4] alloc_credit_free_setup[7] alloc_credit_free_setup[12]
     alloc_credit_free_setup[15] alloc_credit_free_setup[18] }
-  input 1130 { alloc_credit_free_setup[3] alloc_credit_free_setup[10] }
-  input 1250 { bypass_credit_pass_setup[12:15] }
-  input 1260 { bypass_credit_pass_setup[7:11] bypass_credit_spend_setup[8]
-    bypass_token_spend_setup[6:7] }
-  input 1270 { bypass_credit_pass_setup[0] bypass_credit_pass_setup[5]
-    bypass_token_spend_setup[4:5] bypass_token_spend_setup[8] }
-  input 1280 { bypass_credit_pass_setup[2] bypass_credit_pass_setup[4]
-    bypass_credit_pass_setup[6] bypass_credit_spend_setup[4:7] bypass_token_spend_setup[0:3] }
-  input 1290 { bypass_credit_pass_setup[1] bypass_credit_pass_setup[3]
-    bypass_credit_spend_setup[0:3] bypass_token_spend_setup[10] bypass_token_spend_setup[15] }
-  input 1300 { bypass_credit_spend_setup[9:11] bypass_credit_spend_setup[13]
-    bypass_credit_spend_setup[15] bypass_token_spend_setup[9] bypass_token_spend_setup[11:13] }
-  input 1310 { bypass_credit_spend_setup[12] bypass_credit_spend_setup[14]
-    bypass_token_spend_setup[14] }
-  input 1430 { bypass_credit_land_trav[3] bypass_credit_land_trav[7] bypass_credit_land_trav[11]
+  input 1180 { alloc_credit_free_setup[3] alloc_credit_free_setup[10] }
+  input 1290 { bypass_credit_pass_setup[12:15] }
+  input 1300 { bypass_credit_pass_setup[7:11] bypass_credit_spend_setup[8] }
+  input 1310 { bypass_credit_pass_setup[5] bypass_token_spend_setup[4:8] }
+  input 1320 { bypass_credit_pass_setup[0] bypass_credit_pass_setup[2]
+    bypass_credit_pass_setup[4] bypass_credit_pass_setup[6] bypass_credit_spend_setup[4:7]
+    bypass_token_spend_setup[0:3] }
+  input 1330 { bypass_credit_pass_setup[1] bypass_credit_pass_setup[3]
+    bypass_credit_spend_setup[0:3] bypass_token_spend_setup[10] }
+  input 1340 { bypass_credit_spend_setup[9:11] bypass_credit_spend_setup[13]
+    bypass_credit_spend_setup[15] bypass_token_spend_setup[9] bypass_token_spend_setup[11]
+    bypass_token_spend_setup[13] bypass_token_spend_setup[15] }
+  input 1350 { bypass_credit_spend_setup[12] bypass_credit_spend_setup[14]
+    bypass_token_spend_setup[12] bypass_token_spend_setup[14] }
+  input 1470 { bypass_credit_land_trav[3] bypass_credit_land_trav[7] bypass_credit_land_trav[11]
     bypass_credit_land_trav[15] }
-  input 1460 { bypass_credit_land_trav[0:2] bypass_credit_land_trav[4:6]
+  input 1490 { bypass_credit_land_trav[0:2] bypass_credit_land_trav[4:6]
     bypass_credit_land_trav[8:10] bypass_credit_land_trav[12:14] }
-  input 1470 { bypass_token_restore_trav[1] bypass_token_restore_trav[3]
+  input 1510 { bypass_token_restore_trav[1] bypass_token_restore_trav[3]
     bypass_token_restore_trav[5] bypass_token_restore_trav[7] bypass_token_restore_trav[9]
     bypass_token_restore_trav[11] bypass_token_restore_trav[13] bypass_token_restore_trav[15] }
-  input 1480 { bypass_token_restore_trav[0] bypass_token_restore_trav[2]
+  input 1520 { bypass_token_restore_trav[0] bypass_token_restore_trav[2]
     bypass_token_restore_trav[4] bypass_token_restore_trav[6] bypass_token_restore_trav[8]
     bypass_token_restore_trav[10] bypass_token_restore_trav[12] bypass_token_restore_trav[14] }
-  input 1500 { bypass_credit_restore_trav[0:15] }
-  output 1850 { credit_alloc_avail_setup[17] }
-  output 1860 { credit_alloc_avail_setup[6:7] credit_alloc_avail_setup[15] }
-  output 1870 { credit_alloc_avail_setup[0:5] credit_alloc_avail_setup[8:14]
-    credit_alloc_token_setup[3] credit_alloc_token_setup[6:7] credit_alloc_token_setup[9:10]
-    credit_alloc_token_setup[14:15] }
-  output 1880 { credit_alloc_avail_setup[16] credit_alloc_avail_setup[18:19]
-    credit_alloc_token_setup[1:2] credit_alloc_token_setup[11:13] }
-  output 1890 { credit_alloc_token_setup[0] credit_alloc_token_setup[4:5]
-    credit_alloc_token_setup[8] }
-  output 2110 { credit_alloc_count_q[0:1] credit_alloc_count_q[6:7] credit_alloc_count_q[9]
-    credit_alloc_count_q[18:19] credit_alloc_count_q[21] credit_alloc_count_q[24]
-    credit_alloc_count_q[30:31] credit_alloc_count_q[33] }
-  output 2120 { credit_alloc_count_q[3:4] credit_alloc_count_q[10] credit_alloc_count_q[12:13]
-    credit_alloc_count_q[15:16] credit_alloc_count_q[22] credit_alloc_count_q[25]
-    credit_alloc_count_q[27:28] credit_alloc_count_q[34] credit_alloc_count_q[36:37]
-    credit_alloc_count_q[39:40] credit_alloc_count_q[42:43] credit_alloc_count_q[45:46]
-    credit_alloc_count_q[48] credit_alloc_count_q[51] credit_alloc_count_q[53:54]
-    credit_alloc_count_q[57] credit_alloc_token_q[2] credit_alloc_token_q[5]
-    credit_alloc_token_q[10:11] credit_alloc_token_q[13] }
-  output 2130 { credit_alloc_count_q[2] credit_alloc_count_q[8] credit_alloc_count_q[20]
-    credit_alloc_count_q[32] credit_alloc_count_q[49] credit_alloc_count_q[52]
-    credit_alloc_count_q[55] credit_alloc_count_q[58] credit_alloc_due_q[4:5]
-    credit_alloc_due_q[11] credit_alloc_token_q[0:1] credit_alloc_token_q[3:4]
-    credit_alloc_token_q[6] credit_alloc_token_q[8:9] credit_alloc_token_q[12]
-    credit_alloc_token_q[14:15] }
-  output 2140 { credit_alloc_count_q[5] credit_alloc_count_q[11] credit_alloc_count_q[14]
-    credit_alloc_count_q[17] credit_alloc_count_q[23] credit_alloc_count_q[26]
-    credit_alloc_count_q[29] credit_alloc_count_q[35] credit_alloc_count_q[38]
-    credit_alloc_count_q[41] credit_alloc_count_q[44] credit_alloc_count_q[47]
-    credit_alloc_count_q[50] credit_alloc_count_q[56] credit_alloc_count_q[59]
-    credit_alloc_due_q[0:3] credit_alloc_due_q[6:10] credit_alloc_token_q[7] }
-  output 2150 { credit_alloc_due_q[12:19] }
+  input 1540 { bypass_credit_restore_trav[0:15] }
+  output 1770 { credit_alloc_avail_setup[17] }
+  output 1780 { credit_alloc_avail_setup[3:4] credit_alloc_avail_setup[6:15] }
+  output 1790 { credit_alloc_avail_setup[0:2] credit_alloc_avail_setup[5]
+    credit_alloc_avail_setup[16] credit_alloc_avail_setup[18:19] credit_alloc_token_setup[2:3]
+    credit_alloc_token_setup[6:7] credit_alloc_token_setup[9:10] credit_alloc_token_setup[14:15] }
+  output 1800 { credit_alloc_token_setup[0:1] credit_alloc_token_setup[4:5]
+    credit_alloc_token_setup[8] credit_alloc_token_setup[11:13] }
+  output 2010 { credit_alloc_count_q[6] credit_alloc_count_q[18] credit_alloc_count_q[21] }
+  output 2020 { credit_alloc_count_q[0:1] credit_alloc_count_q[3:4] credit_alloc_count_q[7]
+    credit_alloc_count_q[9:10] credit_alloc_count_q[12:13] credit_alloc_count_q[15:16]
+    credit_alloc_count_q[19] credit_alloc_count_q[22] credit_alloc_count_q[24:25]
+    credit_alloc_count_q[27:28] credit_alloc_count_q[30:31] credit_alloc_count_q[33:34]
+    credit_alloc_count_q[36:37] credit_alloc_count_q[39:40] credit_alloc_count_q[42:43]
+    credit_alloc_count_q[45:46] credit_alloc_count_q[57] credit_alloc_token_q[10:11] }
+  output 2030 { credit_alloc_count_q[48:49] credit_alloc_count_q[51:55] credit_alloc_count_q[58]
+    credit_alloc_token_q[0:6] credit_alloc_token_q[8] credit_alloc_token_q[13:15] }
+  output 2040 { credit_alloc_count_q[2] credit_alloc_count_q[5] credit_alloc_count_q[8]
+    credit_alloc_count_q[11] credit_alloc_count_q[14] credit_alloc_count_q[17]
+    credit_alloc_count_q[20] credit_alloc_count_q[23] credit_alloc_count_q[26]
+    credit_alloc_count_q[29] credit_alloc_count_q[32] credit_alloc_count_q[35]
+    credit_alloc_count_q[38] credit_alloc_count_q[41] credit_alloc_count_q[44]
+    credit_alloc_count_q[47] credit_alloc_due_q[0:6] credit_alloc_due_q[8:11]
+    credit_alloc_token_q[7] credit_alloc_token_q[9] credit_alloc_token_q[12] }
+  output 2050 { credit_alloc_count_q[50] credit_alloc_count_q[56] credit_alloc_count_q[59]
+    credit_alloc_due_q[7] credit_alloc_due_q[12:19] }
 }

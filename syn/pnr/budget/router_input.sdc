@@ -4,83 +4,80 @@
 # of wp_router. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.810
+# wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.774 after a launch allowance of 100 ps
 # Budgets of gen_input[4].u_input in wp_router, which of 5 instances leaves the unit
-# least time (333.4 ps per port)
+# least time (417.0 ps per port)
 # 283 ports that it does not time from gen_input[2].u_input in wp_router
 # Worst slack through a port of this unit: -519.7 ps
-# Ports whose delay leaves less than an instance took: 2872, worst -473.6 ps
+# Ports whose delay leaves less than an instance took: 1391, worst -561.3 ps
 set unit_budgets {
-  input 90 { alloc_input_grant_q[0:3] bypass_input_head_q bypass_input_plan_q[0:15]
-    bypass_input_tail_q }
-  input 130 { bypass_input_pass_q }
-  input 140 { bypass_input_land_q }
-  input 150 { bypass_input_vc_q[1] }
-  input 180 { bypass_input_vc_q[0] }
-  input 270 { alloc_input_own_setup[2] }
-  input 280 { alloc_input_own_setup[3] }
-  input 290 { alloc_input_own_setup[1] }
-  input 310 { alloc_input_own_setup[0] }
-  input 1400 { link_input_flit[0:260] }
-  output 1750 { input_alloc_ahead[18] input_alloc_ahead[23:24] input_alloc_ahead[26:27] }
-  output 1760 { input_alloc_ahead[11] input_alloc_ahead[15] input_alloc_ahead[19:22]
-    input_alloc_ahead[25] input_alloc_ahead[28:31] input_alloc_ahead[35] }
-  output 1770 { input_alloc_ahead[7:10] input_alloc_ahead[12:13] input_alloc_ahead[16:17] }
-  output 1780 { input_alloc_ahead[33] input_alloc_ahead[73] }
-  output 1790 { input_alloc_ahead[14] input_alloc_ahead[43:54] input_alloc_ahead[56]
-    input_alloc_ahead[58] input_alloc_ahead[60:61] input_alloc_ahead[65] input_alloc_ahead[67]
+  input 180 { bypass_input_head_q }
+  input 190 { alloc_input_grant_q[0:3] bypass_input_plan_q[0:15] bypass_input_tail_q }
+  input 220 { bypass_input_pass_q }
+  input 240 { bypass_input_land_q }
+  input 250 { bypass_input_vc_q[1] }
+  input 270 { bypass_input_vc_q[0] }
+  input 360 { alloc_input_own_setup[2] }
+  input 370 { alloc_input_own_setup[3] }
+  input 380 { alloc_input_own_setup[1] }
+  input 390 { alloc_input_own_setup[0] }
+  input 1440 { link_input_flit[0:260] }
+  output 1670 { input_alloc_ahead[27] }
+  output 1680 { input_alloc_ahead[11] input_alloc_ahead[15] input_alloc_ahead[18:26]
+    input_alloc_ahead[29] input_alloc_ahead[35] }
+  output 1690 { input_alloc_ahead[7:10] input_alloc_ahead[12:13] input_alloc_ahead[16:17]
+    input_alloc_ahead[28] input_alloc_ahead[30:31] }
+  output 1700 { input_alloc_ahead[33] input_alloc_ahead[73] }
+  output 1710 { input_alloc_ahead[14] input_alloc_ahead[43:54] input_alloc_ahead[56]
+    input_alloc_ahead[58] input_alloc_ahead[60:61] input_alloc_ahead[65] input_alloc_ahead[67:68]
     input_alloc_ahead[121] input_alloc_ahead[123:124] input_alloc_ahead[129] }
-  output 1800 { input_alloc_ahead[6] input_alloc_ahead[34] input_alloc_ahead[36:37]
+  output 1720 { input_alloc_ahead[6] input_alloc_ahead[34] input_alloc_ahead[36:37]
     input_alloc_ahead[55] input_alloc_ahead[57] input_alloc_ahead[59] input_alloc_ahead[62:64]
-    input_alloc_ahead[66] input_alloc_ahead[68:69] input_alloc_ahead[71] input_alloc_ahead[74]
+    input_alloc_ahead[66] input_alloc_ahead[69] input_alloc_ahead[71] input_alloc_ahead[74]
     input_alloc_ahead[120] input_alloc_ahead[125] input_alloc_ahead[149] }
-  output 1810 { input_alloc_ahead[0:5] input_alloc_ahead[38:42] input_alloc_ahead[72]
+  output 1730 { input_alloc_ahead[0:5] input_alloc_ahead[38:42] input_alloc_ahead[72]
     input_alloc_ahead[82:83] input_alloc_ahead[85:87] input_alloc_ahead[111]
-    input_alloc_ahead[122] input_alloc_ahead[126:128] input_alloc_ahead[133]
-    input_alloc_ahead[135:138] input_alloc_ahead[142:143] }
-  output 1820 { input_alloc_ahead[75] input_alloc_ahead[84] input_alloc_ahead[88:92]
-    input_alloc_ahead[96] input_alloc_ahead[98:101] input_alloc_ahead[103:105]
-    input_alloc_ahead[107] input_alloc_ahead[130:132] input_alloc_ahead[134]
-    input_alloc_ahead[139:141] input_alloc_ahead[144:145] input_alloc_ahead[150] }
-  output 1830 { input_alloc_ahead[32] input_alloc_ahead[93:95] input_alloc_ahead[97]
-    input_alloc_ahead[102] input_alloc_ahead[106] input_alloc_ahead[151] }
-  output 1840 { input_alloc_ahead[109] input_alloc_ahead[112] input_alloc_ahead[147:148] }
-  output 1850 { input_alloc_ahead[70] input_alloc_ahead[76:81] input_alloc_ahead[113:119] }
-  output 1860 { input_alloc_ahead[110] input_alloc_ahead[146] }
-  output 1870 { input_alloc_ahead[108] }
-  output 1890 { input_alloc_front_setup[72] }
-  output 1900 { input_xbar_flit_trav[0:75] input_xbar_flit_trav[119:120]
-    input_xbar_flit_trav[122:125] input_xbar_flit_trav[169] input_xbar_flit_trav[173]
-    input_xbar_flit_trav[176] input_xbar_flit_trav[242:257] }
-  output 1910 { input_alloc_front_setup[37] input_alloc_front_setup[75]
-    input_xbar_flit_trav[113:117] input_xbar_flit_trav[258] }
-  output 1920 { input_alloc_front_setup[41] input_alloc_front_setup[44:45]
-    input_alloc_front_setup[47] input_alloc_front_setup[71] input_alloc_front_setup[125:129]
-    input_alloc_front_setup[150] input_xbar_flit_trav[76:112] input_xbar_flit_trav[118]
-    input_xbar_flit_trav[121] input_xbar_flit_trav[126:168] input_xbar_flit_trav[170:172]
-    input_xbar_flit_trav[174:175] input_xbar_flit_trav[177:241] }
-  output 1930 { input_alloc_front_setup[10:13] input_alloc_front_setup[15]
-    input_alloc_front_setup[38:40] input_alloc_front_setup[42:43] input_alloc_front_setup[46]
-    input_alloc_front_setup[48:53] input_alloc_front_setup[74] input_alloc_front_setup[87:91]
-    input_alloc_front_setup[112] input_alloc_front_setup[114:116]
-    input_alloc_front_setup[118:119] input_alloc_front_setup[122:124] }
-  output 1940 { input_alloc_front_setup[0:2] input_alloc_front_setup[4:5]
-    input_alloc_front_setup[8] input_alloc_front_setup[36] input_alloc_front_setup[76:82]
-    input_alloc_front_setup[84:86] input_alloc_front_setup[117] input_alloc_front_setup[120:121]
-    input_alloc_front_setup[148] }
-  output 1950 { input_alloc_front_setup[3] input_alloc_front_setup[6:7]
-    input_alloc_front_setup[9] input_alloc_front_setup[34] input_alloc_front_setup[83]
-    input_alloc_front_setup[110] input_xbar_flit_trav[259] }
-  output 1960 { input_alloc_front_setup[149] }
-  output 1970 { input_alloc_front_setup[14] input_alloc_front_setup[33]
-    input_alloc_front_setup[73] input_alloc_front_setup[109] input_alloc_front_setup[111]
-    input_alloc_front_setup[113] input_alloc_front_setup[147] }
-  output 1980 { input_alloc_front_setup[35] input_alloc_front_setup[151] }
-  output 2090 { input_setup_head_q[113] input_setup_head_q[151] }
-  output 2100 { input_setup_head_q[37] input_setup_head_q[75] }
-  output 2140 { input_setup_head_q[36] input_setup_head_q[74] input_setup_head_q[112]
-    input_setup_head_q[150] }
-  output 2150 { input_setup_head_q[0:15] input_setup_head_q[35] input_setup_head_q[38:53]
-    input_setup_head_q[73] input_setup_head_q[76:91] input_setup_head_q[111]
-    input_setup_head_q[114:129] input_setup_head_q[149] }
+    input_alloc_ahead[122] input_alloc_ahead[126:128] input_alloc_ahead[130:145]
+    input_alloc_ahead[150] }
+  output 1740 { input_alloc_ahead[32] input_alloc_ahead[75] input_alloc_ahead[84]
+    input_alloc_ahead[88:93] input_alloc_ahead[96] input_alloc_ahead[98:101]
+    input_alloc_ahead[103:105] input_alloc_ahead[107] }
+  output 1750 { input_alloc_ahead[94:95] input_alloc_ahead[97] input_alloc_ahead[102]
+    input_alloc_ahead[106] input_alloc_ahead[109] input_alloc_ahead[112] input_alloc_ahead[151] }
+  output 1760 { input_alloc_ahead[70] input_alloc_ahead[113:119] input_alloc_ahead[147:148] }
+  output 1770 { input_alloc_ahead[76:81] input_alloc_ahead[110] }
+  output 1780 { input_alloc_ahead[146] }
+  output 1790 { input_alloc_ahead[108] }
+  output 1810 { input_alloc_front_setup[72] input_xbar_flit_trav[0:75]
+    input_xbar_flit_trav[119:120] input_xbar_flit_trav[122:125] input_xbar_flit_trav[169]
+    input_xbar_flit_trav[173] input_xbar_flit_trav[242:257] }
+  output 1820 { input_alloc_front_setup[75] input_xbar_flit_trav[176] input_xbar_flit_trav[258] }
+  output 1830 { input_alloc_front_setup[37] input_alloc_front_setup[41]
+    input_alloc_front_setup[44:45] input_alloc_front_setup[47] input_alloc_front_setup[71]
+    input_alloc_front_setup[126] input_xbar_flit_trav[76:118] input_xbar_flit_trav[121]
+    input_xbar_flit_trav[126:168] input_xbar_flit_trav[170:172] input_xbar_flit_trav[174:175]
+    input_xbar_flit_trav[177:241] }
+  output 1840 { input_alloc_front_setup[11:13] input_alloc_front_setup[48:53]
+    input_alloc_front_setup[74] input_alloc_front_setup[87:91] input_alloc_front_setup[112]
+    input_alloc_front_setup[123:125] input_alloc_front_setup[127:129]
+    input_alloc_front_setup[150] }
+  output 1850 { input_alloc_front_setup[8] input_alloc_front_setup[10]
+    input_alloc_front_setup[15] input_alloc_front_setup[36] input_alloc_front_setup[38:40]
+    input_alloc_front_setup[42:43] input_alloc_front_setup[46] input_alloc_front_setup[76:78]
+    input_alloc_front_setup[80:81] input_alloc_front_setup[84:86]
+    input_alloc_front_setup[114:120] input_alloc_front_setup[122] }
+  output 1860 { input_alloc_front_setup[0:7] input_alloc_front_setup[9]
+    input_alloc_front_setup[34] input_alloc_front_setup[79] input_alloc_front_setup[82:83]
+    input_alloc_front_setup[110] input_alloc_front_setup[121] input_alloc_front_setup[148]
+    input_xbar_flit_trav[259] }
+  output 1880 { input_alloc_front_setup[14] input_alloc_front_setup[73]
+    input_alloc_front_setup[109] input_alloc_front_setup[111] input_alloc_front_setup[113]
+    input_alloc_front_setup[147] input_alloc_front_setup[149] }
+  output 1890 { input_alloc_front_setup[33] input_alloc_front_setup[35]
+    input_alloc_front_setup[151] }
+  output 2000 { input_setup_head_q[113] input_setup_head_q[151] }
+  output 2010 { input_setup_head_q[37] input_setup_head_q[75] }
+  output 2050 { input_setup_head_q[0:15] input_setup_head_q[35:36] input_setup_head_q[38:53]
+    input_setup_head_q[73:74] input_setup_head_q[76:91] input_setup_head_q[111:112]
+    input_setup_head_q[114:129] input_setup_head_q[149:150] }
 }

@@ -4,21 +4,17 @@
 # of wp_router. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.810
+# wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.774 after a launch allowance of 100 ps
 # Budgets of u_setup in wp_router, which of 1 instances leaves the unit
-# least time (1740.3 ps per port)
+# least time (1678.8 ps per port)
 # Worst slack through a port of this unit: -477.9 ps
-# Ports whose delay leaves less than an instance took: 468, worst -413.6 ps
+# Ports whose delay leaves less than an instance took: 455, worst -508.0 ps
 set unit_budgets {
-  input 80 { alloc_setup_cand[0:8] alloc_setup_cand[16] alloc_setup_cand[19]
+  input 180 { alloc_setup_cand[0:8] alloc_setup_cand[16] alloc_setup_cand[18:19]
     alloc_setup_cand[29:37] alloc_setup_cand[45] alloc_setup_cand[47] alloc_setup_cand[58:66]
-    alloc_setup_cand[74] alloc_setup_cand[77:78] alloc_setup_cand[87:95] alloc_setup_cand[103]
+    alloc_setup_cand[74] alloc_setup_cand[76:78] alloc_setup_cand[87:95] alloc_setup_cand[103]
     alloc_setup_cand[105] alloc_setup_cand[110:111] alloc_setup_cand[113:114]
-    alloc_setup_cand[136] }
-  input 90 { alloc_setup_cand[18] alloc_setup_cand[23:24] alloc_setup_cand[27]
-    alloc_setup_cand[48] alloc_setup_cand[52:54] alloc_setup_cand[56] alloc_setup_cand[76]
-    alloc_setup_cand[81:83] alloc_setup_cand[85] alloc_setup_cand[107] alloc_setup_cand[112]
-    alloc_setup_cand[134] alloc_setup_cand[140:141] input_setup_head_q[0:15]
+    alloc_setup_cand[134] alloc_setup_cand[136] input_setup_head_q[0:15]
     input_setup_head_q[35:36] input_setup_head_q[38:53] input_setup_head_q[73:74]
     input_setup_head_q[76:91] input_setup_head_q[111:112] input_setup_head_q[114:129]
     input_setup_head_q[149:150] input_setup_head_q[152:167] input_setup_head_q[187:188]
@@ -32,171 +28,182 @@ set unit_budgets {
     input_setup_head_q[605:606] input_setup_head_q[608:623] input_setup_head_q[643:644]
     input_setup_head_q[646:661] input_setup_head_q[681:682] input_setup_head_q[684:699]
     input_setup_head_q[719:720] input_setup_head_q[722:737] input_setup_head_q[757:758] }
-  input 100 { alloc_setup_cand[20] alloc_setup_cand[26] alloc_setup_cand[55] alloc_setup_cand[84]
-    alloc_setup_cand[96:97] alloc_setup_cand[106] alloc_setup_cand[115] alloc_setup_cand[135] }
-  input 110 { alloc_setup_cand[9:10] alloc_setup_cand[25] alloc_setup_cand[38:39]
-    alloc_setup_cand[46] alloc_setup_cand[49] alloc_setup_cand[67:68] alloc_setup_cand[109]
-    alloc_setup_cand[138] alloc_setup_cand[142:144] }
-  input 120 { alloc_setup_cand[17] alloc_setup_cand[75] alloc_setup_cand[86]
-    alloc_setup_cand[137] alloc_setup_cand[139] }
-  input 130 { alloc_setup_cand[21] alloc_setup_cand[51] alloc_setup_cand[79]
-    alloc_setup_cand[108] alloc_setup_cand[133] input_setup_head_q[37] input_setup_head_q[75]
-    input_setup_head_q[189] input_setup_head_q[227] input_setup_head_q[303]
-    input_setup_head_q[341] input_setup_head_q[379] input_setup_head_q[455]
-    input_setup_head_q[493] input_setup_head_q[531] input_setup_head_q[607]
+  input 190 { alloc_setup_cand[20] alloc_setup_cand[23:24] alloc_setup_cand[26:27]
+    alloc_setup_cand[48] alloc_setup_cand[52:56] alloc_setup_cand[81:85] alloc_setup_cand[107]
+    alloc_setup_cand[112] alloc_setup_cand[115] alloc_setup_cand[135] alloc_setup_cand[140:141] }
+  input 200 { alloc_setup_cand[38:39] alloc_setup_cand[49] alloc_setup_cand[67:68]
+    alloc_setup_cand[96:97] alloc_setup_cand[106] }
+  input 210 { alloc_setup_cand[9:10] alloc_setup_cand[17] alloc_setup_cand[25]
+    alloc_setup_cand[46] alloc_setup_cand[75] alloc_setup_cand[109] alloc_setup_cand[138:139]
+    alloc_setup_cand[142:144] }
+  input 220 { alloc_setup_cand[21] alloc_setup_cand[86] alloc_setup_cand[108]
+    alloc_setup_cand[133] alloc_setup_cand[137] input_setup_head_q[75] input_setup_head_q[303]
+    input_setup_head_q[455] input_setup_head_q[607] }
+  input 230 { alloc_setup_cand[22] alloc_setup_cand[51] alloc_setup_cand[79]
+    input_setup_head_q[37] input_setup_head_q[113] input_setup_head_q[151]
+    input_setup_head_q[189] input_setup_head_q[227] input_setup_head_q[265]
+    input_setup_head_q[341] input_setup_head_q[379] input_setup_head_q[417]
+    input_setup_head_q[493] input_setup_head_q[531] input_setup_head_q[569]
     input_setup_head_q[645] input_setup_head_q[683] }
-  input 140 { alloc_setup_cand[22] alloc_setup_cand[50] alloc_setup_cand[57] alloc_setup_cand[80]
-    input_setup_head_q[113] input_setup_head_q[151] input_setup_head_q[265]
-    input_setup_head_q[417] input_setup_head_q[569] input_setup_head_q[721]
-    input_setup_head_q[759] }
-  input 150 { alloc_setup_cand[28] }
-  input 180 { alloc_setup_cand[104] }
-  input 210 { input_alloc_front_setup[189] input_alloc_front_setup[227]
-    input_alloc_front_setup[341] input_alloc_front_setup[379] input_alloc_front_setup[493] }
-  input 220 { input_alloc_front_setup[75] input_alloc_front_setup[265]
-    input_alloc_front_setup[531] }
-  input 230 { input_alloc_front_setup[37] input_alloc_front_setup[76]
+  input 240 { alloc_setup_cand[28] alloc_setup_cand[50] alloc_setup_cand[57] alloc_setup_cand[80]
+    input_setup_head_q[721] input_setup_head_q[759] }
+  input 270 { alloc_setup_cand[104] }
+  input 300 { input_alloc_front_setup[189] input_alloc_front_setup[227]
+    input_alloc_front_setup[341] }
+  input 310 { input_alloc_front_setup[75] input_alloc_front_setup[265]
+    input_alloc_front_setup[379] input_alloc_front_setup[493] input_alloc_front_setup[531] }
+  input 320 { input_alloc_front_setup[37] input_alloc_front_setup[76]
     input_alloc_front_setup[152:154] input_alloc_front_setup[190:195]
     input_alloc_front_setup[228] input_alloc_front_setup[304:306]
     input_alloc_front_setup[342:347] input_alloc_front_setup[380] input_alloc_front_setup[417]
     input_alloc_front_setup[455:458] input_alloc_front_setup[494:499]
     input_alloc_front_setup[532] input_alloc_front_setup[569] }
-  input 240 { input_alloc_front_setup[73:74] input_alloc_front_setup[77:78]
+  input 330 { input_alloc_front_setup[73:74] input_alloc_front_setup[77:78]
     input_alloc_front_setup[113] input_alloc_front_setup[155:158]
-    input_alloc_front_setup[196:198] input_alloc_front_setup[307:310]
-    input_alloc_front_setup[418] input_alloc_front_setup[459:461] }
-  input 250 { input_alloc_front_setup[79:86] input_alloc_front_setup[111:112]
+    input_alloc_front_setup[196:199] input_alloc_front_setup[229]
+    input_alloc_front_setup[307:310] input_alloc_front_setup[348:350]
+    input_alloc_front_setup[381] input_alloc_front_setup[418:419]
+    input_alloc_front_setup[459:461] input_alloc_front_setup[533] }
+  input 340 { input_alloc_front_setup[79:87] input_alloc_front_setup[111:112]
     input_alloc_front_setup[151] input_alloc_front_setup[159:167]
-    input_alloc_front_setup[187:188] input_alloc_front_setup[199:205]
-    input_alloc_front_setup[225:226] input_alloc_front_setup[229:236]
-    input_alloc_front_setup[263:264] input_alloc_front_setup[303]
+    input_alloc_front_setup[187:188] input_alloc_front_setup[200:205]
+    input_alloc_front_setup[225:226] input_alloc_front_setup[230:237]
+    input_alloc_front_setup[242] input_alloc_front_setup[263:264] input_alloc_front_setup[303]
     input_alloc_front_setup[311:319] input_alloc_front_setup[339:340]
-    input_alloc_front_setup[348:357] input_alloc_front_setup[377:378]
-    input_alloc_front_setup[381] input_alloc_front_setup[415:416] input_alloc_front_setup[419]
+    input_alloc_front_setup[351:357] input_alloc_front_setup[377:378]
+    input_alloc_front_setup[382:388] input_alloc_front_setup[394]
+    input_alloc_front_setup[415:416] input_alloc_front_setup[420:426]
     input_alloc_front_setup[432] input_alloc_front_setup[453:454]
-    input_alloc_front_setup[462:469] input_alloc_front_setup[471]
-    input_alloc_front_setup[500:508] input_alloc_front_setup[529]
-    input_alloc_front_setup[533:540] input_alloc_front_setup[567:568]
-    input_alloc_front_setup[607] input_alloc_front_setup[759] }
-  input 260 { input_alloc_front_setup[33] input_alloc_front_setup[35]
-    input_alloc_front_setup[87:91] input_alloc_front_setup[237:243]
-    input_alloc_front_setup[382:395] input_alloc_front_setup[420:431]
-    input_alloc_front_setup[433] input_alloc_front_setup[470] input_alloc_front_setup[491:492]
-    input_alloc_front_setup[509] input_alloc_front_setup[530] input_alloc_front_setup[541:547]
+    input_alloc_front_setup[462:469] input_alloc_front_setup[471] input_alloc_front_setup[491]
+    input_alloc_front_setup[500:509] input_alloc_front_setup[529:530]
+    input_alloc_front_setup[534:541] input_alloc_front_setup[546]
+    input_alloc_front_setup[567:568] input_alloc_front_setup[607] input_alloc_front_setup[759] }
+  input 350 { input_alloc_front_setup[33] input_alloc_front_setup[35]
+    input_alloc_front_setup[88:91] input_alloc_front_setup[118] input_alloc_front_setup[120:122]
+    input_alloc_front_setup[238:241] input_alloc_front_setup[243]
+    input_alloc_front_setup[389:393] input_alloc_front_setup[395]
+    input_alloc_front_setup[427:431] input_alloc_front_setup[433] input_alloc_front_setup[470]
+    input_alloc_front_setup[492] input_alloc_front_setup[542:545] input_alloc_front_setup[547]
     input_alloc_front_setup[622] input_alloc_front_setup[641] input_alloc_front_setup[643]
     input_alloc_front_setup[681] input_alloc_front_setup[717] input_alloc_front_setup[719]
     input_alloc_front_setup[721] input_alloc_front_setup[755] }
-  input 270 { input_alloc_front_setup[0:8] input_alloc_front_setup[36]
-    input_alloc_front_setup[38:46] input_alloc_front_setup[52] input_alloc_front_setup[71]
-    input_alloc_front_setup[114:118] input_alloc_front_setup[120:129]
+  input 360 { input_alloc_front_setup[0:10] input_alloc_front_setup[15]
+    input_alloc_front_setup[36] input_alloc_front_setup[38:46] input_alloc_front_setup[52]
+    input_alloc_front_setup[71] input_alloc_front_setup[114:117] input_alloc_front_setup[123:129]
     input_alloc_front_setup[149:150] input_alloc_front_setup[266:267]
     input_alloc_front_setup[337] input_alloc_front_setup[527] input_alloc_front_setup[565]
     input_alloc_front_setup[570:571] input_alloc_front_setup[757] }
-  input 280 { input_alloc_front_setup[9:13] input_alloc_front_setup[15]
-    input_alloc_front_setup[47:51] input_alloc_front_setup[53] input_alloc_front_setup[185]
-    input_alloc_front_setup[223] input_alloc_front_setup[261] input_alloc_front_setup[280]
-    input_alloc_front_setup[301:302] input_alloc_front_setup[375] input_alloc_front_setup[413]
-    input_alloc_front_setup[451] input_alloc_front_setup[489] input_alloc_front_setup[584]
+  input 370 { input_alloc_front_setup[11:13] input_alloc_front_setup[47:51]
+    input_alloc_front_setup[53] input_alloc_front_setup[109] input_alloc_front_setup[185]
+    input_alloc_front_setup[223] input_alloc_front_setup[261] input_alloc_front_setup[268:274]
+    input_alloc_front_setup[280] input_alloc_front_setup[301:302] input_alloc_front_setup[375]
+    input_alloc_front_setup[413] input_alloc_front_setup[451] input_alloc_front_setup[489]
+    input_alloc_front_setup[572:578] input_alloc_front_setup[584]
     input_alloc_front_setup[605:606] input_alloc_front_setup[611]
-    input_alloc_front_setup[614:615] input_alloc_front_setup[642] input_alloc_front_setup[691]
-    input_alloc_front_setup[718] }
-  input 290 { input_alloc_front_setup[14] input_alloc_front_setup[109]
-    input_alloc_front_setup[147] input_alloc_front_setup[268:279] input_alloc_front_setup[281]
-    input_alloc_front_setup[572:583] input_alloc_front_setup[585]
+    input_alloc_front_setup[614:615] input_alloc_front_setup[617] input_alloc_front_setup[642]
+    input_alloc_front_setup[687] input_alloc_front_setup[690:691] input_alloc_front_setup[718]
+    input_alloc_front_setup[729] input_alloc_front_setup[756] }
+  input 380 { input_alloc_front_setup[14] input_alloc_front_setup[147]
+    input_alloc_front_setup[275:279] input_alloc_front_setup[281]
+    input_alloc_front_setup[579:583] input_alloc_front_setup[585]
     input_alloc_front_setup[608:610] input_alloc_front_setup[612:613]
-    input_alloc_front_setup[616:617] input_alloc_front_setup[644]
-    input_alloc_front_setup[684:690] input_alloc_front_setup[692] input_alloc_front_setup[725]
-    input_alloc_front_setup[728:729] input_alloc_front_setup[756] }
-  input 300 { input_alloc_front_setup[618:621] input_alloc_front_setup[623]
-    input_alloc_front_setup[646:648] input_alloc_front_setup[650:651]
-    input_alloc_front_setup[654] input_alloc_front_setup[656:661] input_alloc_front_setup[682]
-    input_alloc_front_setup[693:694] input_alloc_front_setup[699] input_alloc_front_setup[720]
+    input_alloc_front_setup[616] input_alloc_front_setup[618] input_alloc_front_setup[644]
+    input_alloc_front_setup[684:686] input_alloc_front_setup[688:689]
+    input_alloc_front_setup[692:694] input_alloc_front_setup[725] input_alloc_front_setup[728] }
+  input 390 { input_alloc_front_setup[299] input_alloc_front_setup[619:621]
+    input_alloc_front_setup[623] input_alloc_front_setup[646:648]
+    input_alloc_front_setup[650:651] input_alloc_front_setup[654]
+    input_alloc_front_setup[656:661] input_alloc_front_setup[682]
+    input_alloc_front_setup[695:699] input_alloc_front_setup[720]
     input_alloc_front_setup[722:724] input_alloc_front_setup[726:727]
-    input_alloc_front_setup[730:732] }
-  input 310 { input_alloc_front_setup[119] input_alloc_front_setup[224]
-    input_alloc_front_setup[299] input_alloc_front_setup[566] input_alloc_front_setup[603]
-    input_alloc_front_setup[649] input_alloc_front_setup[652:653] input_alloc_front_setup[679]
-    input_alloc_front_setup[695:698] input_alloc_front_setup[733:737]
-    input_alloc_front_setup[758] }
-  input 320 { input_alloc_front_setup[34] input_alloc_front_setup[72]
-    input_alloc_front_setup[110] input_alloc_front_setup[186] input_alloc_front_setup[262]
-    input_alloc_front_setup[338] input_alloc_front_setup[376] input_alloc_front_setup[414]
-    input_alloc_front_setup[452] input_alloc_front_setup[490] input_alloc_front_setup[528]
-    input_alloc_front_setup[645] input_alloc_front_setup[655] input_alloc_front_setup[683] }
-  input 340 { input_alloc_front_setup[680] }
-  input 350 { credit_alloc_avail_setup[16] credit_alloc_avail_setup[19]
-    credit_alloc_token_setup[0:1] credit_alloc_token_setup[4:5] credit_alloc_token_setup[8]
-    credit_alloc_token_setup[11:13] input_alloc_front_setup[300] }
-  input 360 { credit_alloc_avail_setup[0:3] credit_alloc_avail_setup[5]
-    credit_alloc_avail_setup[8:10] credit_alloc_avail_setup[12] credit_alloc_avail_setup[18]
-    credit_alloc_token_setup[2:3] credit_alloc_token_setup[6:7] credit_alloc_token_setup[9:10]
-    credit_alloc_token_setup[14:15] input_alloc_front_setup[148] input_alloc_front_setup[604] }
-  input 370 { credit_alloc_avail_setup[4] credit_alloc_avail_setup[6:7]
-    credit_alloc_avail_setup[11] credit_alloc_avail_setup[13:15] }
-  input 380 { credit_alloc_avail_setup[17] }
-  input 890 { bypass_alloc_local_win_setup[2] }
-  input 900 { bypass_alloc_local_win_setup[0] }
-  input 910 { bypass_alloc_local_win_setup[1] }
-  input 920 { bypass_alloc_local_win_setup[3] }
-  input 1260 { bypass_alloc_claim_setup[0:5] }
-  input 1270 { bypass_alloc_claim_setup[6] }
-  input 1280 { bypass_alloc_claim_setup[7:8] }
-  input 1290 { bypass_alloc_claim_setup[10] }
-  input 1300 { bypass_alloc_claim_setup[9] bypass_alloc_claim_setup[11:13] }
-  input 1310 { bypass_alloc_claim_setup[14:15] }
-  input 1490 { bypass_alloc_release_trav[3] bypass_alloc_release_trav[7]
+    input_alloc_front_setup[730:732] input_alloc_front_setup[737] input_alloc_front_setup[758] }
+  input 400 { input_alloc_front_setup[110] input_alloc_front_setup[119]
+    input_alloc_front_setup[224] input_alloc_front_setup[376] input_alloc_front_setup[490]
+    input_alloc_front_setup[566] input_alloc_front_setup[603] input_alloc_front_setup[645]
+    input_alloc_front_setup[649] input_alloc_front_setup[652:653] input_alloc_front_setup[655]
+    input_alloc_front_setup[679] input_alloc_front_setup[733:736] }
+  input 410 { input_alloc_front_setup[34] input_alloc_front_setup[72]
+    input_alloc_front_setup[186] input_alloc_front_setup[262] input_alloc_front_setup[338]
+    input_alloc_front_setup[414] input_alloc_front_setup[452] input_alloc_front_setup[528]
+    input_alloc_front_setup[683] }
+  input 430 { credit_alloc_token_setup[0:1] credit_alloc_token_setup[4:5]
+    credit_alloc_token_setup[8] credit_alloc_token_setup[11:13] input_alloc_front_setup[680] }
+  input 440 { credit_alloc_avail_setup[0:1] credit_alloc_avail_setup[16]
+    credit_alloc_avail_setup[18:19] credit_alloc_token_setup[2:3] credit_alloc_token_setup[6:7]
+    credit_alloc_token_setup[9:10] credit_alloc_token_setup[14:15] input_alloc_front_setup[148]
+    input_alloc_front_setup[300] input_alloc_front_setup[604] }
+  input 450 { credit_alloc_avail_setup[2:15] }
+  input 470 { credit_alloc_avail_setup[17] }
+  input 950 { bypass_alloc_local_win_setup[2] }
+  input 960 { bypass_alloc_local_win_setup[0] }
+  input 970 { bypass_alloc_local_win_setup[1] }
+  input 980 { bypass_alloc_local_win_setup[3] }
+  input 1300 { bypass_alloc_claim_setup[1] bypass_alloc_claim_setup[3] }
+  input 1310 { bypass_alloc_claim_setup[0] bypass_alloc_claim_setup[2]
+    bypass_alloc_claim_setup[4:6] }
+  input 1320 { bypass_alloc_claim_setup[7:8] }
+  input 1330 { bypass_alloc_claim_setup[10] }
+  input 1340 { bypass_alloc_claim_setup[9] bypass_alloc_claim_setup[11:13] }
+  input 1350 { bypass_alloc_claim_setup[14:15] }
+  input 1520 { bypass_alloc_release_trav[3] bypass_alloc_release_trav[7]
     bypass_alloc_release_trav[11] bypass_alloc_release_trav[15] }
-  input 1500 { bypass_alloc_release_trav[0:2] bypass_alloc_release_trav[4:6]
+  input 1530 { bypass_alloc_release_trav[0:2] bypass_alloc_release_trav[4:6]
     bypass_alloc_release_trav[8:10] bypass_alloc_release_trav[12:14] }
-  output 1100 { alloc_credit_free_setup[3] alloc_credit_free_setup[10] }
-  output 1110 { alloc_credit_free_setup[7] alloc_credit_free_setup[12]
+  output 1050 { alloc_credit_free_setup[3] alloc_credit_free_setup[10] }
+  output 1060 { alloc_credit_free_setup[7] alloc_credit_free_setup[12]
     alloc_credit_free_setup[15] alloc_credit_free_setup[18] }
-  output 1120 { alloc_credit_free_setup[0] alloc_credit_free_setup[4] alloc_credit_free_setup[6]
-    alloc_credit_free_setup[11] alloc_credit_free_setup[14] }
-  output 1130 { alloc_credit_free_setup[1] alloc_credit_free_setup[5]
-    alloc_credit_free_setup[8:9] alloc_credit_free_setup[13] }
-  output 1140 { alloc_credit_free_setup[16:17] alloc_credit_free_setup[19] }
-  output 1150 { alloc_credit_free_setup[2] alloc_credit_spend_setup[15]
-    alloc_token_spend_setup[15] }
-  output 1160 { alloc_credit_spend_setup[4:7] alloc_credit_spend_setup[13] }
-  output 1170 { alloc_credit_spend_setup[0] alloc_credit_spend_setup[11]
-    alloc_credit_spend_setup[14] alloc_token_spend_setup[4:7] alloc_token_spend_setup[13:14] }
-  output 1180 { alloc_credit_spend_setup[1:3] alloc_credit_spend_setup[8:10]
-    alloc_token_spend_setup[0:3] }
-  output 1190 { alloc_credit_spend_setup[12] }
-  output 1200 { alloc_token_spend_setup[8:12] }
-  output 1510 { alloc_credit_spend_setup[17] }
-  output 1530 { alloc_credit_spend_setup[19] }
-  output 1550 { alloc_credit_spend_setup[16] alloc_credit_spend_setup[18] }
-  output 1700 { setup_alloc_eligible_setup[1:2] setup_alloc_eligible_setup[7:9]
-    setup_alloc_eligible_setup[13] setup_alloc_eligible_setup[15:17] }
-  output 1710 { setup_alloc_eligible_setup[0] setup_alloc_eligible_setup[3]
-    setup_alloc_eligible_setup[6] setup_alloc_eligible_setup[10:12]
-    setup_alloc_eligible_setup[14] setup_alloc_eligible_setup[18:19] }
-  output 1730 { setup_alloc_eligible_setup[4:5] }
-  output 1800 { setup_alloc_vc_ok[0] }
-  output 1810 { setup_alloc_vc_ok[2] }
-  output 1830 { setup_alloc_vc_ok[1] }
-  output 1850 { setup_alloc_vc_ok[3:4] }
-  output 1970 { setup_bypass_aged_wait_setup[2] setup_bypass_aged_wait_setup[6]
-    setup_bypass_aged_wait_setup[10] }
-  output 1980 { setup_bypass_aged_wait_setup[0] setup_bypass_aged_wait_setup[3:4]
+  output 1070 { alloc_credit_free_setup[0:1] alloc_credit_free_setup[4]
+    alloc_credit_free_setup[6] alloc_credit_free_setup[11] alloc_credit_free_setup[14] }
+  output 1080 { alloc_credit_free_setup[5] alloc_credit_free_setup[8:9]
+    alloc_credit_free_setup[13] }
+  output 1090 { alloc_credit_free_setup[2] alloc_credit_free_setup[16:17]
+    alloc_credit_free_setup[19] }
+  output 1100 { alloc_credit_spend_setup[15] alloc_token_spend_setup[15] }
+  output 1110 { alloc_credit_spend_setup[4:7] alloc_credit_spend_setup[13]
+    alloc_token_spend_setup[13] }
+  output 1120 { alloc_credit_spend_setup[0] alloc_credit_spend_setup[11]
+    alloc_credit_spend_setup[14] alloc_token_spend_setup[0] alloc_token_spend_setup[4:7]
+    alloc_token_spend_setup[14] }
+  output 1130 { alloc_credit_spend_setup[1:3] alloc_credit_spend_setup[8:10]
+    alloc_token_spend_setup[1:3] }
+  output 1140 { alloc_credit_spend_setup[12] alloc_token_spend_setup[8:10]
+    alloc_token_spend_setup[12] }
+  output 1150 { alloc_token_spend_setup[11] }
+  output 1440 { alloc_credit_spend_setup[17] }
+  output 1460 { alloc_credit_spend_setup[19] }
+  output 1480 { alloc_credit_spend_setup[16] alloc_credit_spend_setup[18] }
+  output 1620 { setup_alloc_eligible_setup[2] setup_alloc_eligible_setup[7]
+    setup_alloc_eligible_setup[9] setup_alloc_eligible_setup[15] }
+  output 1630 { setup_alloc_eligible_setup[0:1] setup_alloc_eligible_setup[3]
+    setup_alloc_eligible_setup[6] setup_alloc_eligible_setup[8] setup_alloc_eligible_setup[10:14]
+    setup_alloc_eligible_setup[16:18] }
+  output 1640 { setup_alloc_eligible_setup[19] }
+  output 1650 { setup_alloc_eligible_setup[4:5] }
+  output 1720 { setup_alloc_vc_ok[0] }
+  output 1730 { setup_alloc_vc_ok[2] }
+  output 1750 { setup_alloc_vc_ok[1] }
+  output 1770 { setup_alloc_vc_ok[3:4] }
+  output 1880 { setup_bypass_aged_wait_setup[6] setup_bypass_aged_wait_setup[10] }
+  output 1890 { setup_bypass_aged_wait_setup[0] setup_bypass_aged_wait_setup[2:4]
     setup_bypass_aged_wait_setup[7:8] setup_bypass_aged_wait_setup[11:15] }
-  output 1990 { setup_bypass_aged_wait_setup[1] setup_bypass_aged_wait_setup[5]
+  output 1900 { setup_bypass_aged_wait_setup[1] setup_bypass_aged_wait_setup[5]
     setup_bypass_aged_wait_setup[9] }
-  output 2080 { alloc_output_held_q[1] alloc_output_held_q[6] }
-  output 2090 { alloc_output_held_q[2:3] alloc_output_held_q[9] alloc_output_held_q[15] }
-  output 2100 { alloc_output_held_q[0] alloc_output_held_q[4:5] alloc_output_held_q[7:8]
-    alloc_output_held_q[10:11] alloc_output_held_q[13:14] alloc_output_straight_q[3] }
-  output 2110 { alloc_output_held_q[12] alloc_output_straight_q[0:2] alloc_output_straight_q[4:5]
-    alloc_output_straight_q[8:10] alloc_output_straight_q[13:15] setup_alloc_aged_q[19] }
-  output 2120 { alloc_input_grant_q[3] alloc_input_grant_q[7] alloc_input_grant_q[15]
-    alloc_output_held_q[16:19] alloc_output_straight_q[6:7] alloc_output_straight_q[11:12]
-    setup_alloc_aged_q[8] setup_alloc_aged_q[15] setup_alloc_aged_q[17] }
-  output 2130 { setup_alloc_aged_q[0:2] setup_alloc_aged_q[4:5] setup_alloc_aged_q[9]
-    setup_alloc_aged_q[12:13] setup_alloc_aged_q[16] }
-  output 2140 { alloc_input_grant_q[1] alloc_input_grant_q[4:6] alloc_input_grant_q[8:14]
-    alloc_input_grant_q[16:19] setup_alloc_aged_q[3] setup_alloc_aged_q[6:7]
-    setup_alloc_aged_q[10:11] setup_alloc_aged_q[14] setup_alloc_aged_q[18] }
-  output 2150 { alloc_input_grant_q[0] alloc_input_grant_q[2] alloc_xbar_select_q[0:24] }
+  output 1990 { alloc_output_held_q[1] alloc_output_held_q[3] alloc_output_held_q[6] }
+  output 2000 { alloc_output_held_q[2] alloc_output_held_q[4] alloc_output_held_q[9:10]
+    alloc_output_held_q[13:15] }
+  output 2010 { alloc_output_held_q[0] alloc_output_held_q[5] alloc_output_held_q[7:8]
+    alloc_output_held_q[11:12] alloc_output_straight_q[3] alloc_output_straight_q[5]
+    alloc_output_straight_q[9:10] alloc_output_straight_q[14:15] }
+  output 2020 { alloc_input_grant_q[3] alloc_output_held_q[16:19] alloc_output_straight_q[0:2]
+    alloc_output_straight_q[4] alloc_output_straight_q[6:8] alloc_output_straight_q[11:13]
+    setup_alloc_aged_q[17] setup_alloc_aged_q[19] }
+  output 2030 { alloc_input_grant_q[7] alloc_input_grant_q[15] setup_alloc_aged_q[4]
+    setup_alloc_aged_q[8] setup_alloc_aged_q[12] setup_alloc_aged_q[15] }
+  output 2040 { alloc_input_grant_q[5] alloc_input_grant_q[9] alloc_input_grant_q[13]
+    setup_alloc_aged_q[0:3] setup_alloc_aged_q[5:7] setup_alloc_aged_q[9] setup_alloc_aged_q[13]
+    setup_alloc_aged_q[16] }
+  output 2050 { alloc_input_grant_q[0:2] alloc_input_grant_q[4] alloc_input_grant_q[6]
+    alloc_input_grant_q[8] alloc_input_grant_q[10:12] alloc_input_grant_q[14]
+    alloc_input_grant_q[16:19] alloc_xbar_select_q[0:24] setup_alloc_aged_q[10:11]
+    setup_alloc_aged_q[14] setup_alloc_aged_q[18] }
 }

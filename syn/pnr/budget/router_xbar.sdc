@@ -4,32 +4,30 @@
 # of wp_router. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.810
+# wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.774 after a launch allowance of 100 ps
 # Budgets of u_xbar in wp_router, which of 1 instances leaves the unit
-# least time (1899.6 ps per port)
+# least time (1814.1 ps per port)
 # Worst slack through a port of this unit: -41.8 ps
+# Ports whose delay leaves less than an instance took: 1299, worst -45.4 ps
 set unit_budgets {
-  input 80 { alloc_xbar_select_q[0:24] }
-  input 160 { bypass_xbar_select_q[0] bypass_xbar_select_q[2] }
-  input 170 { bypass_xbar_select_q[3] }
-  input 190 { bypass_xbar_select_q[1] }
-  input 280 { input_xbar_flit_trav[1299] }
-  input 300 { input_xbar_flit_trav[5:54] input_xbar_flit_trav[520:525] }
-  input 310 { input_xbar_flit_trav[0:4] input_xbar_flit_trav[55:64] input_xbar_flit_trav[257]
-    input_xbar_flit_trav[526:675] input_xbar_flit_trav[776:777] input_xbar_flit_trav[1116:1152]
-    input_xbar_flit_trav[1175:1178] input_xbar_flit_trav[1180:1184]
-    input_xbar_flit_trav[1186:1208] input_xbar_flit_trav[1259:1281] }
-  input 320 { input_xbar_flit_trav[256] input_xbar_flit_trav[260:264]
-    input_xbar_flit_trav[516:517] input_xbar_flit_trav[676:775] input_xbar_flit_trav[778:784]
-    input_xbar_flit_trav[1036:1037] input_xbar_flit_trav[1153:1158] input_xbar_flit_trav[1161]
-    input_xbar_flit_trav[1166:1174] input_xbar_flit_trav[1179] input_xbar_flit_trav[1185]
-    input_xbar_flit_trav[1210:1212] input_xbar_flit_trav[1214:1215]
-    input_xbar_flit_trav[1217:1258] }
-  input 330 { input_xbar_flit_trav[1040:1115] input_xbar_flit_trav[1159:1160]
+  input 180 { alloc_xbar_select_q[0:24] }
+  input 250 { bypass_xbar_select_q[0] bypass_xbar_select_q[2] }
+  input 270 { bypass_xbar_select_q[3] }
+  input 280 { bypass_xbar_select_q[1] }
+  input 370 { input_xbar_flit_trav[1299] }
+  input 390 { input_xbar_flit_trav[5:54] input_xbar_flit_trav[520:525] }
+  input 400 { input_xbar_flit_trav[0:4] input_xbar_flit_trav[55:64] input_xbar_flit_trav[256:257]
+    input_xbar_flit_trav[260:264] input_xbar_flit_trav[526:784] input_xbar_flit_trav[1116:1158]
+    input_xbar_flit_trav[1161] input_xbar_flit_trav[1166:1208] input_xbar_flit_trav[1210:1212]
+    input_xbar_flit_trav[1214:1215] input_xbar_flit_trav[1217:1281] }
+  input 410 { input_xbar_flit_trav[516:517] input_xbar_flit_trav[1036:1037]
+    input_xbar_flit_trav[1216] input_xbar_flit_trav[1298] }
+  input 420 { input_xbar_flit_trav[265:324] input_xbar_flit_trav[785:844]
+    input_xbar_flit_trav[1040:1115] input_xbar_flit_trav[1159:1160]
     input_xbar_flit_trav[1162:1165] input_xbar_flit_trav[1209] input_xbar_flit_trav[1213]
-    input_xbar_flit_trav[1216] input_xbar_flit_trav[1282:1298] }
-  input 340 { input_xbar_flit_trav[258:259] input_xbar_flit_trav[265:324]
-    input_xbar_flit_trav[785:844] }
-  input 350 { input_xbar_flit_trav[65:255] input_xbar_flit_trav[325:515]
-    input_xbar_flit_trav[518:519] input_xbar_flit_trav[845:1035] input_xbar_flit_trav[1038:1039] }
+    input_xbar_flit_trav[1282:1297] }
+  input 430 { input_xbar_flit_trav[65:164] input_xbar_flit_trav[258:259]
+    input_xbar_flit_trav[325:514] input_xbar_flit_trav[518:519] input_xbar_flit_trav[845:1035]
+    input_xbar_flit_trav[1038:1039] }
+  input 440 { input_xbar_flit_trav[165:255] input_xbar_flit_trav[515] }
 }

@@ -4,103 +4,130 @@
 # of wp_node_hbm. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_hbm: worst slack through a unit port 690.8 ps, arrivals scaled by 1.451
+# wp_node_hbm: worst slack through a unit port 689.0 ps, arrivals scaled by 1.384 after a launch allowance of 100 ps
 # Budgets of g_targ.u_ni_targ/g_inject[0].u_inject in wp_node_hbm, which of 2 instances leaves the unit
-# least time (1974.7 ps per port)
-# Worst slack through a port of this unit: 710.3 ps
+# least time (1890.6 ps per port)
+# Worst slack through a port of this unit: 747.0 ps
 set unit_budgets {
-  input 150 { rd_info[0:38] rd_info[53:92] rd_info[107:146] rd_info[161:200] rd_info[215:254]
-    rd_info[269:308] rd_info[323:362] rd_info[377:416] rd_info[431:470] rd_info[485:524]
-    rd_info[539:578] rd_info[593:632] rd_info[647:686] rd_info[701:740] rd_info[755:794]
-    rd_info[809:848] rd_info[863:902] rd_info[917:956] rd_info[971:1010] rd_info[1025:1064]
-    rd_info[1079:1118] rd_info[1133:1172] rd_info[1187:1226] rd_info[1241:1280]
-    rd_info[1295:1334] rd_info[1349:1388] rd_info[1403:1442] rd_info[1457:1496]
-    rd_info[1511:1550] rd_info[1565:1604] rd_info[1619:1658] rd_info[1673:1712]
-    rd_info[1727:1766] rd_info[1781:1820] rd_info[1835:1874] rd_info[1889:1928]
-    rd_info[1943:1982] rd_info[1997:2036] rd_info[2051:2090] rd_info[2105:2144]
-    rd_info[2159:2198] rd_info[2213:2252] rd_info[2267:2306] rd_info[2321:2360]
-    rd_info[2375:2414] rd_info[2429:2468] rd_info[2483:2522] rd_info[2537:2576]
-    rd_info[2591:2630] rd_info[2645:2684] rd_info[2699:2738] rd_info[2753:2792]
-    rd_info[2807:2846] rd_info[2861:2900] rd_info[2915:2954] rd_info[2969:3008]
-    rd_info[3023:3062] rd_info[3077:3116] rd_info[3131:3170] rd_info[3185:3224]
-    rd_info[3239:3278] rd_info[3293:3332] rd_info[3347:3386] rd_info[3401:3440] rd_info[3455]
-    wr_code[0] wr_code[3] wr_code[5] wr_code[7] wr_code[9] wr_code[11:13] wr_code[15] wr_code[17]
-    wr_code[19:21] wr_code[23] wr_code[25] wr_code[27] wr_code[29] wr_code[31:33] wr_code[35]
-    wr_code[37:38] wr_code[40:41] wr_code[45:48] wr_code[54:57] wr_code[61:62] wr_info[0:38]
-    wr_info[53:92] wr_info[107:146] wr_info[161:200] wr_info[215:254] wr_info[269:308]
-    wr_info[323:362] wr_info[377:416] wr_info[431:470] wr_info[485:524] wr_info[539:578]
-    wr_info[593:632] wr_info[647:686] wr_info[701:740] wr_info[755:794] wr_info[809:848]
-    wr_info[863:902] wr_info[917:956] wr_info[971:1010] wr_info[1025:1064] wr_info[1079:1118]
-    wr_info[1133:1172] wr_info[1187:1226] wr_info[1241:1280] wr_info[1295:1334]
-    wr_info[1349:1388] wr_info[1403:1442] wr_info[1457:1496] wr_info[1511:1550]
-    wr_info[1565:1604] wr_info[1619:1658] wr_info[1673:1712] wr_info[1727] }
-  input 160 { now[15] rd_info[39:52] rd_info[93:106] rd_info[147:160] rd_info[201:214]
-    rd_info[255:268] rd_info[309:322] rd_info[363:376] rd_info[417:430] rd_info[471:484]
-    rd_info[525:538] rd_info[579:592] rd_info[633:646] rd_info[687:700] rd_info[741:754]
-    rd_info[795:808] rd_info[849:862] rd_info[903:916] rd_info[957:970] rd_info[1011:1024]
-    rd_info[1065:1078] rd_info[1119:1132] rd_info[1173:1186] rd_info[1227:1240]
-    rd_info[1281:1294] rd_info[1335:1348] rd_info[1389:1402] rd_info[1443:1456]
-    rd_info[1497:1510] rd_info[1551:1564] rd_info[1605:1618] rd_info[1659:1672]
-    rd_info[1713:1726] rd_info[1767:1780] rd_info[1821:1834] rd_info[1875:1888]
-    rd_info[1929:1942] rd_info[1983:1996] rd_info[2037:2050] rd_info[2091:2104]
-    rd_info[2145:2158] rd_info[2199:2212] rd_info[2253:2266] rd_info[2307:2320]
-    rd_info[2361:2374] rd_info[2415:2428] rd_info[2469:2482] rd_info[2523:2536]
-    rd_info[2577:2590] rd_info[2631:2644] rd_info[2685:2698] rd_info[2739:2752]
-    rd_info[2793:2806] rd_info[2847:2860] rd_info[2901:2914] rd_info[2955:2968]
-    rd_info[3009:3022] rd_info[3063:3076] rd_info[3117:3130] rd_info[3171:3184]
-    rd_info[3225:3238] rd_info[3279:3292] rd_info[3333:3346] rd_info[3387:3400]
-    rd_info[3441:3454] wr_code[1] wr_code[22] wr_code[28] wr_code[34] wr_code[36] wr_code[39]
-    wr_code[43] wr_code[49] wr_code[51] wr_code[53] wr_code[58:60] wr_code[63] wr_info[39:52]
-    wr_info[93:106] wr_info[147:160] wr_info[201:214] wr_info[255:268] wr_info[309:322]
-    wr_info[363:376] wr_info[417:430] wr_info[471:484] wr_info[525:538] wr_info[579:592]
-    wr_info[633:646] wr_info[687:700] wr_info[741:754] wr_info[795:808] wr_info[849:862]
-    wr_info[903:916] wr_info[957:970] wr_info[1011:1024] wr_info[1065:1078] wr_info[1119:1132]
-    wr_info[1173:1186] wr_info[1227:1240] wr_info[1281:1294] wr_info[1335:1348]
-    wr_info[1389:1402] wr_info[1443:1456] wr_info[1497:1510] wr_info[1551:1564]
-    wr_info[1605:1618] wr_info[1659:1672] wr_info[1713:1726] }
-  input 170 { now[3] now[6] now[9:10] rd_answered[0] wr_code[2] wr_code[4] wr_code[6] wr_code[8]
-    wr_code[10] wr_code[14] wr_code[16] wr_code[18] wr_code[24] wr_code[26] wr_code[30]
-    wr_code[42] wr_code[44] wr_code[50] wr_code[52] }
-  input 180 { now[2] now[12] now[14] rd_answered[1:63] }
-  input 190 { now[1] now[5] now[8] now[11] now[13] }
-  input 200 { now[0] now[4] now[7] }
-  input 230 { rd_pending[2] rd_pending[4] rd_pending[18] rd_pending[58] rd_pending[60]
-    wr_pending[7] wr_pending[9] wr_pending[13:14] wr_pending[24:25] wr_pending[27] wr_pending[31] }
-  input 240 { rd_pending[0:1] rd_pending[3] rd_pending[5:6] rd_pending[8] rd_pending[10:12]
+  input 240 { rd_info[0:19] rd_info[25] rd_info[54:73] rd_info[79] rd_info[108:127] rd_info[133]
+    rd_info[162:181] rd_info[187] rd_info[216:235] rd_info[241] rd_info[270:289] rd_info[295]
+    rd_info[324:343] rd_info[349] rd_info[378:397] rd_info[403] rd_info[432:451] rd_info[457]
+    rd_info[486:505] rd_info[511] rd_info[540:559] rd_info[565] rd_info[594:613] rd_info[619]
+    rd_info[648:667] rd_info[673] rd_info[702:721] rd_info[727] rd_info[756:775] rd_info[781]
+    rd_info[810:829] rd_info[835] rd_info[864:883] rd_info[889] rd_info[918:937] rd_info[943]
+    rd_info[972:991] rd_info[997] rd_info[1026:1045] rd_info[1051] rd_info[1080:1099]
+    rd_info[1105] rd_info[1134:1153] rd_info[1159] rd_info[1188:1207] rd_info[1213]
+    rd_info[1242:1261] rd_info[1267] rd_info[1296:1315] rd_info[1321] rd_info[1350:1369]
+    rd_info[1375] rd_info[1404:1423] rd_info[1429] rd_info[1458:1477] rd_info[1483]
+    rd_info[1512:1531] rd_info[1537] rd_info[1566:1585] rd_info[1591] rd_info[1620:1639]
+    rd_info[1645] rd_info[1674:1693] rd_info[1699] rd_info[1728:1747] rd_info[1753]
+    rd_info[1782:1801] rd_info[1807] rd_info[1836:1855] rd_info[1861] rd_info[1890:1909]
+    rd_info[1915] rd_info[1944:1963] rd_info[1969] rd_info[1998:2017] rd_info[2023]
+    rd_info[2052:2071] rd_info[2077] rd_info[2106:2125] rd_info[2131] rd_info[2160:2179]
+    rd_info[2185] rd_info[2214:2233] rd_info[2239] rd_info[2268:2287] rd_info[2293]
+    rd_info[2322:2341] rd_info[2347] rd_info[2376:2395] rd_info[2401] rd_info[2430:2449]
+    rd_info[2455] rd_info[2484:2503] rd_info[2509] rd_info[2538:2557] rd_info[2563]
+    rd_info[2592:2611] rd_info[2617] rd_info[2646:2665] rd_info[2671] rd_info[2700:2719]
+    rd_info[2725] rd_info[2754:2773] rd_info[2779] rd_info[2808:2827] rd_info[2833]
+    rd_info[2862:2881] rd_info[2887] rd_info[2916:2935] rd_info[2941] rd_info[2970:2989]
+    rd_info[2995] rd_info[3024:3043] rd_info[3049] rd_info[3078:3097] rd_info[3103]
+    rd_info[3132:3151] rd_info[3157] rd_info[3186:3205] rd_info[3211] rd_info[3240:3259]
+    rd_info[3265] rd_info[3294:3313] rd_info[3319] rd_info[3348:3367] rd_info[3373]
+    rd_info[3402:3421] rd_info[3427] wr_code[0] wr_code[4] wr_code[7] wr_code[12] wr_code[20]
+    wr_code[32] wr_code[38] wr_code[40] wr_code[46] wr_code[48] wr_code[54] wr_code[57]
+    wr_code[62] wr_info[0:25] wr_info[54:79] wr_info[108:133] wr_info[162:187] wr_info[216:241]
+    wr_info[270:295] wr_info[324:349] wr_info[378:403] wr_info[432:457] wr_info[486:511]
+    wr_info[540:565] wr_info[594:619] wr_info[648:673] wr_info[702:727] wr_info[756:781]
+    wr_info[810:835] wr_info[864:889] wr_info[918:943] wr_info[972:997] wr_info[1026:1051]
+    wr_info[1080:1105] wr_info[1134:1159] wr_info[1188:1213] wr_info[1242:1267]
+    wr_info[1296:1321] wr_info[1350:1375] wr_info[1404:1429] wr_info[1458:1483]
+    wr_info[1512:1537] wr_info[1566:1591] wr_info[1620:1645] wr_info[1674:1699] }
+  input 250 { now[15] rd_info[20:24] rd_info[26:53] rd_info[74:78] rd_info[80:107]
+    rd_info[128:132] rd_info[134:161] rd_info[182:186] rd_info[188:215] rd_info[236:240]
+    rd_info[242:269] rd_info[290:294] rd_info[296:323] rd_info[344:348] rd_info[350:377]
+    rd_info[398:402] rd_info[404:431] rd_info[452:456] rd_info[458:485] rd_info[506:510]
+    rd_info[512:539] rd_info[560:564] rd_info[566:593] rd_info[614:618] rd_info[620:647]
+    rd_info[668:672] rd_info[674:701] rd_info[722:726] rd_info[728:755] rd_info[776:780]
+    rd_info[782:809] rd_info[830:834] rd_info[836:863] rd_info[884:888] rd_info[890:917]
+    rd_info[938:942] rd_info[944:971] rd_info[992:996] rd_info[998:1025] rd_info[1046:1050]
+    rd_info[1052:1079] rd_info[1100:1104] rd_info[1106:1133] rd_info[1154:1158]
+    rd_info[1160:1187] rd_info[1208:1212] rd_info[1214:1241] rd_info[1262:1266]
+    rd_info[1268:1295] rd_info[1316:1320] rd_info[1322:1349] rd_info[1370:1374]
+    rd_info[1376:1403] rd_info[1424:1428] rd_info[1430:1457] rd_info[1478:1482]
+    rd_info[1484:1511] rd_info[1532:1536] rd_info[1538:1565] rd_info[1586:1590]
+    rd_info[1592:1619] rd_info[1640:1644] rd_info[1646:1673] rd_info[1694:1698]
+    rd_info[1700:1727] rd_info[1748:1752] rd_info[1754:1781] rd_info[1802:1806]
+    rd_info[1808:1835] rd_info[1856:1860] rd_info[1862:1889] rd_info[1910:1914]
+    rd_info[1916:1943] rd_info[1964:1968] rd_info[1970:1997] rd_info[2018:2022]
+    rd_info[2024:2051] rd_info[2072:2076] rd_info[2078:2105] rd_info[2126:2130]
+    rd_info[2132:2159] rd_info[2180:2184] rd_info[2186:2213] rd_info[2234:2238]
+    rd_info[2240:2267] rd_info[2288:2292] rd_info[2294:2321] rd_info[2342:2346]
+    rd_info[2348:2375] rd_info[2396:2400] rd_info[2402:2429] rd_info[2450:2454]
+    rd_info[2456:2483] rd_info[2504:2508] rd_info[2510:2537] rd_info[2558:2562]
+    rd_info[2564:2591] rd_info[2612:2616] rd_info[2618:2645] rd_info[2666:2670]
+    rd_info[2672:2699] rd_info[2720:2724] rd_info[2726:2753] rd_info[2774:2778]
+    rd_info[2780:2807] rd_info[2828:2832] rd_info[2834:2861] rd_info[2882:2886]
+    rd_info[2888:2915] rd_info[2936:2940] rd_info[2942:2969] rd_info[2990:2994]
+    rd_info[2996:3023] rd_info[3044:3048] rd_info[3050:3077] rd_info[3098:3102]
+    rd_info[3104:3131] rd_info[3152:3156] rd_info[3158:3185] rd_info[3206:3210]
+    rd_info[3212:3239] rd_info[3260:3264] rd_info[3266:3293] rd_info[3314:3318]
+    rd_info[3320:3347] rd_info[3368:3372] rd_info[3374:3401] rd_info[3422:3426]
+    rd_info[3428:3455] wr_code[1] wr_code[3] wr_code[5] wr_code[9] wr_code[11] wr_code[13]
+    wr_code[15] wr_code[17] wr_code[19] wr_code[21] wr_code[23] wr_code[25] wr_code[27]
+    wr_code[29] wr_code[31] wr_code[33] wr_code[35] wr_code[37] wr_code[39] wr_code[41]
+    wr_code[43] wr_code[45] wr_code[47] wr_code[49] wr_code[51] wr_code[53] wr_code[55]
+    wr_code[59] wr_code[61] wr_code[63] wr_info[26:53] wr_info[80:107] wr_info[134:161]
+    wr_info[188:215] wr_info[242:269] wr_info[296:323] wr_info[350:377] wr_info[404:431]
+    wr_info[458:485] wr_info[512:539] wr_info[566:593] wr_info[620:647] wr_info[674:701]
+    wr_info[728:755] wr_info[782:809] wr_info[836:863] wr_info[890:917] wr_info[944:971]
+    wr_info[998:1025] wr_info[1052:1079] wr_info[1106:1133] wr_info[1160:1187] wr_info[1214:1241]
+    wr_info[1268:1295] wr_info[1322:1349] wr_info[1376:1403] wr_info[1430:1457]
+    wr_info[1484:1511] wr_info[1538:1565] wr_info[1592:1619] wr_info[1646:1673]
+    wr_info[1700:1727] }
+  input 260 { now[3] now[7:8] now[14] wr_code[2] wr_code[6] wr_code[8] wr_code[10] wr_code[14]
+    wr_code[16] wr_code[18] wr_code[22] wr_code[24] wr_code[26] wr_code[28] wr_code[30]
+    wr_code[34] wr_code[36] wr_code[42] wr_code[44] wr_code[50] wr_code[52] wr_code[56]
+    wr_code[58] wr_code[60] }
+  input 270 { now[2] now[5:6] now[10] now[13] rd_answered[0:63] }
+  input 280 { now[1] now[4] now[9] }
+  input 290 { now[0] now[12] }
+  input 300 { now[11] }
+  input 320 { rd_pending[2] rd_pending[4] rd_pending[18] rd_pending[58] rd_pending[60]
+    wr_pending[7] wr_pending[10] wr_pending[13] wr_pending[15] wr_pending[19] wr_pending[21]
+    wr_pending[23] wr_pending[25:27] wr_pending[31] }
+  input 330 { rd_pending[0:1] rd_pending[3] rd_pending[5:6] rd_pending[8] rd_pending[10:12]
     rd_pending[14] rd_pending[16] rd_pending[20] rd_pending[22:34] rd_pending[36:38]
     rd_pending[40:52] rd_pending[54] rd_pending[57] rd_pending[59] rd_pending[62:63]
-    wr_pending[0:2] wr_pending[4:6] wr_pending[8] wr_pending[10:12] wr_pending[15:17]
-    wr_pending[19:21] wr_pending[23] wr_pending[26] }
-  input 250 { rd_pending[61] wr_pending[3] wr_pending[18] wr_pending[28:30] }
-  input 260 { rd_pending[7] rd_pending[9] rd_pending[13] rd_pending[15] rd_pending[17]
-    rd_pending[19] rd_pending[21] rd_pending[35] rd_pending[39] rd_pending[53] rd_pending[56]
-    wr_pending[22] }
-  input 270 { rd_pending[55] }
-  input 320 { rd_data[0:255] }
-  input 770 { rd_codes[0] rd_codes[2:63] }
-  input 780 { rd_codes[1] }
-  input 880 { ans_info[27] }
-  input 970 { node_ni_rsp_ready }
-  input 990 { ans_push }
-  input 1120 { ans_info[18:26] }
-  input 1130 { ans_info[0:17] }
-  input 1350 { buf_read_grant }
-  output 410 { rd_release_valid }
-  output 480 { buf_release_valid }
-  output 500 { wr_release_valid }
-  output 960 { buf_read_request }
-  output 1780 { ni_node_rsp_flit[51:239] ni_node_rsp_flit[241] }
-  output 1820 { ni_node_rsp_flit[41:50] }
-  output 1860 { ni_node_rsp_flit[0:40] ni_node_rsp_flit[240] ni_node_rsp_flit[242:257] }
-  output 1950 { ans_ready }
-  output 1980 { ni_node_rsp_valid rd_flit[1] }
-  output 2030 { rd_buf[0:2] rd_buf[4] }
-  output 2040 { rd_buf[3] }
-  output 2050 { rd_release_index[2] wr_release_index[0:1] }
-  output 2060 { wr_release_index[4] }
-  output 2070 { buf_release_index[0:1] buf_release_index[4] rd_release_index[4:5]
-    wr_release_index[2:3] }
-  output 2080 { buf_release_index[2:3] }
-  output 2090 { rd_release_index[0:1] rd_release_index[3] }
-  output 2100 { rd_flit[0] }
+    wr_pending[0:3] wr_pending[5:6] wr_pending[8:9] wr_pending[11:12] wr_pending[16:18]
+    wr_pending[20] wr_pending[22] wr_pending[24] wr_pending[28:29] }
+  input 340 { rd_pending[7] rd_pending[9] rd_pending[13] rd_pending[15] rd_pending[17]
+    rd_pending[19] rd_pending[21] rd_pending[35] rd_pending[39] rd_pending[53] rd_pending[61]
+    wr_pending[4] wr_pending[14] wr_pending[30] }
+  input 350 { rd_pending[55:56] }
+  input 410 { rd_data[0:255] }
+  input 850 { rd_codes[0:63] }
+  input 960 { ans_info[27] }
+  input 1020 { node_ni_rsp_ready }
+  input 1040 { ans_push }
+  input 1160 { ans_info[18:26] }
+  input 1170 { ans_info[0:17] }
+  input 1340 { buf_read_grant }
+  output 460 { rd_release_valid }
+  output 520 { buf_release_valid }
+  output 540 { wr_release_valid }
+  output 970 { buf_read_request }
+  output 1700 { ni_node_rsp_flit[51:239] ni_node_rsp_flit[241] }
+  output 1740 { ni_node_rsp_flit[41:50] }
+  output 1770 { ni_node_rsp_flit[0:40] ni_node_rsp_flit[240] ni_node_rsp_flit[242:257] }
+  output 1860 { ans_ready }
+  output 1880 { rd_flit[1] }
+  output 1890 { ni_node_rsp_valid }
+  output 1930 { rd_buf[0:2] }
+  output 1940 { rd_buf[3:4] }
+  output 1950 { rd_release_index[2] }
+  output 1960 { wr_release_index[0:1] }
+  output 1970 { buf_release_index[0] wr_release_index[4] }
+  output 1980 { buf_release_index[1:4] rd_release_index[4:5] }
+  output 1990 { rd_release_index[0:1] rd_release_index[3] wr_release_index[2:3] }
+  output 2000 { rd_flit[0] }
 }

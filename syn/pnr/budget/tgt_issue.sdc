@@ -4,60 +4,60 @@
 # of wp_node_hbm. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_hbm: worst slack through a unit port 690.8 ps, arrivals scaled by 1.451
+# wp_node_hbm: worst slack through a unit port 689.0 ps, arrivals scaled by 1.384 after a launch allowance of 100 ps
 # Budgets of g_targ.u_ni_targ/u_issue in wp_node_hbm, which of 1 instances leaves the unit
-# least time (1096.7 ps per port)
-# Worst slack through a port of this unit: 690.8 ps
+# least time (1090.2 ps per port)
+# Worst slack through a port of this unit: 689.0 ps
 set unit_budgets {
-  input 280 { ans_ready[0:1] }
-  input 330 { slot_valid[1] }
-  input 340 { slot_valid[0] }
-  input 350 { job_ready }
-  input 420 { cmd_valid[1] }
-  input 430 { cmd_req[106] cmd_req[213] cmd_valid[0] }
-  input 450 { buf_ready_bulk buf_ready_lat }
-  input 480 { buf_alloc_index[3] tile_live }
-  input 490 { buf_alloc_index[4] }
-  input 520 { buf_alloc_index[2] }
-  input 570 { slot_index[0:1] }
-  input 580 { slot_req[0:64] slot_req[79] slot_req[106:171] slot_req[186] slot_req[213]
-    tile_ni_ar_ready }
-  input 590 { rd_ready_bulk rd_ready_lat tile_ni_aw_ready }
-  input 600 { wr_ready_bulk }
-  input 610 { wr_ready_lat }
-  input 650 { slot_req[65:72] slot_req[80:91] slot_req[172:179] slot_req[187:198] }
-  input 660 { answer_mode slot_req[73:78] slot_req[180:185] }
-  input 690 { slot_req[92:99] slot_req[199:206] }
-  input 700 { slot_req[100:105] slot_req[207:212] }
-  input 740 { buf_alloc_index[1] }
-  input 810 { buf_alloc_index[0] }
-  input 990 { cmd_req[0:6] cmd_req[107:113] }
-  input 1000 { cmd_req[7:65] cmd_req[114:118] cmd_req[139:172] }
-  input 1010 { cmd_req[66:75] cmd_req[119:138] }
-  input 1020 { cmd_req[173:182] }
-  input 1030 { cmd_req[76:105] cmd_req[183:212] }
-  output 1060 { rd_alloc_info[39:43] }
-  output 1070 { rd_alloc_info[26:38] }
-  output 1080 { rd_alloc_info[44:52] }
-  output 1100 { ans_info[0:17] ans_info[28:45] rd_alloc_info[0:19] }
-  output 1110 { ans_info[46:54] }
-  output 1120 { ans_info[18:26] }
-  output 1150 { rd_alloc_valid wr_alloc_info[26:38] wr_alloc_info[44:53] }
-  output 1160 { job[0:19] wr_alloc_info[39:43] wr_alloc_valid }
-  output 1180 { rd_alloc_info[53] }
-  output 1190 { job[20:21] slot_issue[1] }
-  output 1200 { cmd_pop[0] }
-  output 1210 { buf_alloc_valid job_push }
-  output 1230 { rd_alloc_bulk }
-  output 1240 { ans_push[0] slot_issue[0] wr_alloc_bulk }
-  output 1280 { cmd_pop[1] }
-  output 1310 { ans_push[1] }
-  output 1350 { ans_info[27] ans_info[55] }
-  output 1370 { slot_release_now[0:1] }
-  output 1380 { rd_alloc_info[20] }
-  output 1440 { rd_alloc_info[21] }
-  output 1660 { ni_tile_ar_valid rd_alloc_info[22] }
-  output 1690 { ni_tile_aw_valid }
-  output 1710 { rd_alloc_info[23:24] }
-  output 2080 { ni_tile_ar[0:78] ni_tile_aw[0:78] }
+  input 310 { issue_hold }
+  input 370 { ans_ready[0:1] }
+  input 400 { slot_valid[0:1] }
+  input 430 { job_ready }
+  input 500 { cmd_valid[0:1] }
+  input 510 { cmd_req[106] cmd_req[213] }
+  input 530 { buf_alloc_index[3] }
+  input 550 { buf_ready_lat }
+  input 570 { buf_ready_bulk tile_ni_ar_ready tile_ni_aw_ready }
+  input 600 { buf_alloc_index[4] tile_live }
+  input 650 { buf_alloc_index[2] wr_ready_bulk wr_ready_lat }
+  input 660 { rd_ready_lat slot_index[0:1] slot_req[0:11] slot_req[32:64] slot_req[107:118]
+    slot_req[139:171] }
+  input 670 { rd_ready_bulk slot_req[12:31] slot_req[79] slot_req[106] slot_req[119:138]
+    slot_req[186] slot_req[213] }
+  input 730 { answer_mode }
+  input 740 { slot_req[65:78] slot_req[80:91] slot_req[172:185] slot_req[187:198] }
+  input 780 { slot_req[92:105] slot_req[199:212] }
+  input 820 { buf_alloc_index[0] }
+  input 830 { buf_alloc_index[1] }
+  input 1040 { cmd_req[0:6] cmd_req[107:113] }
+  input 1050 { cmd_req[7:11] cmd_req[32:65] cmd_req[114:118] cmd_req[139:172] }
+  input 1060 { cmd_req[12:31] cmd_req[66:75] cmd_req[119:138] cmd_req[173:182] }
+  input 1070 { cmd_req[76] cmd_req[97:105] cmd_req[183] cmd_req[204:212] }
+  input 1080 { cmd_req[77:96] cmd_req[184:203] }
+  output 1010 { rd_alloc_info[39] }
+  output 1020 { rd_alloc_info[27:37] rd_alloc_info[40:43] }
+  output 1030 { rd_alloc_info[9:19] rd_alloc_info[26] rd_alloc_info[38] rd_alloc_info[44:52] }
+  output 1050 { rd_alloc_info[0:8] }
+  output 1060 { ans_info[0:17] ans_info[28:45] rd_alloc_info[53] }
+  output 1070 { ans_info[18:26] ans_info[46:54] wr_alloc_valid }
+  output 1090 { job[0:19] wr_alloc_info[26:38] wr_alloc_info[44:53] }
+  output 1100 { rd_alloc_valid wr_alloc_info[39:43] }
+  output 1120 { cmd_pop[0] job[21] }
+  output 1130 { job[20] job_push }
+  output 1140 { rd_alloc_bulk }
+  output 1150 { buf_alloc_valid }
+  output 1160 { slot_issue[0] }
+  output 1170 { slot_issue[1] }
+  output 1180 { cmd_pop[1] wr_alloc_bulk }
+  output 1190 { ans_push[0:1] }
+  output 1270 { ans_info[27] }
+  output 1280 { ans_info[55] }
+  output 1340 { slot_release_now[0:1] }
+  output 1360 { rd_alloc_info[21] }
+  output 1370 { rd_alloc_info[20] }
+  output 1530 { rd_alloc_info[22] }
+  output 1560 { ni_tile_ar_valid ni_tile_aw_valid }
+  output 1590 { rd_alloc_info[24] }
+  output 1660 { rd_alloc_info[23] }
+  output 1980 { ni_tile_ar[0:78] ni_tile_aw[0:78] }
 }

@@ -4,84 +4,131 @@
 # of wp_node_hbm. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_hbm: worst slack through a unit port 690.8 ps, arrivals scaled by 1.451
+# wp_node_hbm: worst slack through a unit port 689.0 ps, arrivals scaled by 1.384 after a launch allowance of 100 ps
 # Budgets of g_targ.u_ni_targ/u_rd_table in wp_node_hbm, which of 1 instances leaves the unit
-# least time (192.1 ps per port)
-# Worst slack through a port of this unit: 690.8 ps
+# least time (280.7 ps per port)
+# Worst slack through a port of this unit: 689.0 ps
 set unit_budgets {
-  input 150 { fill_done_index[0:3] fill_done_index[5] release_index[0:1] release_index[3]
-    release_index[6:7] release_index[9] }
-  input 160 { fill_done_index[4] release_index[4:5] release_index[10:11] rsp_last }
-  input 170 { fill_done_valid }
-  input 190 { release_index[2] release_index[8] rsp_id[0:13] }
-  input 370 { rsp_valid }
-  input 520 { alloc_info[23] }
-  input 530 { alloc_info[24] }
-  input 570 { alloc_info[22] }
-  input 610 { flush_all }
-  input 790 { alloc_info[21] }
-  input 850 { alloc_info[20] }
-  input 1000 { alloc_bulk }
-  input 1050 { alloc_info[53] }
-  input 1080 { alloc_valid }
-  input 1130 { alloc_info[0:19] }
-  input 1150 { alloc_info[49:50] }
-  input 1160 { alloc_info[26:38] alloc_info[44:48] alloc_info[51:52] }
-  input 1170 { alloc_info[39:43] }
-  input 1790 { release_valid[1] }
-  input 1820 { release_valid[0] }
-  output 1040 { alloc_index[0] }
-  output 1070 { alloc_index[1] }
-  output 1110 { rsp_index[0] }
-  output 1120 { rsp_hit rsp_info[3] }
-  output 1130 { rsp_index[5] rsp_info[4] rsp_info[7] rsp_info[10:11] rsp_info[17:19] }
-  output 1140 { rsp_info[0:2] rsp_info[5:6] rsp_info[8:9] rsp_info[13] rsp_info[15]
+  input 240 { fill_done_index[0:3] release_index[0:1] release_index[3] release_index[6:7]
+    release_index[9] }
+  input 250 { fill_done_index[4:5] release_index[4:5] release_index[10:11] rsp_last }
+  input 260 { fill_done_valid }
+  input 280 { release_index[2] release_index[8] rsp_id[0:13] }
+  input 450 { rsp_valid }
+  input 570 { alloc_info[23] }
+  input 650 { alloc_info[24] }
+  input 680 { flush_all }
+  input 700 { alloc_info[22] }
+  input 860 { alloc_info[20] }
+  input 870 { alloc_info[21] }
+  input 1090 { alloc_bulk }
+  input 1140 { alloc_valid }
+  input 1170 { alloc_info[53] }
+  input 1180 { alloc_info[0:8] }
+  input 1200 { alloc_info[44:52] }
+  input 1210 { alloc_info[9:19] alloc_info[26:38] }
+  input 1220 { alloc_info[39:43] }
+  input 1710 { release_valid[1] }
+  input 1770 { release_valid[0] }
+  output 1000 { alloc_index[0] }
+  output 1020 { alloc_index[1] }
+  output 1060 { rsp_index[0] }
+  output 1070 { rsp_hit rsp_info[3] }
+  output 1080 { rsp_index[5] rsp_info[4] rsp_info[7] rsp_info[10:11] rsp_info[17:19] }
+  output 1090 { rsp_info[0:2] rsp_info[5:6] rsp_info[8:9] rsp_info[13] rsp_info[15]
     rsp_info[21:24] }
-  output 1150 { rsp_answered rsp_index[4] rsp_info[14] rsp_info[16] rsp_info[20] }
-  output 1160 { rsp_index[2:3] }
-  output 1170 { alloc_index[2] }
-  output 1200 { rsp_index[1] }
-  output 1290 { alloc_index[3] }
-  output 1460 { alloc_index[5] }
-  output 1500 { alloc_index[4] }
-  output 1640 { alloc_ready_bulk alloc_ready_lat }
-  output 1810 { outstanding }
-  output 2030 { bulk[55] pending[61] }
-  output 2040 { bulk[7] bulk[9] bulk[13] bulk[15] bulk[17] bulk[19] bulk[21] bulk[35] bulk[39]
-    bulk[53] bulk[56] pending[17] pending[56] pending[58:60] pending[62] }
-  output 2050 { answered[2:63] pending[0:1] pending[7] pending[9] pending[13] pending[15]
-    pending[19] pending[21] pending[23] pending[25] pending[27] pending[29:33] pending[35]
-    pending[39] pending[41] pending[44:45] pending[49] pending[51] pending[53] pending[55]
-    pending[57] pending[63] }
-  output 2060 { answered[0:1] bulk[0:1] bulk[3] bulk[5:6] bulk[8] bulk[10:12] bulk[14] bulk[16]
-    bulk[20] bulk[22:34] bulk[36:38] bulk[40:52] bulk[54] bulk[57] bulk[59] bulk[61] bulk[63]
+  output 1100 { rsp_answered rsp_index[4] rsp_info[14] rsp_info[16] rsp_info[20] }
+  output 1110 { rsp_index[2:3] }
+  output 1120 { alloc_index[2] }
+  output 1150 { rsp_index[1] }
+  output 1240 { alloc_index[3] }
+  output 1390 { alloc_index[5] }
+  output 1440 { alloc_index[4] }
+  output 1560 { alloc_ready_bulk }
+  output 1570 { alloc_ready_lat }
+  output 1730 { outstanding }
+  output 1940 { bulk[55:56] pending[61] }
+  output 1950 { bulk[7] bulk[9] bulk[13] bulk[15] bulk[17] bulk[19] bulk[21] bulk[35] bulk[39]
+    bulk[53] pending[0:1] pending[7] pending[9] pending[13] pending[15] pending[17] pending[19]
+    pending[21] pending[23] pending[25] pending[27] pending[29] pending[31] pending[33]
+    pending[35] pending[39] pending[41] pending[44:45] pending[49] pending[51] pending[53]
+    pending[55:60] pending[62] }
+  output 1960 { answered[2:63] bulk[3] bulk[5:6] bulk[8] bulk[10:12] bulk[14] bulk[16] bulk[20]
+    bulk[22] bulk[24] bulk[26] bulk[28] bulk[30] bulk[32] bulk[34] bulk[36:38] bulk[40]
+    bulk[42:43] bulk[46:48] bulk[50] bulk[52] bulk[54] bulk[63] pending[30] pending[32]
+    pending[63] }
+  output 1970 { answered[0:1] bulk[0:2] bulk[4] bulk[18] bulk[23] bulk[25] bulk[27] bulk[29]
+    bulk[31] bulk[33] bulk[41] bulk[44:45] bulk[49] bulk[51] bulk[57] bulk[59] bulk[61]
     pending[2:6] pending[8] pending[10:12] pending[14] pending[16] pending[18] pending[20]
     pending[22] pending[24] pending[26] pending[28] pending[34] pending[36:38] pending[40]
     pending[42:43] pending[46:48] pending[50] pending[52] pending[54] }
-  output 2070 { bulk[2] bulk[4] bulk[18] bulk[58] bulk[60] bulk[62] info[39:52] info[93:106]
-    info[147:160] info[201:214] info[255:268] info[309:322] info[363:376] info[417:430]
-    info[471:484] info[525:538] info[579:592] info[633:646] info[687:700] info[741:754]
-    info[795:808] info[849:862] info[903:916] info[957:970] info[1011:1024] info[1065:1078]
-    info[1119:1132] info[1173:1186] info[1227:1240] info[1281:1294] info[1335:1348]
-    info[1389:1402] info[1443:1456] info[1497:1510] info[1551:1564] info[1605:1618]
-    info[1659:1672] info[1713:1726] info[1767:1780] info[1821:1834] info[1875:1888]
-    info[1929:1942] info[1983:1996] info[2037:2050] info[2091:2104] info[2145:2158]
-    info[2199:2212] info[2253:2266] info[2307:2320] info[2361:2374] info[2415:2428]
-    info[2469:2482] info[2523:2536] info[2577:2590] info[2631:2644] info[2685:2698]
-    info[2739:2752] info[2793:2806] info[2847:2860] info[2901:2914] info[2955:2968]
-    info[3009:3022] info[3063:3076] info[3117:3130] info[3171:3184] info[3225:3238]
-    info[3279:3292] info[3333:3346] info[3387:3400] info[3441:3454] }
-  output 2080 { info[0:38] info[53:92] info[107:146] info[161:200] info[215:254] info[269:308]
-    info[323:362] info[377:416] info[431:470] info[485:524] info[539:578] info[593:632]
-    info[647:686] info[701:740] info[755:794] info[809:848] info[863:902] info[917:956]
-    info[971:1010] info[1025:1064] info[1079:1118] info[1133:1172] info[1187:1226]
-    info[1241:1280] info[1295:1334] info[1349:1388] info[1403:1442] info[1457:1496]
-    info[1511:1550] info[1565:1604] info[1619:1658] info[1673:1712] info[1727:1766]
-    info[1781:1820] info[1835:1874] info[1889:1928] info[1943:1982] info[1997:2036]
-    info[2051:2090] info[2105:2144] info[2159:2198] info[2213:2252] info[2267:2306]
-    info[2321:2360] info[2375:2414] info[2429:2468] info[2483:2522] info[2537:2576]
-    info[2591:2630] info[2645:2684] info[2699:2738] info[2753:2792] info[2807:2846]
-    info[2861:2900] info[2915:2954] info[2969:3008] info[3023:3062] info[3077:3116]
-    info[3131:3170] info[3185:3224] info[3239:3278] info[3293:3332] info[3347:3386]
-    info[3401:3440] info[3455] }
+  output 1980 { bulk[58] bulk[60] bulk[62] info[39:52] info[74:75] info[82] info[87:88] info[91]
+    info[93:106] info[130:131] info[134] info[136:137] info[142:144] info[146:160] info[185:186]
+    info[188:189] info[191] info[193:194] info[196] info[200:214] info[236] info[239]
+    info[243:244] info[246] info[248] info[250:252] info[255:268] info[291] info[293]
+    info[296:297] info[301] info[305:322] info[344] info[346] info[348] info[350:351] info[353]
+    info[357] info[361:377] info[398] info[400] info[402] info[404:411] info[413] info[415:430]
+    info[453] info[455] info[459:461] info[465] info[467:469] info[471:484] info[507]
+    info[516:517] info[523] info[525:538] info[563:564] info[566] info[574] info[579:593]
+    info[616:617] info[624] info[630:647] info[668:669] info[672] info[675] info[677] info[680]
+    info[683:701] info[724] info[728:730] info[732:734] info[738] info[741:754] info[776]
+    info[795:808] info[849:862] info[884] info[886:887] info[892] info[896] info[898:900]
+    info[902:916] info[939] info[941] info[950] info[957:970] info[994:995] info[1002]
+    info[1004:1005] info[1008] info[1011:1024] info[1047] info[1053] info[1055] info[1060]
+    info[1065:1078] info[1100:1102] info[1110:1111] info[1113] info[1116:1117] info[1119:1132]
+    info[1156] info[1167] info[1169] info[1173:1186] info[1219] info[1222] info[1227:1240]
+    info[1263:1264] info[1269] info[1277] info[1280:1294] info[1318:1320] info[1325] info[1330]
+    info[1332] info[1335:1348] info[1372:1374] info[1379] info[1382] info[1388:1402] info[1430]
+    info[1432] info[1443:1456] info[1479] info[1488] info[1492] info[1494] info[1497:1510]
+    info[1535] info[1538] info[1540] info[1551:1564] info[1594] info[1596] info[1599:1601]
+    info[1605:1618] info[1640] info[1644] info[1646:1647] info[1649] info[1651] info[1653]
+    info[1659:1672] info[1697] info[1713:1726] info[1749] info[1756:1758] info[1764]
+    info[1767:1780] info[1803:1804] info[1819] info[1821:1834] info[1860] info[1872]
+    info[1875:1888] info[1910] info[1913] info[1929:1942] info[1968] info[1972] info[1975]
+    info[1978:1979] info[1983:1996] info[2037:2050] info[2086] info[2091:2104] info[2141]
+    info[2145:2158] info[2182:2183] info[2186] info[2189] info[2199:2212] info[2244] info[2248]
+    info[2253:2267] info[2297] info[2301] info[2307:2320] info[2349] info[2354] info[2361:2374]
+    info[2397] info[2403] info[2410] info[2415:2428] info[2456] info[2461] info[2467]
+    info[2469:2482] info[2513] info[2523:2537] info[2565] info[2577:2591] info[2631:2644]
+    info[2667] info[2677] info[2682] info[2685:2698] info[2731] info[2739:2752] info[2784]
+    info[2793:2806] info[2831] info[2847:2860] info[2889] info[2901:2914] info[2946]
+    info[2955:2968] info[2994] info[3009:3023] info[3050] info[3063:3076] info[3117:3131]
+    info[3171:3184] info[3225:3239] info[3279:3293] info[3333:3346] info[3387:3400]
+    info[3441:3454] }
+  output 1990 { info[0:38] info[53:73] info[76:81] info[83:86] info[89:90] info[92] info[107:129]
+    info[132:133] info[135] info[138:141] info[145] info[161:184] info[187] info[190] info[192]
+    info[195] info[197:199] info[215:235] info[237:238] info[240:242] info[245] info[247]
+    info[249] info[253:254] info[269:290] info[292] info[294:295] info[298:300] info[302:304]
+    info[323:343] info[345] info[347] info[349] info[352] info[354:356] info[358:360]
+    info[378:397] info[399] info[401] info[403] info[412] info[414] info[431:452] info[454]
+    info[456:458] info[462:464] info[466] info[470] info[485:506] info[508:515] info[518:522]
+    info[524] info[539:562] info[565] info[567:573] info[575:578] info[594:615] info[618:623]
+    info[625:629] info[648:667] info[670:671] info[673:674] info[676] info[678:679] info[681:682]
+    info[702:723] info[725:727] info[731] info[735:737] info[739:740] info[755:775] info[777:794]
+    info[809:848] info[863:883] info[885] info[888:891] info[893:895] info[897] info[901]
+    info[917:938] info[940] info[942:949] info[951:956] info[971:993] info[996:1001] info[1003]
+    info[1006:1007] info[1009:1010] info[1025:1046] info[1048:1052] info[1054] info[1056:1059]
+    info[1061:1064] info[1079:1099] info[1103:1109] info[1112] info[1114:1115] info[1118]
+    info[1133:1155] info[1157:1166] info[1168] info[1170:1172] info[1187:1218] info[1220:1221]
+    info[1223:1226] info[1241:1262] info[1265:1268] info[1270:1276] info[1278:1279]
+    info[1295:1317] info[1321:1324] info[1326:1329] info[1331] info[1333:1334] info[1349:1371]
+    info[1375:1378] info[1380:1381] info[1383:1387] info[1403:1429] info[1431] info[1433:1442]
+    info[1457:1478] info[1480:1487] info[1489:1491] info[1493] info[1495:1496] info[1511:1534]
+    info[1536:1537] info[1539] info[1541:1550] info[1565:1593] info[1595] info[1597:1598]
+    info[1602:1604] info[1619:1639] info[1641:1643] info[1645] info[1648] info[1650] info[1652]
+    info[1654:1658] info[1673:1696] info[1698:1712] info[1727:1748] info[1750:1755]
+    info[1759:1763] info[1765:1766] info[1781:1802] info[1805:1818] info[1820] info[1835:1859]
+    info[1861:1871] info[1873:1874] info[1889:1909] info[1911:1912] info[1914:1928]
+    info[1943:1967] info[1969:1971] info[1973:1974] info[1976:1977] info[1980:1982]
+    info[1997:2036] info[2051:2085] info[2087:2090] info[2105:2140] info[2142:2144]
+    info[2159:2181] info[2184:2185] info[2187:2188] info[2190:2198] info[2213:2243]
+    info[2245:2247] info[2249:2252] info[2268:2296] info[2298:2300] info[2302:2306]
+    info[2321:2348] info[2350:2353] info[2355:2360] info[2375:2396] info[2398:2402]
+    info[2404:2409] info[2411:2414] info[2429:2455] info[2457:2460] info[2462:2466] info[2468]
+    info[2483:2512] info[2514:2522] info[2538:2564] info[2566:2576] info[2592:2630]
+    info[2645:2666] info[2668:2676] info[2678:2681] info[2683:2684] info[2699:2730]
+    info[2732:2738] info[2753:2783] info[2785:2792] info[2807:2830] info[2832:2846]
+    info[2861:2888] info[2890:2900] info[2915:2945] info[2947:2954] info[2969:2993]
+    info[2995:3008] info[3024:3049] info[3051:3062] info[3077:3116] info[3132:3170]
+    info[3185:3224] info[3240:3278] info[3294:3332] info[3347:3386] info[3401:3440] info[3455] }
 }

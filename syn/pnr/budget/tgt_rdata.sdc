@@ -4,52 +4,54 @@
 # of wp_node_hbm. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_hbm: worst slack through a unit port 690.8 ps, arrivals scaled by 1.451
+# wp_node_hbm: worst slack through a unit port 689.0 ps, arrivals scaled by 1.384 after a launch allowance of 100 ps
 # Budgets of g_targ.u_ni_targ/u_rdata in wp_node_hbm, which of 1 instances leaves the unit
-# least time (983.6 ps per port)
-# Worst slack through a port of this unit: 690.8 ps
+# least time (996.2 ps per port)
+# Worst slack through a port of this unit: 689.0 ps
 set unit_budgets {
-  input 140 { rd_flit[0] rd_flit[2] }
-  input 150 { buf_release_index[2:3] buf_release_index[7:8] }
-  input 160 { buf_release_index[0:1] buf_release_index[4:6] buf_release_index[9] }
-  input 200 { rd_buf[0:9] }
-  input 260 { rd_flit[1] rd_flit[3] }
-  input 410 { tile_ni_r[272] }
-  input 480 { tile_live }
-  input 490 { tile_ni_r[15] tile_ni_r[17] tile_ni_r[30:31] tile_ni_r[77:79] tile_ni_r[166:168]
-    tile_ni_r[204] }
-  input 550 { tile_ni_r[48:63] tile_ni_r[80:113] tile_ni_r[116:127] tile_ni_r[192:203]
-    tile_ni_r[205:223] }
-  input 560 { tile_ni_r[0:14] tile_ni_r[16] tile_ni_r[18:29] tile_ni_r[32:47] tile_ni_r[64:76]
-    tile_ni_r[114:115] tile_ni_r[128:165] tile_ni_r[169:191] tile_ni_r[224:271] }
-  input 620 { tile_ni_r_valid }
-  input 1020 { buf_alloc_valid }
-  input 1030 { rsp_index[1] }
-  input 1070 { rsp_index[2:3] }
-  input 1080 { rsp_answered rsp_index[4] rsp_info[14] }
-  input 1090 { rsp_info[0:2] rsp_info[5] rsp_info[8:9] rsp_info[13] rsp_info[15:16]
-    rsp_info[20:21] rsp_info[23:24] }
-  input 1100 { rsp_index[5] rsp_info[4] rsp_info[6:7] rsp_info[11] rsp_info[17:19] rsp_info[22] }
-  input 1110 { rsp_info[3] rsp_info[10] }
-  input 1120 { rsp_hit rsp_index[0] }
-  input 1150 { buf_read_request[1] }
-  input 1270 { buf_read_request[0] }
-  input 1720 { buf_release_valid[1] }
-  input 1750 { buf_release_valid[0] }
+  input 230 { rd_flit[0] rd_flit[2] }
+  input 250 { buf_release_index[2:9] }
+  input 260 { buf_release_index[0:1] }
+  input 290 { rd_buf[3:9] }
+  input 300 { rd_buf[0:2] }
+  input 340 { rd_flit[3] }
+  input 350 { rd_flit[1] }
+  input 500 { tile_ni_r[272] }
+  input 560 { tile_ni_r[209] }
+  input 570 { tile_ni_r[20] tile_ni_r[30:31] tile_ni_r[63] tile_ni_r[65] tile_ni_r[67]
+    tile_ni_r[250] }
+  input 600 { tile_live }
+  input 630 { tile_ni_r[0:19] tile_ni_r[21:29] tile_ni_r[32:62] tile_ni_r[64] tile_ni_r[66]
+    tile_ni_r[68:208] tile_ni_r[210:249] tile_ni_r[251:271] }
+  input 660 { tile_ni_r_valid }
+  input 1080 { rsp_index[1] }
+  input 1090 { buf_alloc_valid }
+  input 1120 { rsp_index[3] }
+  input 1130 { rsp_answered rsp_index[2] rsp_index[4] rsp_info[14] }
+  input 1140 { buf_read_request[1] rsp_info[0:2] rsp_info[5] rsp_info[8:9] rsp_info[13]
+    rsp_info[15:16] rsp_info[20:21] rsp_info[23:24] }
+  input 1150 { rsp_index[5] rsp_info[4] rsp_info[6:7] rsp_info[10:11] rsp_info[17:19]
+    rsp_info[22] }
+  input 1160 { rsp_info[3] }
+  input 1170 { rsp_hit rsp_index[0] }
+  input 1260 { buf_read_request[0] }
+  input 1640 { buf_release_valid[1] }
+  input 1710 { buf_release_valid[0] }
   output 890 { buf_read_grant[0] }
   output 930 { buf_read_grant[1] }
-  output 1420 { buf_alloc_index[0] }
-  output 1460 { rd_codes[0:63] rd_codes[128:191] }
-  output 1490 { buf_alloc_index[1] }
-  output 1620 { ni_tile_r_ready }
-  output 1720 { buf_alloc_index[2] }
-  output 1750 { buf_alloc_index[4] }
-  output 1760 { buf_alloc_index[3] }
-  output 1780 { buf_ready_bulk buf_ready_lat }
-  output 1860 { rsp_valid }
-  output 1910 { rd_data[0:255] }
-  output 2040 { rsp_id[0:13] }
-  output 2060 { fill_done_valid }
-  output 2070 { rsp_last }
-  output 2080 { fill_done_index[0:5] }
+  output 1380 { rd_codes[0:63] }
+  output 1390 { rd_codes[128:191] }
+  output 1410 { buf_alloc_index[0:1] }
+  output 1500 { ni_tile_r_ready }
+  output 1580 { buf_alloc_index[2] }
+  output 1630 { buf_alloc_index[4] }
+  output 1660 { buf_ready_bulk }
+  output 1680 { buf_ready_lat }
+  output 1700 { buf_alloc_index[3] }
+  output 1780 { rsp_valid }
+  output 1830 { rd_data[0:255] }
+  output 1950 { rsp_id[0:13] }
+  output 1970 { fill_done_valid }
+  output 1980 { fill_done_index[4:5] rsp_last }
+  output 1990 { fill_done_index[0:3] }
 }

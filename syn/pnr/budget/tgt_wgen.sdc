@@ -4,24 +4,24 @@
 # of wp_node_hbm. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_hbm: worst slack through a unit port 690.8 ps, arrivals scaled by 1.451
+# wp_node_hbm: worst slack through a unit port 689.0 ps, arrivals scaled by 1.384 after a launch allowance of 100 ps
 # Budgets of g_targ.u_ni_targ/u_wgen in wp_node_hbm, which of 1 instances leaves the unit
-# least time (527.3 ps per port)
-# Worst slack through a port of this unit: 690.8 ps
+# least time (503.9 ps per port)
+# Worst slack through a port of this unit: 689.0 ps
 set unit_budgets {
-  input 480 { tile_live }
-  input 640 { tile_ni_w_ready }
-  input 1020 { job_push }
-  input 1040 { job[20:21] }
-  input 1070 { job[0:19] }
-  input 1500 { wgen_data[247:254] wgen_data[503:510] }
-  input 1550 { wgen_data[0:246] wgen_data[255:502] wgen_data[511] wgen_strb[0:63] }
-  output 1120 { wgen_flit[1] }
-  output 1190 { wgen_flit[0] }
-  output 1350 { wgen_release_valid[0:1] }
-  output 1590 { ni_tile_w_valid }
-  output 1710 { wgen_slot }
-  output 1760 { wgen_release_index }
-  output 1880 { job_ready }
-  output 2070 { ni_tile_w[0:288] }
+  input 600 { tile_live }
+  input 690 { tile_ni_w_ready }
+  input 1100 { job_push }
+  input 1110 { job[20:21] }
+  input 1140 { job[0:19] }
+  input 1590 { wgen_data[247:254] wgen_data[503:510] }
+  input 1630 { wgen_data[0:246] wgen_data[255:502] wgen_data[511] wgen_strb[0:63] }
+  output 1040 { wgen_flit[1] }
+  output 1080 { wgen_flit[0] }
+  output 1300 { wgen_release_valid[0:1] }
+  output 1500 { ni_tile_w_valid }
+  output 1640 { wgen_slot }
+  output 1680 { wgen_release_index }
+  output 1800 { idle job_ready }
+  output 1980 { ni_tile_w[0:288] }
 }

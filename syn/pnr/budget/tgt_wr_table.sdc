@@ -4,53 +4,64 @@
 # of wp_node_hbm. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_hbm: worst slack through a unit port 690.8 ps, arrivals scaled by 1.451
+# wp_node_hbm: worst slack through a unit port 689.0 ps, arrivals scaled by 1.384 after a launch allowance of 100 ps
 # Budgets of g_targ.u_ni_targ/u_wr_table in wp_node_hbm, which of 1 instances leaves the unit
-# least time (196.3 ps per port)
-# Worst slack through a port of this unit: 771.1 ps
+# least time (283.4 ps per port)
+# Worst slack through a port of this unit: 815.4 ps
 set unit_budgets {
-  input 150 { release_index[7:8] rsp_code[1] rsp_id[0:13] }
-  input 160 { release_index[2:3] rsp_code[0] rsp_valid }
-  input 170 { release_index[4:5] }
-  input 180 { release_index[0:1] release_index[6] release_index[9] }
-  input 610 { flush_all }
-  input 990 { alloc_bulk }
-  input 1070 { alloc_info[39:43] alloc_valid }
-  input 1080 { alloc_info[26:38] alloc_info[44:53] }
-  input 1670 { release_valid[1] }
-  input 1730 { release_valid[0] }
-  output 1240 { alloc_index[0] }
-  output 1330 { alloc_index[1] }
-  output 1370 { rsp_hit }
-  output 1520 { alloc_index[2] rsp_index[4] }
-  output 1530 { alloc_index[4] }
-  output 1590 { alloc_index[3] }
-  output 1620 { alloc_ready_lat }
-  output 1630 { alloc_ready_bulk }
-  output 1800 { outstanding }
-  output 2020 { answered[12] answered[16] answered[20] answered[24] answered[26] answered[28]
-    pending[22] }
-  output 2030 { answered[4] answered[6] answered[15] answered[18] answered[22] answered[30]
-    pending[0:1] pending[3] pending[8] pending[16:18] pending[28:30] }
-  output 2040 { pending[2] pending[4:6] pending[10:12] pending[15] pending[19:21] pending[23]
-    pending[26] }
-  output 2050 { pending[7] pending[9] pending[13:14] pending[25] pending[27] pending[31] }
-  output 2060 { code[10] pending[24] }
-  output 2070 { bulk[0:31] code[2] code[4] code[6] code[8] code[14] code[16] code[18] code[22]
+  input 240 { release_index[2:3] }
+  input 250 { release_index[8] rsp_code[0:1] rsp_id[0] rsp_id[4:9] rsp_id[11:13] rsp_valid }
+  input 260 { release_index[4] release_index[7] release_index[9] rsp_id[1:3] rsp_id[10] }
+  input 270 { release_index[0:1] release_index[5:6] }
+  input 680 { flush_all }
+  input 1050 { alloc_bulk }
+  input 1130 { alloc_info[39:43] }
+  input 1140 { alloc_info[26:38] alloc_info[44:53] }
+  input 1160 { alloc_valid }
+  input 1630 { release_valid[1] }
+  input 1700 { release_valid[0] }
+  output 1200 { alloc_index[0] }
+  output 1210 { alloc_index[1] }
+  output 1400 { alloc_index[2] }
+  output 1490 { alloc_index[4] }
+  output 1510 { alloc_index[3] }
+  output 1580 { alloc_ready_bulk alloc_ready_lat }
+  output 1720 { outstanding }
+  output 1930 { answered[30] }
+  output 1940 { answered[0] answered[2:3] answered[10] answered[12] answered[28] pending[0]
+    pending[4:5] pending[8] pending[12] pending[14] pending[16] pending[18] pending[28:30] }
+  output 1950 { pending[1:3] pending[6] pending[9] pending[11] pending[13] pending[17]
+    pending[20:22] pending[24:26] pending[31] }
+  output 1960 { pending[7] pending[10] pending[15] pending[19] pending[23] pending[27] }
+  output 1970 { bulk[0:31] code[2] code[6] code[8] code[10] code[14] code[16] code[18] code[22]
     code[24] code[26] code[28] code[30] code[34] code[36] code[42] code[44] code[50] code[52]
-    code[58] code[60] info[39:52] info[93:106] info[147:160] info[201:214] info[255:268]
-    info[309:322] info[363:376] info[417:430] info[471:484] info[525:538] info[579:592]
-    info[633:646] info[687:700] info[741:754] info[795:808] info[849:862] info[903:916]
-    info[957:970] info[1011:1024] info[1065:1078] info[1119:1132] info[1173:1186] info[1227:1240]
-    info[1281:1294] info[1335:1348] info[1389:1402] info[1443:1456] info[1497:1510]
-    info[1551:1564] info[1605:1618] info[1659:1672] info[1713:1726] }
-  output 2080 { code[0:1] code[3] code[5] code[7] code[9] code[11:13] code[15] code[17]
-    code[19:21] code[23] code[25] code[27] code[29] code[31:33] code[35] code[37:41] code[43]
-    code[45:49] code[51] code[53:57] code[59] code[61:63] info[0:38] info[53:92] info[107:146]
-    info[161:200] info[215:254] info[269:308] info[323:362] info[377:416] info[431:470]
-    info[485:524] info[539:578] info[593:632] info[647:686] info[701:740] info[755:794]
-    info[809:848] info[863:902] info[917:956] info[971:1010] info[1025:1064] info[1079:1118]
-    info[1133:1172] info[1187:1226] info[1241:1280] info[1295:1334] info[1349:1388]
-    info[1403:1442] info[1457:1496] info[1511:1550] info[1565:1604] info[1619:1658]
-    info[1673:1712] info[1727] }
+    code[56] code[58] code[60] }
+  output 1980 { code[9] code[41] code[45] code[47] code[51] code[53] info[26:27] info[30:31]
+    info[34:35] info[37] info[39:52] info[81] info[85] info[93:106] info[136] info[138:139]
+    info[142] info[144] info[147:160] info[193:194] info[196] info[198:199] info[201:214]
+    info[242:246] info[248:249] info[251] info[255:268] info[297] info[299] info[305]
+    info[309:322] info[354] info[356] info[358] info[360] info[363:376] info[404] info[410:411]
+    info[414] info[417:431] info[458:460] info[462] info[465] info[468] info[471:484]
+    info[516:518] info[523:538] info[569] info[573] info[579:592] info[620] info[625] info[631]
+    info[633:646] info[687:700] info[741:754] info[784] info[786:787] info[790] info[795:808]
+    info[838:839] info[841] info[843] info[847:862] info[892:893] info[898] info[902:916]
+    info[957:971] info[1001] info[1003] info[1005] info[1008:1025] info[1065:1078] info[1112]
+    info[1115] info[1117] info[1119:1132] info[1173:1186] info[1214] info[1226:1240]
+    info[1281:1294] info[1323:1324] info[1335:1348] info[1389:1402] info[1443:1457]
+    info[1497:1510] info[1548:1565] info[1605:1618] info[1659:1672] info[1713:1726] }
+  output 1990 { code[0:1] code[3:5] code[7] code[11:13] code[15] code[17] code[19:21] code[23]
+    code[25] code[27] code[29] code[31:33] code[35] code[37:40] code[43] code[46] code[48:49]
+    code[54:55] code[57] code[59] code[61:63] info[0:25] info[28:29] info[32:33] info[36]
+    info[38] info[53:80] info[82:84] info[86:92] info[107:135] info[137] info[140:141] info[143]
+    info[145:146] info[161:192] info[195] info[197] info[200] info[215:241] info[247] info[250]
+    info[252:254] info[269:296] info[298] info[300:304] info[306:308] info[323:353] info[355]
+    info[357] info[359] info[361:362] info[377:403] info[405:409] info[412:413] info[415:416]
+    info[432:457] info[461] info[463:464] info[466:467] info[469:470] info[485:515] info[519:522]
+    info[539:568] info[570:572] info[574:578] info[593:619] info[621:624] info[626:630] info[632]
+    info[647:686] info[701:740] info[755:783] info[785] info[788:789] info[791:794] info[809:837]
+    info[840] info[842] info[844:846] info[863:891] info[894:897] info[899:901] info[917:956]
+    info[972:1000] info[1002] info[1004] info[1006:1007] info[1026:1064] info[1079:1111]
+    info[1113:1114] info[1116] info[1118] info[1133:1172] info[1187:1213] info[1215:1225]
+    info[1241:1280] info[1295:1322] info[1325:1334] info[1349:1388] info[1403:1442]
+    info[1458:1496] info[1511:1547] info[1566:1604] info[1619:1658] info[1673:1712] info[1727] }
 }
