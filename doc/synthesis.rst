@@ -394,15 +394,20 @@ either clock, so the synchronizer never sees two steps of the pointer at once.
 It also lets a pointer cleared one cycle before its half enters SETTLE reach
 the other side before the phase that follows it. A storage entry is read at
 least two cycles of the pop clock after its pointer step was launched, so one
-period of the faster clock leaves it a margin of at least a cycle. The network
-reset reaches the tile half of a crossing only through the crossing's own
-reset synchronizer, and the tile reset is raw, so both are false paths from
-their ports.
+period of the faster clock leaves it a margin of at least a cycle. The tile reset
+is raw and a false path from its port. The network reset reaches the tile half
+of a crossing from the node's reset stage on ``clk_noc``, through the tile
+reset of the crossing (``tile_side_rst_n``, the tile reset and the stage
+output). That reset asserts the tile half at once, and its release reaches the tile
+flops only through the crossing's own reset synchronizer, so its paths to their
+asynchronous pins need no recovery check. They stay under the same bound and
+are reported as a fourth kind.
 
 ``syn/checks.tcl`` reports these paths with OpenSTA after every timing of a
 block and a layout. It sorts the endpoints of the paths between the clocks by
-the synchronizer they end in (``u_*_ptr_sync`` for a pointer, ``u_peer_sync``
-for a phase, any other for a storage read) and prints the count and the worst
+the pin and the synchronizer they end in (an asynchronous set or reset pin
+for a reset, ``u_*_ptr_sync`` for a pointer, ``u_peer_sync`` for a phase, any
+other for a storage read) and prints the count and the worst
 slack of each kind in each direction. For every pointer bus it takes the
 latest arrival of any bit on its slowest path and the earliest arrival of any
 bit on its fastest path, and prints their difference as the skew of the bus
@@ -1110,6 +1115,10 @@ the unit was not counted.
      - ``wp_axi_dwc``
      -
      - \-
+   * - ``port_fence``
+     - ``wp_axi_port_fence`` of a wide subordinate port
+     -
+     - CELLS_PF
    * - ``regs``
      - ``wp_regs`` of the 3x3 mesh
      -
@@ -1204,7 +1213,22 @@ percent. A port between two units takes the measured budget of its block
 inputs (``class_threshold``, ``fw_cfg``, ``tenant``) has no measured budget,
 because the measurement leaves out nets that reach a node port, and takes the
 register block budget of the node constraints, 20 percent of the cycle.
-Every minimum delay is 20 ps.
+Every minimum delay is 20 ps, except at a unit input that a flop or gate of
+another layout unit drives in the netlist, which takes 70 ps as its minimum
+input delay. The unit that drives it holds its output for 20 ps plus the hold
+uncertainty of 50 ps in its own check, so a path between two units pays the
+hold uncertainty once. The fragments list these inputs (``unit_held``). An
+input from the logic of a unit top, which no layout checks, keeps 20 ps.
+
+The port fence runs on the tile clock in the default build and on the network
+clock in the minimum build, and is laid out at the network period. Its
+subordinate side (``sub_req``, ``sub_rsp``) takes 40 percent of the cycle, the
+share that the node constraints give a tile port, and its other ports the
+default half cycle, because the budget measurement times only the network
+clock of the default build. In the minimum build the fence faces
+``tgt_issue`` and the other target units directly, and their measured budgets
+and the half cycle of the fence add up to more than the cycle, so that path is
+not covered by the layouts.
 
 The delays of every port are taken against the clock pin of one register of
 the block. After clock tree synthesis the unit on the other side of a port is
@@ -1257,15 +1281,24 @@ and *T* the period of 2,222 ps, the budget of the port is
 
 .. math::
 
-   B = A \cdot \frac{T}{T - S}
+   B = L + A \cdot \frac{T - L}{T - S}
 
-*B* is the input delay of the receiving unit, and *T - B* the output delay of
-the driving unit. Every arrival of one netlist is scaled by the same factor, so
-on every path each unit gets its own delay times that factor, and while *S* is
-positive no unit gets less than it takes in the netlist. A factor per net would
-not do this. An input and an output of one unit can lie on paths of different
-slack, and their budgets would then leave the path between them less than its
-delay.
+with a launch allowance *L* of 100 ps. *B* is the input delay of the receiving
+unit, and *T - B* the output delay of the driving unit. Every arrival of one
+netlist is scaled by the same factor, so on every path through a unit the unit
+gets its own delay times that factor, and while *S* is at least *L* no unit
+gets less than it takes in the netlist. A factor per net would not do this. An
+input and an output of one unit can lie on paths of different slack, and their
+budgets would then leave the path between them less than its delay.
+
+The launch allowance goes to the unit that drives the port and cancels on a
+path through a unit. A flop that drives a unit port straight away has an
+arrival of about its clock-to-output delay in the netlist, and a share in
+proportion to that alone would leave its layout no room for the output load,
+the clock tree and the setup uncertainty. With a share in proportion to the
+arrival alone, the flops of ``tgt_issue`` that drive ``ni_tile_ar`` got 142 ps
+and needed 135 ps of clock-to-output and buffer delay plus the uncertainty of
+100 ps.
 
 .. list-table::
    :header-rows: 1
@@ -1279,22 +1312,22 @@ delay.
      - 102,735
      - -519.7
      - -519.7
-     - 0.810
+     - 0.774
    * - ``wp_node_compute``, ``wp_node_host``
-     - 293,205
+     - 296,179
      - +133.1
-     - +417.0
-     - 1.231
+     - +339.2
+     - 1.127
    * - ``wp_node_periph``
-     - 264,374
+     - 266,717
      - +133.1
-     - +397.0
-     - 1.218
+     - +287.9
+     - 1.097
    * - ``wp_node_hbm``
-     - 157,839
+     - 159,457
      - +133.1
-     - +690.8
-     - 1.451
+     - +689.0
+     - 1.384
 
 A few rules complete the budgets:
 
@@ -1328,7 +1361,7 @@ gives ``req_ready`` 1,110 ps and the path 82 ps.
 
 The script counts the ports whose budget leaves a unit less time than it took
 in one of its instances, and the fragment states that count. Within one
-instance this cannot happen while *S* is positive, so it comes only from
+instance this cannot happen while *S* is at least *L*, so it comes only from
 instances that disagree. ``ini_wbuf`` takes the peripheral node and has 10
 such outputs of the compute and host nodes (20 rows), which their units drive
 up to 98.2 ps later (``chunk_strb[118]``) on paths with 540 ps or more of slack.
@@ -1338,26 +1371,28 @@ met until the router meets timing.
 
 Every unit port, measured or given a default, then loses a fixed allowance of
 50 ps from its input or output delay in ``syn/pnr/constraint.sdc``. The
-allowance is the same for every block and is not part of the fragments. The
-netlists of ``make synth`` have no port buffers and ideal clocks. A unit
-layout puts a buffer on every port (32 ps at an input and 27 ps at an output of
-``tgt_issue`` at the WC corner) and clocks its flops up to about 20 ps from the
-register that the port delays are referenced to (15 ps in ``tgt_issue``). Both
-belong to the layout of a unit alone, and neither would sit on the path in a
-layout of the whole node. A path between two units therefore gets 100 ps more
-than the cycle over both layouts, and a path through a unit 100 ps more than
-its measured share.
+allowance is the same for every block and is not part of the fragments. Both
+layouts of a path between two units take the setup uncertainty of 100 ps out of
+their checks, and the two allowances give one of them back, so the path pays
+the uncertainty once and gets the cycle less the uncertainty over both
+layouts. A path through a unit gets its measured share plus 100 ps, out of
+which its layout pays the uncertainty. The netlists of ``make synth`` have no
+port buffers and ideal clocks, while a unit layout puts a buffer on every port
+(32 ps at an input and 27 ps at an output of ``tgt_issue`` at the WC corner)
+and clocks its flops up to about 20 ps from the register that the port delays
+are referenced to (15 ps in ``tgt_issue``). Neither would sit on the path in a
+layout of the whole node, and both are left to the margin of the budgets.
 
 The budgets come from netlists without placement, so they leave each unit the
-margin of its factor (22 to 23 percent in the initiator units, 45 percent in
+margin of its factor (10 to 13 percent in the initiator units, 38 percent in
 the target units) for the wires and buffers of the layout. The committed
-fragments were measured with ``make pnr-budgets`` on netlists of the RTL as it
-stands (``make synth-router``, ``make synth-node_periph`` and the synthesis
-step of the other three node kinds). The node fragments changed with the
-RTL of the node units since their previous measurement, and the router
-fragments did not. The crossing bounds and the reset input delay leave
-the measurement unchanged: the tables of the router and the peripheral node
-measured with the constraints before them are identical.
+fragments were measured with ``make pnr-budgets`` on netlists of the RTL of
+commit 45ee2e9 (``make synth-router`` and ``make synth-node_<kind>`` of the
+four node kinds), which holds the port fence and the reset stage of every
+block. The same measurement brought in the launch allowance, so the change of
+each fragment since the layouts of commit 2811e01 comes from both, and the
+effect of each was not measured apart. The worst slack through a unit port of
+the peripheral node fell from +397.0 to +287.9 ps with the RTL.
 
 Results
 ~~~~~~~

@@ -56,9 +56,10 @@ proc path_arrival {path_end} {
 }
 
 # Print the crossing paths between the network and tile clocks by kind, and the skew of each
-# Gray pointer bus at its synchronizer. A pointer or phase path ends in the first flop of a
-# synchronizer (u_*_ptr_sync, u_peer_sync), and every other crossing path is a FIFO storage read
-# on the pop side. The skew of a bus is its latest bit at the slow end against its earliest bit
+# Gray pointer bus at its synchronizer. A reset path ends at the asynchronous pin of a flop on
+# the other clock, which the network reset stage reaches through the tile reset of a crossing. A
+# pointer or phase path ends in the first flop of a synchronizer (u_*_ptr_sync, u_peer_sync),
+# and every other crossing path is a FIFO storage read on the pop side. The skew of a bus is its latest bit at the slow end against its earliest bit
 # at the fast end, and must stay below one period of the faster clock.
 proc report_crossings {tag scene} {
   lassign [scene_words $scene] label scene_args
@@ -72,11 +73,13 @@ proc report_crossings {tag scene} {
   foreach {launch capture} {clk_noc tile_clk tile_clk clk_noc} {
     set ends [find_timing_paths -path_delay max {*}$scene_args -from [get_clocks $launch] \
       -to [get_clocks $capture] -group_path_count 100000 -endpoint_path_count 1 -sort_by_slack]
-    set count [dict create pointer 0 phase 0 storage 0]
+    set count [dict create pointer 0 phase 0 storage 0 reset 0]
     set worst [dict create]
     foreach path_end $ends {
       set endpoint [get_full_name [get_property $path_end endpoint]]
-      if {[string match *_ptr_sync* $endpoint]} {
+      if {[regexp {/(RESETN|SETN)$} $endpoint]} {
+        set kind reset
+      } elseif {[string match *_ptr_sync* $endpoint]} {
         set kind pointer
         regsub {\[[0-9]+\](\$[^/]*)?/D$} $endpoint {} bus
         dict lappend buses $bus [list [get_property $path_end endpoint] [path_arrival $path_end]]
@@ -91,7 +94,7 @@ proc report_crossings {tag scene} {
         dict set worst $kind $slack
       }
     }
-    foreach kind {pointer phase storage} {
+    foreach kind {pointer phase storage reset} {
       if {[dict get $count $kind] == 0} {
         puts "$tag crossing$label $launch $capture $kind 0 paths"
         continue

@@ -68,9 +68,20 @@ proc leaf_driver {pin} {
   return $driver
 }
 
+# Tell whether a leaf cell lies inside a layout unit, whose own layout then checks the hold of
+# its output
+proc unit_driver {units driver} {
+  foreach unit $units {
+    if {[string first "[get_full_name [lindex $unit 0]]/" $driver] == 0} {
+      return 1
+    }
+  }
+  return 0
+}
+
 # Write one row per timed unit pin of one block netlist: block, pin, direction, latest
-# arrival, worst slack, netlist, driver, whether the driver lies outside the unit, and the
-# unit instance
+# arrival, worst slack, netlist, driver, whether the driver lies outside the unit, the unit
+# instance, and whether the driver of an input lies in another layout unit
 proc measure {} {
   global block_instances
   set design $::env(BUDGET_DESIGN)
@@ -88,20 +99,22 @@ proc measure {} {
   set_clock_uncertainty 0 [all_clocks]
   puts "budget: $design worst setup slack [format %.1f [worst_slack -max]] ps"
 
-  set table [open $::env(BUDGET_TABLE) w]
-  set rows 0
+  # Find the instances of the layout units
+  set units {}
   foreach cell [get_cells -hierarchical -filter "is_hierarchical == 1" *] {
     set module [string map {\\ {}} [get_property $cell ref_name]]
-    set block {}
     foreach {name netlists pattern} $block_instances {
       if {[string match $netlists $design] && [string match $pattern $module]} {
-        set block $name
+        lappend units [list $cell $name]
         break
       }
     }
-    if {$block eq ""} {
-      continue
-    }
+  }
+
+  set table [open $::env(BUDGET_TABLE) w]
+  set rows 0
+  foreach unit $units {
+    lassign $unit cell block
 
     set prefix "[get_full_name $cell]/"
     set measured 0
@@ -118,9 +131,10 @@ proc measure {} {
       set direction [get_property $pin direction]
       set feedthrough [expr {$direction eq "output" && \
         [string first $prefix [get_full_name $driver]] != 0}]
-      puts $table [format "%s %s %s %.2f %.2f %s %s %d %s" $block [get_name $pin] $direction \
+      set launched [expr {$direction eq "input" && [unit_driver $units [get_full_name $driver]]}]
+      puts $table [format "%s %s %s %.2f %.2f %s %s %d %s %d" $block [get_name $pin] $direction \
         [tcl::mathfunc::max {*}$arrivals] $slack $design [get_full_name $driver] $feedthrough \
-        [get_full_name $cell]]
+        [get_full_name $cell] $launched]
       incr measured
     }
     puts "budget: $design $block [get_full_name $cell] $measured pins"
@@ -133,11 +147,12 @@ proc measure {} {
 # Give the launching side of every port a fixed launch allowance, and scale its arrival by one
 # factor per netlist, the period less that allowance over the delay of its worst path through a
 # unit port. A flop that drives a unit port takes little more than its clock-to-output delay in
-# the netlist, while its layout adds a clock tree, the output load and the setup uncertainty,
-# which a share in proportion to the arrival alone would not leave room for. Inside a unit the
-# allowance cancels, so a unit gets its own delay on every path times the factor, and every port
-# keeps at least the delay behind it. A factor per net would not add up along a path through a
-# unit whose input and output lie on paths of different slack.
+# the netlist, while its layout adds the load of the port, an output buffer and the offset of its
+# clock tree, which a share in proportion to the arrival alone would not leave room for. Inside a
+# unit the allowance cancels, so a unit gets its own delay on every path times the factor. While
+# the worst slack is at least the allowance, every port keeps at least the delay behind it. A
+# factor per net would not add up along a path through a unit whose input and output lie on
+# paths of different slack.
 set launch_allowance 100
 
 proc scale_factor {worst_slack} {
@@ -204,16 +219,20 @@ proc write_fragments {} {
   dict for {design slack} $worst_slack {
     puts [format "budget: %s worst slack through a unit port %.1f ps, factor %.3f" $design \
       $slack [scale_factor $slack]]
+    if {$slack < $launch_allowance} {
+      puts [format "budget: %s leaves a receiving unit less than its netlist delay, because its\
+        worst slack is below the launch allowance of %.0f ps" $design $launch_allowance]
+    }
   }
 
   # Scale the budgets of every unit instance on its own
   set instance_budgets [dict create]
   set feedthroughs [dict create]
   foreach line $rows {
-    lassign $line block port direction arrival slack design driver feedthrough instance
+    lassign $line block port direction arrival slack design driver feedthrough instance launched
     set budget [port_budget $arrival [dict get $worst_slack $design]]
     dict set instance_budgets $block [list $design $instance] [list $direction $port] \
-      [list $budget $arrival $slack]
+      [list $budget $arrival $slack $launched]
     if {$feedthrough} {
       dict set feedthroughs $block $port 1
     }
@@ -275,12 +294,16 @@ proc write_fragments {} {
   foreach {block netlists pattern} $block_instances {
     # Round input and output delays up to the grid, and group ports of equal delay
     set groups [dict create]
+    set held {}
     set worst {}
     dict for {key entry} $budgets {
       lassign $key key_block direction port
-      lassign $entry budget arrival slack
+      lassign $entry budget arrival slack launched
       if {$key_block ne $block} {
         continue
+      }
+      if {$launched} {
+        lappend held $port
       }
       if {$direction eq "output"} {
         set budget [expr {$network_period - $budget}]
@@ -323,9 +346,10 @@ proc write_fragments {} {
       applies to"
     puts $output "# (name\[first:last\] for a range)."
     foreach design $designs {
-      puts $output [format "# %s: worst slack through a unit port %.1f ps, arrivals scaled by %.3f\
-        after a launch allowance of %d ps" $design [dict get $worst_slack $design] \
-        [scale_factor [dict get $worst_slack $design]] $launch_allowance]
+      puts $output [format "# %s: worst slack through a unit port %.1f ps" $design \
+        [dict get $worst_slack $design]]
+      puts $output [format "# Budgets are %.0f ps plus the arrival times %.3f" $launch_allowance \
+        [scale_factor [dict get $worst_slack $design]]]
     }
     if {[dict exists $chosen $block]} {
       lassign [dict get $chosen $block] choice filled count
@@ -341,8 +365,8 @@ proc write_fragments {} {
       puts $output [format "# Worst slack through a port of this unit: %.1f ps" $worst]
     }
     if {$short > 0} {
-      puts $output [format "# Ports whose delay leaves less than an instance took: %d, worst %.1f ps" \
-        $short $shortest]
+      puts $output [format "# Rows of instances whose delay leaves less than they took: %d,\
+        worst %.1f ps" $short $shortest]
     }
     if {[dict exists $feedthroughs $block]} {
       puts $output "# Outputs driven from outside the unit: [lsort [dict keys \
@@ -361,8 +385,18 @@ proc write_fragments {} {
       puts $output "$line \}"
     }
     puts $output "\}"
+    puts $output "# Inputs driven by a flop or gate of another layout unit"
+    set line "set unit_held \{"
+    foreach range [bit_ranges $held] {
+      if {[string length $line] + [string length $range] > 96} {
+        puts $output $line
+        set line "   "
+      }
+      append line " $range"
+    }
+    puts $output "$line \}"
     close $output
-    puts [format "budget: %s %d groups written to %s, %d ports short of an instance delay\
+    puts [format "budget: %s %d groups written to %s, %d rows short of an instance delay\
       (worst %.1f ps)" $block [dict size $groups] $path $short $shortest]
     if {$designs eq ""} {
       puts "budget: error no netlist has an instance of $block"

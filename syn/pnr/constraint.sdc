@@ -73,9 +73,9 @@ set output_budgets {
 }
 # The port fence sits at a subordinate port, on the tile clock of the default build and on the
 # network clock of the minimum build, and is laid out at the network period. Its subordinate side
-# takes the tile budget of the node constraints. Its other ports have no measured budgets,
-# because the measurement times the network clock of the default build, and get the default half
-# cycle.
+# takes 40 percent of the cycle, the share that the node constraints give a tile port. Its other
+# ports have no measured budgets, because the measurement times the network clock of the default
+# build, and get the default half cycle.
 if {$::env(DESIGN_NICKNAME) eq "port_fence"} {
   set input_budgets [concat {sub_* clk_noc 0.40 mgr_* clk_noc unit} $input_budgets]
   set output_budgets [concat {sub_* clk_noc 0.40 mgr_* clk_noc unit} $output_budgets]
@@ -95,11 +95,13 @@ set register_fraction 0.20
 # Take 50 ps off the delay of every unit port, measured or default. Both layouts of a path between
 # two units take the setup uncertainty out of their checks, and the two allowances give one of
 # them back. The port buffers of a unit layout alone and the offset of its clock tree from the
-# reference register (about 80 ps on such a path) are left to the margin of the budgets.
+# reference register come out of the launch allowance of the budgets and the margin of their
+# factor.
 set unit_allowance 50
 
 # Read the measured budgets of the unit ports, written by budget.tcl
 set unit_budgets {}
+set unit_held {}
 set budget_file [file join [file dirname $::env(SDC_FILE)] budget $::env(DESIGN_NICKNAME).sdc]
 if {[file exists $budget_file]} {
   source $budget_file
@@ -188,24 +190,36 @@ proc reference_args {clock_name} {
   return [list -reference_pin [lindex $pins 0]]
 }
 
-# Apply the input budgets. Tie-offs arrive with the clock edge and get no hold margin. A unit port
-# is held by the hold check of the unit that drives it, which keeps its output for the hold
-# margin and the hold uncertainty after the edge, so the unit port takes both as its minimum
-# delay and a path between two units pays the uncertainty once.
-set unit_hold [expr {$hold_margin + $hold_uncertainty}]
+# Apply the input budgets. Tie-offs arrive with the clock edge and get no hold margin.
 set unit_counts [dict create measured 0 default 0]
 set unit_defaults [dict create]
 dict for {key ports} [sort_ports $data_inputs $input_budgets input] {
   lassign $key clock_name kind value
   set max_delay [budget_delay $clock_name $kind $value]
-  if {$kind eq "fraction"} {
-    set min_delay [expr {$value == 0 ? 0 : $hold_margin}]
-  } else {
-    set min_delay $unit_hold
-  }
+  set min_delay [expr {$kind eq "fraction" && $value == 0 ? 0 : $hold_margin}]
   set reference [reference_args $clock_name]
   set_input_delay -max $max_delay -clock $clock_name {*}$reference $ports
   set_input_delay -min $min_delay -clock $clock_name {*}$reference $ports
+}
+
+# Hold the inputs that another layout unit drives for the hold margin and the hold uncertainty.
+# The hold check of that unit keeps its output for both after the edge, so a path between two
+# units pays the uncertainty once. An input from logic that no unit layout holds keeps the hold
+# margin alone.
+set held_names {}
+foreach range $unit_held {
+  if {[regexp {^(.*)\[([0-9]+):([0-9]+)\]$} $range -> bus first last]} {
+    for {set index $first} {$index <= $last} {incr index} {
+      lappend held_names "$bus\[$index\]"
+    }
+  } else {
+    lappend held_names $range
+  }
+}
+set held_inputs [get_ports -quiet $held_names]
+if {[llength $held_inputs] > 0} {
+  set_input_delay -min [expr {$hold_margin + $hold_uncertainty}] -clock clk_noc \
+    {*}[reference_args clk_noc] $held_inputs
 }
 
 # Apply the output budgets
@@ -218,7 +232,7 @@ dict for {key ports} [sort_ports [all_outputs] $output_budgets output] {
 }
 puts "constraint: [dict get $unit_counts measured] unit ports with measured budgets,\
   [dict get $unit_counts default] with the default fractions ([lsort [dict keys $unit_defaults]]),\
-  each less $unit_allowance ps"
+  each less $unit_allowance ps, [llength $held_inputs] held by another unit"
 
 # A bypassed flit crosses the router inputs on its way to a later link, so the flit-to-flit path
 # takes a feedthrough budget of 10 percent of the cycle instead of a full cycle less both link

@@ -4,8 +4,10 @@
 # of wp_node_compute, wp_node_host. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
-# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
+# wp_node_compute: worst slack through a unit port 339.2 ps
+# Budgets are 100 ps plus the arrival times 1.127
+# wp_node_host: worst slack through a unit port 339.2 ps
+# Budgets are 100 ps plus the arrival times 1.127
 # Budgets of g_ini_wide.g_cdc.u_cdc in wp_node_compute, which of 2 instances leaves the unit
 # least time (971.7 ps per port)
 # Worst slack through a port of this unit: 1240.0 ps
@@ -33,3 +35,5 @@ set unit_budgets {
   output 1830 { sub_req[65:73] sub_req[430:438] }
   output 1840 { sub_req[56:58] sub_req[421:423] }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { sub_rsp[0:266] sub_rsp[269:278] }

@@ -4,7 +4,8 @@
 # of wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
+# wp_node_periph: worst slack through a unit port 287.9 ps
+# Budgets are 100 ps plus the arrival times 1.097
 # Budgets of g_dwc.u_dwc in wp_node_periph, which of 1 instances leaves the unit
 # least time (1259.9 ps per port)
 # Worst slack through a port of this unit: 801.0 ps
@@ -107,3 +108,5 @@ set unit_budgets {
   output 1980 { dwc_tile_ini_rsp[77:86] dwc_tile_tgt_req[235] }
   output 2010 { dwc_tile_tgt_req[1:79] dwc_tile_tgt_req[156:234] }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { ni_dwc_ini_rsp[0:266] ni_dwc_ini_rsp[269:278] }

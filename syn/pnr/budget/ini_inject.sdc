@@ -4,9 +4,12 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
-# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
-# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
+# wp_node_compute: worst slack through a unit port 339.2 ps
+# Budgets are 100 ps plus the arrival times 1.127
+# wp_node_host: worst slack through a unit port 339.2 ps
+# Budgets are 100 ps plus the arrival times 1.127
+# wp_node_periph: worst slack through a unit port 287.9 ps
+# Budgets are 100 ps plus the arrival times 1.097
 # Budgets of g_init.u_ni_init/g_inject[1].inject_i in wp_node_compute, which of 6 instances leaves the unit
 # least time (1355.3 ps per port)
 # Worst slack through a port of this unit: 422.2 ps
@@ -94,3 +97,6 @@ set unit_budgets {
     rd_offer_slot[5] }
   output 2010 { out_flit[0:257] }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { out_ready rd_chunk[0:95] rd_fw_logged[0:63] rd_valid reg_pass reg_urgency[0:1]
+    wr_chunk[0:88] wr_data[0:255] wr_fw_failed[0:31] wr_strb[0:127] }

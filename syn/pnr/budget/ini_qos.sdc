@@ -4,9 +4,12 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
-# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
-# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
+# wp_node_compute: worst slack through a unit port 339.2 ps
+# Budgets are 100 ps plus the arrival times 1.127
+# wp_node_host: worst slack through a unit port 339.2 ps
+# Budgets are 100 ps plus the arrival times 1.127
+# wp_node_periph: worst slack through a unit port 287.9 ps
+# Budgets are 100 ps plus the arrival times 1.097
 # Budgets of g_init.u_ni_init/g_regulator.qos_reg_i in wp_node_compute, which of 3 instances leaves the unit
 # least time (1080.5 ps per port)
 # Worst slack through a port of this unit: 351.5 ps
@@ -28,3 +31,5 @@ set unit_budgets {
   output 1970 { reg_ni_pass[0] }
   output 2020 { reg_ni_urgency[0:3] }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { ni_reg_bytes[0:15] ni_reg_spend[0:1] ni_reg_wait[0:1] }

@@ -4,9 +4,12 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
-# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
-# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
+# wp_node_compute: worst slack through a unit port 339.2 ps
+# Budgets are 100 ps plus the arrival times 1.127
+# wp_node_host: worst slack through a unit port 339.2 ps
+# Budgets are 100 ps plus the arrival times 1.127
+# wp_node_periph: worst slack through a unit port 287.9 ps
+# Budgets are 100 ps plus the arrival times 1.097
 # Budgets of g_init.u_ni_init/rd_table_i in wp_node_periph, which of 3 instances leaves the unit
 # least time (993.5 ps per port)
 # Worst slack through a port of this unit: 287.9 ps
@@ -90,3 +93,8 @@ set unit_budgets {
     fw_logged[42] fw_logged[47] fw_logged[52:53] fw_logged[55] fw_logged[59:60] }
   output 2020 { err_event[11:34] fw_logged[4] pick_valid }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { alloc_first_entry[0:5] alloc_first_slot[0:5] alloc_first_valid ar[0:72]
+    finish_entry[0:5] finish_valid first_filled_entry[0:17] first_filled_valid[0:2]
+    fw_log_set_entry[0:11] fw_log_set_valid[0:1] pick_take req_ready sent_entry[0:11]
+    sent_valid[0:1] }

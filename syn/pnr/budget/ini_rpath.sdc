@@ -4,9 +4,12 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
-# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
-# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
+# wp_node_compute: worst slack through a unit port 339.2 ps
+# Budgets are 100 ps plus the arrival times 1.127
+# wp_node_host: worst slack through a unit port 339.2 ps
+# Budgets are 100 ps plus the arrival times 1.127
+# wp_node_periph: worst slack through a unit port 287.9 ps
+# Budgets are 100 ps plus the arrival times 1.097
 # Budgets of g_init.u_ni_init/rpath_i in wp_node_periph, which of 3 instances leaves the unit
 # least time (1068.3 ps per port)
 # Worst slack through a port of this unit: 664.2 ps
@@ -61,3 +64,7 @@ set unit_budgets {
   output 2010 { codes_slot[0:5] finish_entry[1] }
   output 2020 { finish_entry[0] finish_entry[2:5] }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { codes[0:15] desc[0:35] pick_class pick_entry[0:5] pick_id[0:7] pick_slot[0:5]
+    pick_time[0:15] pick_valid ram_data[0:255] stat_ready[0:1] state_filled state_local
+    state_local_resp[0:1] }

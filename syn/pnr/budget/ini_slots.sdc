@@ -4,9 +4,12 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
-# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
-# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
+# wp_node_compute: worst slack through a unit port 339.2 ps
+# Budgets are 100 ps plus the arrival times 1.127
+# wp_node_host: worst slack through a unit port 339.2 ps
+# Budgets are 100 ps plus the arrival times 1.127
+# wp_node_periph: worst slack through a unit port 287.9 ps
+# Budgets are 100 ps plus the arrival times 1.097
 # Budgets of g_init.u_ni_init/slots_i in wp_node_compute, which of 3 instances leaves the unit
 # least time (1353.2 ps per port)
 # Worst slack through a port of this unit: 339.2 ps
@@ -80,3 +83,9 @@ set unit_budgets {
   output 2000 { alloc_ready }
   output 2020 { drain_busy }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { alloc_desc[6:35] alloc_first alloc_owner[0:5] alloc_valid codes_flit[0:1]
+    codes_slot[0:5] desc_slot[0:5] link_slot[0:5] link_valid local_resp[0] local_resp[2]
+    local_slot[0:11] local_valid[0:1] offer_slot[0:11] offer_valid[0:1] release_slot[0:5]
+    release_valid rsp_codes[0:63] rsp_codes_slot[0:5] rsp_codes_valid rsp_fill_slot[0:5]
+    rsp_fill_valid state_slot[0:5] }

@@ -4,9 +4,12 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
-# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
-# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
+# wp_node_compute: worst slack through a unit port 339.2 ps
+# Budgets are 100 ps plus the arrival times 1.127
+# wp_node_host: worst slack through a unit port 339.2 ps
+# Budgets are 100 ps plus the arrival times 1.127
+# wp_node_periph: worst slack through a unit port 287.9 ps
+# Budgets are 100 ps plus the arrival times 1.097
 # Budgets of g_init.u_ni_init/g_stat[0].stat_i in wp_node_compute, which of 6 instances leaves the unit
 # least time (1821.8 ps per port)
 # Worst slack through a port of this unit: 1318.5 ps
@@ -31,3 +34,5 @@ set unit_budgets {
   input 1070 { stall }
   output 1900 { ready }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { read_time[0:15] write_time[0:15] }

@@ -4,9 +4,12 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
-# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
-# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
+# wp_node_compute: worst slack through a unit port 339.2 ps
+# Budgets are 100 ps plus the arrival times 1.127
+# wp_node_host: worst slack through a unit port 339.2 ps
+# Budgets are 100 ps plus the arrival times 1.127
+# wp_node_periph: worst slack through a unit port 287.9 ps
+# Budgets are 100 ps plus the arrival times 1.097
 # Budgets of g_init.u_ni_init/wbuf_i in wp_node_periph, which of 3 instances leaves the unit
 # least time (966.2 ps per port)
 # Worst slack through a port of this unit: 422.2 ps
@@ -58,3 +61,5 @@ set unit_budgets {
   output 1890 { data[0:255] }
   output 1930 { chunk_valid }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { req[0:80] req_entry[0:4] req_valid w[1:288] }

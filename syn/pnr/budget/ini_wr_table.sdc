@@ -4,9 +4,12 @@
 # of wp_node_compute, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
-# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
-# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
+# wp_node_compute: worst slack through a unit port 339.2 ps
+# Budgets are 100 ps plus the arrival times 1.127
+# wp_node_host: worst slack through a unit port 339.2 ps
+# Budgets are 100 ps plus the arrival times 1.127
+# wp_node_periph: worst slack through a unit port 287.9 ps
+# Budgets are 100 ps plus the arrival times 1.097
 # Budgets of g_init.u_ni_init/wr_table_i in wp_node_periph, which of 3 instances leaves the unit
 # least time (800.1 ps per port)
 # Worst slack through a port of this unit: 519.1 ps
@@ -69,3 +72,5 @@ set unit_budgets {
     req[29:32] }
   output 2020 { b[0:1] err_event[23:34] }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { aw[0:72] req_ready rsp_entry[0:4] rsp_resp[0:1] rsp_valid stat_ready[0:1] }

@@ -4,10 +4,14 @@
 # of wp_node_compute, wp_node_hbm, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
-# wp_node_hbm: worst slack through a unit port 689.0 ps, arrivals scaled by 1.384 after a launch allowance of 100 ps
-# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
-# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
+# wp_node_compute: worst slack through a unit port 339.2 ps
+# Budgets are 100 ps plus the arrival times 1.127
+# wp_node_hbm: worst slack through a unit port 689.0 ps
+# Budgets are 100 ps plus the arrival times 1.384
+# wp_node_host: worst slack through a unit port 339.2 ps
+# Budgets are 100 ps plus the arrival times 1.127
+# wp_node_periph: worst slack through a unit port 287.9 ps
+# Budgets are 100 ps plus the arrival times 1.097
 # Budgets of g_local.u_eject in wp_node_periph, which of 4 instances leaves the unit
 # least time (214.5 ps per port)
 # Worst slack through a port of this unit: 642.7 ps
@@ -31,3 +35,5 @@ set unit_budgets {
     node_init_rsp_flit[517:519] node_targ_req_flit[120:247] node_targ_req_flit[257:259]
     node_targ_req_flit[380:507] node_targ_req_flit[517:519] }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { init_node_rsp_ready[0:1] }

@@ -4,10 +4,14 @@
 # of wp_node_compute, wp_node_hbm, wp_node_host, wp_node_periph. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_compute: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
-# wp_node_hbm: worst slack through a unit port 689.0 ps, arrivals scaled by 1.384 after a launch allowance of 100 ps
-# wp_node_host: worst slack through a unit port 339.2 ps, arrivals scaled by 1.127 after a launch allowance of 100 ps
-# wp_node_periph: worst slack through a unit port 287.9 ps, arrivals scaled by 1.097 after a launch allowance of 100 ps
+# wp_node_compute: worst slack through a unit port 339.2 ps
+# Budgets are 100 ps plus the arrival times 1.127
+# wp_node_hbm: worst slack through a unit port 689.0 ps
+# Budgets are 100 ps plus the arrival times 1.384
+# wp_node_host: worst slack through a unit port 339.2 ps
+# Budgets are 100 ps plus the arrival times 1.127
+# wp_node_periph: worst slack through a unit port 287.9 ps
+# Budgets are 100 ps plus the arrival times 1.097
 # Budgets of g_local.u_inject in wp_node_hbm, which of 4 instances leaves the unit
 # least time (1713.6 ps per port)
 # 520 ports that it does not time from g_local.u_inject in wp_node_compute
@@ -27,3 +31,6 @@ set unit_budgets {
   output 1370 { node_init_req_ready[0] }
   output 1410 { node_init_req_ready[1] }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { init_node_req_flit[0:257] init_node_req_flit[260:517] init_node_req_valid[0:1]
+    targ_node_rsp_flit[0:257] targ_node_rsp_flit[260:517] targ_node_rsp_valid[0:1] }

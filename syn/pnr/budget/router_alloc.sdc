@@ -4,11 +4,12 @@
 # of wp_router. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.774 after a launch allowance of 100 ps
+# wp_router: worst slack through a unit port -519.7 ps
+# Budgets are 100 ps plus the arrival times 0.774
 # Budgets of u_alloc in wp_router, which of 1 instances leaves the unit
 # least time (1301.7 ps per port)
 # Worst slack through a port of this unit: -519.7 ps
-# Ports whose delay leaves less than an instance took: 831, worst -549.2 ps
+# Rows of instances whose delay leaves less than they took: 831, worst -549.2 ps
 set unit_budgets {
   input 180 { bypass_alloc_hint_q[1] bypass_alloc_hint_q[3] credit_alloc_due_q[12:19]
     setup_alloc_aged_q[10:11] setup_alloc_aged_q[14] setup_alloc_aged_q[18]
@@ -287,3 +288,19 @@ set unit_budgets {
     alloc_setup_cand[136] }
   output 2060 { alloc_setup_cand[0:7] alloc_setup_cand[16] }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { bypass_alloc_hint_q[0:3] bypass_alloc_pass_q[0:3] credit_alloc_avail_setup[0:19]
+    credit_alloc_count_q[0:59] credit_alloc_due_q[0:19] credit_alloc_token_q[0:15]
+    credit_alloc_token_setup[0:15] input_alloc_ahead[0:759] input_alloc_front_setup[0:15]
+    input_alloc_front_setup[33:53] input_alloc_front_setup[71:91]
+    input_alloc_front_setup[109:129] input_alloc_front_setup[147:167]
+    input_alloc_front_setup[185:205] input_alloc_front_setup[223:243]
+    input_alloc_front_setup[261:281] input_alloc_front_setup[299:319]
+    input_alloc_front_setup[337:357] input_alloc_front_setup[375:395]
+    input_alloc_front_setup[413:433] input_alloc_front_setup[451:471]
+    input_alloc_front_setup[489:509] input_alloc_front_setup[527:547]
+    input_alloc_front_setup[565:585] input_alloc_front_setup[603:623]
+    input_alloc_front_setup[641:661] input_alloc_front_setup[679:699]
+    input_alloc_front_setup[717:737] input_alloc_front_setup[755:759] setup_alloc_aged_q[0:19]
+    setup_alloc_eligible_setup[0:19] setup_alloc_grant_q[0:19] setup_alloc_held_q[0:19]
+    setup_alloc_vc_ok[0:4] }

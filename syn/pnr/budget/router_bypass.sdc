@@ -4,11 +4,12 @@
 # of wp_router. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.774 after a launch allowance of 100 ps
+# wp_router: worst slack through a unit port -519.7 ps
+# Budgets are 100 ps plus the arrival times 0.774
 # Budgets of gen_bypass.u_bypass in wp_router, which of 1 instances leaves the unit
 # least time (878.0 ps per port)
 # Worst slack through a port of this unit: -338.5 ps
-# Ports whose delay leaves less than an instance took: 189, worst -361.2 ps
+# Rows of instances whose delay leaves less than they took: 189, worst -361.2 ps
 set unit_budgets {
   input 210 { alloc_bypass_straight_q[0] alloc_bypass_straight_q[4] alloc_bypass_straight_q[6:8]
     alloc_bypass_straight_q[11:12] }
@@ -91,3 +92,7 @@ set unit_budgets {
     bypass_expect_head_q[1:3] bypass_expect_tail_q[1:3] bypass_expect_valid_q[0]
     bypass_expect_valid_q[2] bypass_input_plan_q[0:13] bypass_input_plan_q[15] }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { alloc_bypass_held_q[0:15] alloc_bypass_straight_q[0:15]
+    credit_bypass_avail_setup[0:15] credit_bypass_token_setup[0:15]
+    input_bypass_valid_setup[0:15] setup_bypass_aged_wait_setup[0:15] }

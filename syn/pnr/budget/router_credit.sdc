@@ -4,11 +4,12 @@
 # of wp_router. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.774 after a launch allowance of 100 ps
+# wp_router: worst slack through a unit port -519.7 ps
+# Budgets are 100 ps plus the arrival times 0.774
 # Budgets of u_credit in wp_router, which of 1 instances leaves the unit
 # least time (710.5 ps per port)
 # Worst slack through a port of this unit: -477.9 ps
-# Ports whose delay leaves less than an instance took: 32, worst -549.2 ps
+# Rows of instances whose delay leaves less than they took: 32, worst -549.2 ps
 set unit_budgets {
   input 180 { alloc_input_grant_q[0:2] alloc_input_grant_q[4] alloc_input_grant_q[6]
     alloc_input_grant_q[8] alloc_input_grant_q[10:11] alloc_input_grant_q[14] }
@@ -85,3 +86,9 @@ set unit_budgets {
   output 2050 { credit_alloc_count_q[50] credit_alloc_count_q[56] credit_alloc_count_q[59]
     credit_alloc_due_q[7] credit_alloc_due_q[12:19] }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { alloc_credit_free_setup[0:19] alloc_credit_spend_setup[0:19]
+    alloc_input_grant_q[0:19] alloc_token_spend_setup[0:15] bypass_credit_land_trav[0:15]
+    bypass_credit_pass_setup[0:15] bypass_credit_restore_trav[0:15]
+    bypass_credit_spend_setup[0:15] bypass_token_restore_trav[0:15]
+    bypass_token_spend_setup[0:15] }

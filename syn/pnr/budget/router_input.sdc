@@ -4,12 +4,13 @@
 # of wp_router. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.774 after a launch allowance of 100 ps
+# wp_router: worst slack through a unit port -519.7 ps
+# Budgets are 100 ps plus the arrival times 0.774
 # Budgets of gen_input[4].u_input in wp_router, which of 5 instances leaves the unit
 # least time (417.0 ps per port)
 # 283 ports that it does not time from gen_input[2].u_input in wp_router
 # Worst slack through a port of this unit: -519.7 ps
-# Ports whose delay leaves less than an instance took: 1391, worst -561.3 ps
+# Rows of instances whose delay leaves less than they took: 1391, worst -561.3 ps
 set unit_budgets {
   input 180 { bypass_input_head_q }
   input 190 { alloc_input_grant_q[0:3] bypass_input_plan_q[0:15] bypass_input_tail_q }
@@ -81,3 +82,7 @@ set unit_budgets {
     input_setup_head_q[73:74] input_setup_head_q[76:91] input_setup_head_q[111:112]
     input_setup_head_q[114:129] input_setup_head_q[149:150] }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { alloc_input_grant_q[0:3] alloc_input_own_setup[0:3] bypass_input_head_q
+    bypass_input_land_q bypass_input_pass_q bypass_input_plan_q[0:15] bypass_input_tail_q
+    bypass_input_vc_q[0:1] }

@@ -4,11 +4,12 @@
 # of wp_router. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.774 after a launch allowance of 100 ps
+# wp_router: worst slack through a unit port -519.7 ps
+# Budgets are 100 ps plus the arrival times 0.774
 # Budgets of u_setup in wp_router, which of 1 instances leaves the unit
 # least time (1678.8 ps per port)
 # Worst slack through a port of this unit: -477.9 ps
-# Ports whose delay leaves less than an instance took: 455, worst -508.0 ps
+# Rows of instances whose delay leaves less than they took: 455, worst -508.0 ps
 set unit_budgets {
   input 180 { alloc_setup_cand[0:8] alloc_setup_cand[16] alloc_setup_cand[18:19]
     alloc_setup_cand[29:37] alloc_setup_cand[45] alloc_setup_cand[47] alloc_setup_cand[58:66]
@@ -207,3 +208,25 @@ set unit_budgets {
     alloc_input_grant_q[16:19] alloc_xbar_select_q[0:24] setup_alloc_aged_q[10:11]
     setup_alloc_aged_q[14] setup_alloc_aged_q[18] }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { alloc_setup_cand[0:10] alloc_setup_cand[16:39] alloc_setup_cand[45:68]
+    alloc_setup_cand[74:97] alloc_setup_cand[103:115] alloc_setup_cand[133:144]
+    bypass_alloc_claim_setup[0:15] bypass_alloc_local_win_setup[0:3]
+    bypass_alloc_release_trav[0:15] credit_alloc_avail_setup[0:19] credit_alloc_token_setup[0:15]
+    input_alloc_front_setup[0:15] input_alloc_front_setup[33:53] input_alloc_front_setup[71:91]
+    input_alloc_front_setup[109:129] input_alloc_front_setup[147:167]
+    input_alloc_front_setup[185:205] input_alloc_front_setup[223:243]
+    input_alloc_front_setup[261:281] input_alloc_front_setup[299:319]
+    input_alloc_front_setup[337:357] input_alloc_front_setup[375:395]
+    input_alloc_front_setup[413:433] input_alloc_front_setup[451:471]
+    input_alloc_front_setup[489:509] input_alloc_front_setup[527:547]
+    input_alloc_front_setup[565:585] input_alloc_front_setup[603:623]
+    input_alloc_front_setup[641:661] input_alloc_front_setup[679:699]
+    input_alloc_front_setup[717:737] input_alloc_front_setup[755:759] input_setup_head_q[0:15]
+    input_setup_head_q[35:53] input_setup_head_q[73:91] input_setup_head_q[111:129]
+    input_setup_head_q[149:167] input_setup_head_q[187:205] input_setup_head_q[225:243]
+    input_setup_head_q[263:281] input_setup_head_q[301:319] input_setup_head_q[339:357]
+    input_setup_head_q[377:395] input_setup_head_q[415:433] input_setup_head_q[453:471]
+    input_setup_head_q[491:509] input_setup_head_q[529:547] input_setup_head_q[567:585]
+    input_setup_head_q[605:623] input_setup_head_q[643:661] input_setup_head_q[681:699]
+    input_setup_head_q[719:737] input_setup_head_q[757:759] }

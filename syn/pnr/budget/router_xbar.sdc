@@ -4,11 +4,12 @@
 # of wp_router. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_router: worst slack through a unit port -519.7 ps, arrivals scaled by 0.774 after a launch allowance of 100 ps
+# wp_router: worst slack through a unit port -519.7 ps
+# Budgets are 100 ps plus the arrival times 0.774
 # Budgets of u_xbar in wp_router, which of 1 instances leaves the unit
 # least time (1814.1 ps per port)
 # Worst slack through a port of this unit: -41.8 ps
-# Ports whose delay leaves less than an instance took: 1299, worst -45.4 ps
+# Rows of instances whose delay leaves less than they took: 1299, worst -45.4 ps
 set unit_budgets {
   input 180 { alloc_xbar_select_q[0:24] }
   input 250 { bypass_xbar_select_q[0] bypass_xbar_select_q[2] }
@@ -31,3 +32,5 @@ set unit_budgets {
     input_xbar_flit_trav[1038:1039] }
   input 440 { input_xbar_flit_trav[165:255] input_xbar_flit_trav[515] }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { alloc_xbar_select_q[0:24] bypass_xbar_select_q[0:3] input_xbar_flit_trav[0:1299] }

@@ -4,7 +4,8 @@
 # of wp_node_hbm. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_hbm: worst slack through a unit port 689.0 ps, arrivals scaled by 1.384 after a launch allowance of 100 ps
+# wp_node_hbm: worst slack through a unit port 689.0 ps
+# Budgets are 100 ps plus the arrival times 1.384
 # Budgets of g_targ.u_ni_targ/g_inject[0].u_inject in wp_node_hbm, which of 2 instances leaves the unit
 # least time (1890.6 ps per port)
 # Worst slack through a port of this unit: 747.0 ps
@@ -131,3 +132,6 @@ set unit_budgets {
   output 1990 { rd_release_index[0:1] rd_release_index[3] wr_release_index[2:3] }
   output 2000 { rd_flit[0] }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { ans_info[0:27] ans_push buf_read_grant node_ni_rsp_ready rd_answered[0:63]
+    rd_codes[0:63] rd_data[0:255] rd_info[0:3455] wr_code[0:63] wr_info[0:1727] }

@@ -4,7 +4,8 @@
 # of wp_node_hbm. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_hbm: worst slack through a unit port 689.0 ps, arrivals scaled by 1.384 after a launch allowance of 100 ps
+# wp_node_hbm: worst slack through a unit port 689.0 ps
+# Budgets are 100 ps plus the arrival times 1.384
 # Budgets of g_targ.u_ni_targ/g_intake[1].u_intake in wp_node_hbm, which of 2 instances leaves the unit
 # least time (1523.3 ps per port)
 # Worst slack through a port of this unit: 689.0 ps
@@ -46,3 +47,6 @@ set unit_budgets {
   output 1730 { cmd_valid }
   output 1840 { slot_valid }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { cmd_pop node_ni_req_flit[0:259] slot_issue slot_release_now wgen_flit[0:1]
+    wgen_release_index wgen_release_valid wgen_slot }

@@ -4,7 +4,8 @@
 # of wp_node_hbm. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_hbm: worst slack through a unit port 689.0 ps, arrivals scaled by 1.384 after a launch allowance of 100 ps
+# wp_node_hbm: worst slack through a unit port 689.0 ps
+# Budgets are 100 ps plus the arrival times 1.384
 # Budgets of g_targ.u_ni_targ/u_issue in wp_node_hbm, which of 1 instances leaves the unit
 # least time (1090.2 ps per port)
 # Worst slack through a port of this unit: 689.0 ps
@@ -61,3 +62,7 @@ set unit_budgets {
   output 1660 { rd_alloc_info[23] }
   output 1980 { ni_tile_ar[0:78] ni_tile_aw[0:78] }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { ans_ready[0:1] buf_alloc_index[0:4] buf_ready_bulk buf_ready_lat cmd_req[0:213]
+    cmd_valid[0:1] job_ready rd_ready_bulk rd_ready_lat slot_index[0:1] slot_req[0:213]
+    slot_valid[0:1] wr_ready_bulk wr_ready_lat }

@@ -4,7 +4,8 @@
 # of wp_node_hbm. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_hbm: worst slack through a unit port 689.0 ps, arrivals scaled by 1.384 after a launch allowance of 100 ps
+# wp_node_hbm: worst slack through a unit port 689.0 ps
+# Budgets are 100 ps plus the arrival times 1.384
 # Budgets of g_targ.u_ni_targ/u_rd_table in wp_node_hbm, which of 1 instances leaves the unit
 # least time (280.7 ps per port)
 # Worst slack through a port of this unit: 689.0 ps
@@ -132,3 +133,6 @@ set unit_budgets {
     info[2995:3008] info[3024:3049] info[3051:3062] info[3077:3116] info[3132:3170]
     info[3185:3224] info[3240:3278] info[3294:3332] info[3347:3386] info[3401:3440] info[3455] }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { alloc_bulk alloc_info[0:24] alloc_info[26:53] alloc_valid fill_done_index[0:5]
+    fill_done_valid release_index[0:11] release_valid[0:1] rsp_id[0:13] rsp_last rsp_valid }

@@ -4,7 +4,8 @@
 # of wp_node_hbm. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_hbm: worst slack through a unit port 689.0 ps, arrivals scaled by 1.384 after a launch allowance of 100 ps
+# wp_node_hbm: worst slack through a unit port 689.0 ps
+# Budgets are 100 ps plus the arrival times 1.384
 # Budgets of g_targ.u_ni_targ/u_rdata in wp_node_hbm, which of 1 instances leaves the unit
 # least time (996.2 ps per port)
 # Worst slack through a port of this unit: 689.0 ps
@@ -55,3 +56,7 @@ set unit_budgets {
   output 1980 { fill_done_index[4:5] rsp_last }
   output 1990 { fill_done_index[0:3] }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { buf_alloc_valid buf_read_request[0:1] buf_release_index[0:9]
+    buf_release_valid[0:1] rd_buf[0:9] rd_flit[0:3] rsp_answered rsp_hit rsp_index[0:5]
+    rsp_info[0:11] rsp_info[13:24] }

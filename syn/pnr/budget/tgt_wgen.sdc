@@ -4,7 +4,8 @@
 # of wp_node_hbm. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_hbm: worst slack through a unit port 689.0 ps, arrivals scaled by 1.384 after a launch allowance of 100 ps
+# wp_node_hbm: worst slack through a unit port 689.0 ps
+# Budgets are 100 ps plus the arrival times 1.384
 # Budgets of g_targ.u_ni_targ/u_wgen in wp_node_hbm, which of 1 instances leaves the unit
 # least time (503.9 ps per port)
 # Worst slack through a port of this unit: 689.0 ps
@@ -25,3 +26,5 @@ set unit_budgets {
   output 1800 { idle job_ready }
   output 1980 { ni_tile_w[0:288] }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { job[0:21] job_push wgen_data[0:511] wgen_strb[0:63] }

@@ -4,7 +4,8 @@
 # of wp_node_hbm. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_hbm: worst slack through a unit port 689.0 ps, arrivals scaled by 1.384 after a launch allowance of 100 ps
+# wp_node_hbm: worst slack through a unit port 689.0 ps
+# Budgets are 100 ps plus the arrival times 1.384
 # Budgets of g_targ.u_ni_targ/u_wr_table in wp_node_hbm, which of 1 instances leaves the unit
 # least time (283.4 ps per port)
 # Worst slack through a port of this unit: 815.4 ps
@@ -65,3 +66,5 @@ set unit_budgets {
     info[1241:1280] info[1295:1322] info[1325:1334] info[1349:1388] info[1403:1442]
     info[1458:1496] info[1511:1547] info[1566:1604] info[1619:1658] info[1673:1712] info[1727] }
 }
+# Inputs driven by a flop or gate of another layout unit
+set unit_held { alloc_bulk alloc_info[26:53] alloc_valid release_index[0:9] release_valid[0:1] }
