@@ -85,6 +85,11 @@ PNR_UTILIZATION_ini_stat = 20
 PNR_UTILIZATION_rob_ram = 25
 PNR_UTILIZATION_tgt_inject = 35
 
+# Leave the port fence room for the hold buffers of its request and response paths, which pass
+# the unit from port to port, and which found no legal sites in the global route at 50 percent
+# (DPL-0036)
+PNR_UTILIZATION_port_fence = 30
+
 # Leave node_inject room for the hold buffers of its 20 ps hold margin, which found no legal
 # sites in clock tree synthesis at 50 percent (DPL-0036)
 PNR_UTILIZATION_node_inject = 40

@@ -10,6 +10,13 @@ set hold_uncertainty 50
 # side and the network clock on its subordinate side, as in an initiator node.
 set network_ports [get_ports -quiet {clk_noc clk sub_clk}]
 set tile_ports [get_ports -quiet {tile_clk mgr_clk}]
+
+# The port fence runs on the tile clock of its subordinate in the default build, and is laid out
+# on that clock
+if {$::env(DESIGN_NICKNAME) eq "port_fence"} {
+  set tile_ports $network_ports
+  set network_ports {}
+}
 if {[llength $network_ports] > 0} {
   create_clock -name clk_noc -period $network_period $network_ports
 }
@@ -71,16 +78,12 @@ set output_budgets {
   mgr_*              tile_clk 0.40
   *                  clk_noc  unit
 }
-# The port fence sits at a subordinate port, on the tile clock of the default build and on the
-# network clock of the minimum build, and is laid out at the network period. Its subordinate side
-# takes 40 percent of the cycle, the share that the node constraints give a tile port. Its other
-# ports have no measured budgets, because the measurement times the network clock of the default
-# build, and get the default half cycle.
+# The subordinate side of the port fence takes the tile budget of the node constraints, 40
+# percent of the cycle. Its other ports face the target crossing and the fence synchronizer,
+# which the budget measurement does not time, and get the default half cycle.
 if {$::env(DESIGN_NICKNAME) eq "port_fence"} {
-  set input_budgets [concat {sub_* clk_noc 0.40 mgr_* clk_noc unit} $input_budgets]
-  set output_budgets [concat {sub_* clk_noc 0.40 mgr_* clk_noc unit} $output_budgets]
-  set unit_fraction(mgr_*,input) 0.50
-  set unit_fraction(mgr_*,output) 0.50
+  set input_budgets {sub_* tile_clk 0.40 rst_* tile_clk 0.20 * tile_clk unit}
+  set output_budgets {sub_* tile_clk 0.40 * tile_clk unit}
 }
 set unit_fraction(*_q,input) 0.05
 set unit_fraction(*,input) 0.50
