@@ -1220,15 +1220,14 @@ uncertainty of 50 ps in its own check, so a path between two units pays the
 hold uncertainty once. The fragments list these inputs (``unit_held``). An
 input from the logic of a unit top, which no layout checks, keeps 20 ps.
 
-The port fence runs on the tile clock in the default build and on the network
-clock in the minimum build, and is laid out at the network period. Its
-subordinate side (``sub_req``, ``sub_rsp``) takes 40 percent of the cycle, the
-share that the node constraints give a tile port, and its other ports the
-default half cycle, because the budget measurement times only the network
-clock of the default build. In the minimum build the fence faces
-``tgt_issue`` and the other target units directly, and their measured budgets
-and the half cycle of the fence add up to more than the cycle, so that path is
-not covered by the layouts.
+The port fence runs on the tile clock of its subordinate in the default build
+and on the network clock in the minimum build. It is laid out on the tile
+clock of the default build at 3,333 ps. Its subordinate side (``sub_req``,
+``sub_rsp``) takes 40 percent of the cycle, the tile budget of the node
+constraints, and its other ports the default half cycle, because the budget
+measurement times only the network clock. The minimum build, where the fence
+faces ``tgt_issue`` and the other target units directly on the network clock,
+is not laid out.
 
 The delays of every port are taken against the clock pin of one register of
 the block. After clock tree synthesis the unit on the other side of a port is
