@@ -115,10 +115,13 @@ export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr/repair.tcl
 # Mark the link drivers of router_xbar dont-touch before the floorplan removes buffers
 export PRE_FLOORPLAN_TCL = $(SYN_DIR)/pnr/dont_touch.tcl
 
-# Repair hold to 20 ps above zero in ini_rd_chunk and node_inject. The repair after global
-# route leaves a path at zero on estimated wires, and the detailed route took the macro write
-# address of ini_rd_chunk to -7.3 ps and a flit output flop of node_inject to -1.6 ps at the
-# BC corner.
-PNR_HOLD_MARGIN_ini_rd_chunk = 20
-PNR_HOLD_MARGIN_node_inject = 20
-export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(PNR_BLOCK)),0)
+# Repair hold to 20 ps above zero. The repair after global route leaves paths at zero on
+# estimated wires, and the detailed route took them to -1.6 to -16.9 ps at the BC corner (a flit
+# output flop of node_inject, the macro write address of ini_rd_chunk, the urgency outputs of
+# ini_qos, the valid outputs of tgt_issue and tgt_wgen).
+export HOLD_SLACK_MARGIN = 20
+
+# Put no buffer on the ports of a unit, which are nets between units in the layout of a whole
+# node or router, where a buffer at each end would not sit. The register block keeps its port
+# buffers, because its ports drive wires across the die.
+export DONT_BUFFER_PORTS = $(if $(filter regs,$(PNR_BLOCK)),0,1)
