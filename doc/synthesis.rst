@@ -1005,18 +1005,26 @@ and M6 and on M5 and M7 (``IO_PLACER_H`` and ``IO_PLACER_V``) and starts at 35
 percent. The first layout of ``router_setup`` at 30 percent stopped in pin
 placement with 2,046 pins for 1,660 positions (``PPL-0024``).
 
+Every block repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN``) after
+clock tree synthesis and global route. A repair to zero on the estimated wires
+of global route left paths at -1.6 to -16.9 ps at the BC corner once they were
+detail-routed, among them a macro address pin of ``ini_rd_chunk`` that comes
+straight from the block inputs and the valid outputs of ``tgt_issue`` and
+``tgt_wgen``. The units put no buffer on their ports (``DONT_BUFFER_PORTS``),
+because in the layout of a whole node or router their ports are nets between
+units, where a buffer at each end would not sit. Their inputs then have no
+driver resistance and their outputs no load beyond the pin, as in the netlists
+that the budgets come from, and the wire between two units is left to the
+margin of the budgets. The register block keeps its port buffers, because its
+ports drive wires across the die.
+
 Two settings differ by block. The link drivers of ``router_xbar``
 (``u_link_driver`` in ``wp_link_buf``) are marked dont-touch before the
 floorplan (``syn/pnr/dont_touch.tcl``), because the floorplan and placement
 steps remove buffers and the resizer would size the drivers for the pins of the
-block instead of the link wire. ``ini_rd_chunk`` and ``node_inject`` repair
-hold to a margin of 20 ps (``HOLD_SLACK_MARGIN``) after clock tree synthesis
-and global route. A repair to zero on the estimated wires of global route left
-one macro address pin of ``ini_rd_chunk``, which comes straight from the block
-inputs, at -7.3 ps at the BC corner once it was detail-routed, and a flop that
-drives ``node_rtr_flit`` in ``node_inject`` at -1.6 ps. ``node_inject`` starts
-at 40 percent, because at 50 percent the hold buffers of that margin found no
-legal sites in the detailed placement of clock tree synthesis (``DPL-0036``).
+block instead of the link wire. ``node_inject`` starts at 40 percent and the
+port fence at 30 percent, because at 50 percent their hold buffers found no
+legal sites in detailed placement (``DPL-0036``).
 
 Blocks
 ~~~~~~
@@ -1361,12 +1369,11 @@ gives ``req_ready`` 1,110 ps and the path 82 ps.
 The script counts the ports whose budget leaves a unit less time than it took
 in one of its instances, and the fragment states that count. Within one
 instance this cannot happen while *S* is at least *L*, so it comes only from
-instances that disagree. ``ini_wbuf`` takes the peripheral node and has 10
-such outputs of the compute and host nodes (20 rows), which their units drive
-up to 98.2 ps later (``chunk_strb[118]``) on paths with 540 ps or more of slack.
-The router misses timing as synthesized, so its factor is below one and every
-router unit except the crossbar is short by up to 474 ps. Its budgets cannot be
-met until the router meets timing.
+instances that disagree, and the fragments of the node units have none. The
+router misses timing as synthesized, so *S* is below *L* and its factor below
+one, and its unit fragments have 4,197 rows that leave a unit less than it
+takes in the netlist, short by up to 561 ps (``router_input``). Its budgets
+cannot be met until the router meets timing.
 
 Every unit port, measured or given a default, then loses a fixed allowance of
 50 ps from its input or output delay in ``syn/pnr/constraint.sdc``. The
@@ -1375,12 +1382,11 @@ layouts of a path between two units take the setup uncertainty of 100 ps out of
 their checks, and the two allowances give one of them back, so the path pays
 the uncertainty once and gets the cycle less the uncertainty over both
 layouts. A path through a unit gets its measured share plus 100 ps, out of
-which its layout pays the uncertainty. The netlists of ``make synth`` have no
-port buffers and ideal clocks, while a unit layout puts a buffer on every port
-(32 ps at an input and 27 ps at an output of ``tgt_issue`` at the WC corner)
-and clocks its flops up to about 20 ps from the register that the port delays
-are referenced to (15 ps in ``tgt_issue``). Neither would sit on the path in a
-layout of the whole node, and both are left to the margin of the budgets.
+which its layout pays the uncertainty. The netlists of ``make synth`` have ideal clocks, while a unit layout clocks
+its flops up to about 20 ps from the register that the port delays are
+referenced to (15 ps in ``tgt_issue``). That offset would not sit on the path
+in a layout of the whole node either, and is left to the launch allowance and
+the margin of the budgets.
 
 The budgets come from netlists without placement, so they leave each unit the
 margin of its factor (10 to 13 percent in the initiator units, 38 percent in
