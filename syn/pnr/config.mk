@@ -85,10 +85,10 @@ PNR_UTILIZATION_ini_stat = 20
 PNR_UTILIZATION_rob_ram = 25
 PNR_UTILIZATION_tgt_inject = 35
 
-# Leave the port fence room for the hold buffers of its request and response paths, which pass
-# the unit from port to port, and which found no legal sites in the global route at 50 percent
-# (DPL-0036)
-PNR_UTILIZATION_port_fence = 30
+# Size the port fence by its 1,500 pins and the hold buffers of its request and response paths,
+# which pass the unit from port to port. At 50 percent the hold buffers found no legal sites
+# (DPL-0036), and at 30 percent the global route stopped for congestion (GRT-0116).
+PNR_UTILIZATION_port_fence = 15
 
 # Leave node_inject room for the hold buffers of its 20 ps hold margin, which found no legal
 # sites in clock tree synthesis at 50 percent (DPL-0036)
