@@ -1022,9 +1022,11 @@ Two settings differ by block. The link drivers of ``router_xbar``
 (``u_link_driver`` in ``wp_link_buf``) are marked dont-touch before the
 floorplan (``syn/pnr/dont_touch.tcl``), because the floorplan and placement
 steps remove buffers and the resizer would size the drivers for the pins of the
-block instead of the link wire. ``node_inject`` starts at 40 percent and the
-port fence at 30 percent, because at 50 percent their hold buffers found no
-legal sites in detailed placement (``DPL-0036``).
+block instead of the link wire. ``node_inject`` starts at 40 percent, because at 50 percent its hold buffers
+found no legal sites in detailed placement (``DPL-0036``). The port fence is
+sized by its 1,500 pins at 15 percent. At 50 percent its hold buffers found no
+legal sites, and at 30 percent its global route stopped for congestion
+(``GRT-0116``).
 
 Blocks
 ~~~~~~
