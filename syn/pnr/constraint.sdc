@@ -79,10 +79,13 @@ set output_budgets {
   *                  clk_noc  unit
 }
 # The subordinate side of the port fence takes the tile budget of the node constraints, 40
-# percent of the cycle. Its other ports face the target crossing and the fence synchronizer,
-# which the budget measurement does not time, and get the default half cycle.
+# percent of the cycle. The fence request is the last flop of its synchronizer and gets the
+# budget of a flop output. The other ports face the target crossing, which the budget
+# measurement does not time, and get the default half cycle.
 if {$::env(DESIGN_NICKNAME) eq "port_fence"} {
-  set input_budgets {sub_* tile_clk 0.40 rst_* tile_clk 0.20 * tile_clk unit}
+  set input_budgets {sub_* tile_clk 0.40 rst_* tile_clk 0.20 fence_request tile_clk unit
+    * tile_clk unit}
+  set unit_fraction(fence_request,input) 0.05
   set output_budgets {sub_* tile_clk 0.40 * tile_clk unit}
 }
 set unit_fraction(*_q,input) 0.05
