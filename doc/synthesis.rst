@@ -1234,8 +1234,9 @@ The port fence runs on the tile clock of its subordinate in the default build
 and on the network clock in the minimum build. It is laid out on the tile
 clock of the default build at 3,333 ps. Its subordinate side (``sub_req``,
 ``sub_rsp``) takes 40 percent of the cycle, the tile budget of the node
-constraints, and its other ports the default half cycle, because the budget
-measurement times only the network clock. The minimum build, where the fence
+constraints, and its fence request, the last flop of its synchronizer, the 5
+percent of a flop output. Its other ports get the default half cycle, because
+the budget measurement times only the network clock. The minimum build, where the fence
 faces ``tgt_issue`` and the other target units directly on the network clock,
 is not laid out.
 
