@@ -7,7 +7,7 @@ import sys
 from pathlib import Path
 
 HALF_PERIODS = {"clk_noc": 1111, "clk": 1111, "sub_clk": 1111, "tile_clk": 1667, "mgr_clk": 1667}
-RESET = re.compile(r"^(rst_\w+_n|\w+_rst_n)$")
+RESET = re.compile(r"^(rst_n|rst_\w+_n|\w+_rst_n)$")
 PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+);")
 RESET_CYCLES = 5
 CHECK_CYCLES = 10
