@@ -53,11 +53,13 @@ PNR_PARAMS_tgt_rdata = ENTRIES 64 BUFFERS 32 RESERVE 4
 PNR_TOP_tgt_inject = wp_ni_targ_inject
 PNR_PARAMS_tgt_inject = RD_ENTRIES 64 WR_ENTRIES 32 BUFFERS 32
 
-# Node attachment, clock crossing of a wide initiator port, width converter, register block
+# Node attachment, clock crossing of a wide initiator port, width converter, fence of a wide
+# subordinate port, register block
 PNR_TOP_node_inject = wp_node_inject
 PNR_TOP_node_eject = wp_node_eject
 PNR_TOP_cdc = wp_axi_cdc
 PNR_TOP_dwc = wp_axi_dwc
+PNR_TOP_port_fence = wp_axi_port_fence
 PNR_TOP_regs = wp_regs
 PNR_PARAMS_regs = $(MESH_PARAMS) $(ROUTER_PARAMS)
 
@@ -82,6 +84,11 @@ PNR_UTILIZATION_router_xbar = 15
 PNR_UTILIZATION_ini_stat = 20
 PNR_UTILIZATION_rob_ram = 25
 PNR_UTILIZATION_tgt_inject = 35
+
+# Size the port fence by its 1,500 pins and the hold buffers of its request and response paths,
+# which pass the unit from port to port. At 50 percent the hold buffers found no legal sites
+# (DPL-0036), and at 30 percent the global route stopped for congestion (GRT-0116).
+PNR_UTILIZATION_port_fence = 15
 
 # Leave node_inject room for the hold buffers of its 20 ps hold margin, which found no legal
 # sites in clock tree synthesis at 50 percent (DPL-0036)
@@ -108,10 +115,13 @@ export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr/repair.tcl
 # Mark the link drivers of router_xbar dont-touch before the floorplan removes buffers
 export PRE_FLOORPLAN_TCL = $(SYN_DIR)/pnr/dont_touch.tcl
 
-# Repair hold to 20 ps above zero in ini_rd_chunk and node_inject. The repair after global
-# route leaves a path at zero on estimated wires, and the detailed route took the macro write
-# address of ini_rd_chunk to -7.3 ps and a flit output flop of node_inject to -1.6 ps at the
-# BC corner.
-PNR_HOLD_MARGIN_ini_rd_chunk = 20
-PNR_HOLD_MARGIN_node_inject = 20
-export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(PNR_BLOCK)),0)
+# Repair hold to 20 ps above zero. The repair after global route leaves paths at zero on
+# estimated wires, and the detailed route took them to -1.6 to -16.9 ps at the BC corner (a flit
+# output flop of node_inject, the macro write address of ini_rd_chunk, the urgency outputs of
+# ini_qos, the valid outputs of tgt_issue and tgt_wgen).
+export HOLD_SLACK_MARGIN = 20
+
+# Put no buffer on the ports of a unit, which are nets between units in the layout of a whole
+# node or router, where a buffer at each end would not sit. The register block keeps its port
+# buffers, because its ports drive wires across the die.
+export DONT_BUFFER_PORTS = $(if $(filter regs,$(PNR_BLOCK)),0,1)

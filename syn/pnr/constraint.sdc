@@ -3,11 +3,20 @@
 set network_period 2222
 set tile_period 3333
 set hold_margin 20
+set setup_uncertainty 100
+set hold_uncertainty 50
 
 # Create the clocks that the block has. The clock crossing takes the tile clock on its manager
 # side and the network clock on its subordinate side, as in an initiator node.
 set network_ports [get_ports -quiet {clk_noc clk sub_clk}]
 set tile_ports [get_ports -quiet {tile_clk mgr_clk}]
+
+# The port fence runs on the tile clock of its subordinate in the default build, and is laid out
+# on that clock
+if {$::env(DESIGN_NICKNAME) eq "port_fence"} {
+  set tile_ports $network_ports
+  set network_ports {}
+}
 if {[llength $network_ports] > 0} {
   create_clock -name clk_noc -period $network_period $network_ports
 }
@@ -69,6 +78,16 @@ set output_budgets {
   mgr_*              tile_clk 0.40
   *                  clk_noc  unit
 }
+# The subordinate side of the port fence takes the tile budget of the node constraints, 40
+# percent of the cycle. The fence request is the last flop of its synchronizer and gets the
+# budget of a flop output. The other ports face the target crossing, which the budget
+# measurement does not time, and get the default half cycle.
+if {$::env(DESIGN_NICKNAME) eq "port_fence"} {
+  set input_budgets {sub_* tile_clk 0.40 rst_* tile_clk 0.20 fence_request tile_clk unit
+    * tile_clk unit}
+  set unit_fraction(fence_request,input) 0.05
+  set output_budgets {sub_* tile_clk 0.40 * tile_clk unit}
+}
 set unit_fraction(*_q,input) 0.05
 set unit_fraction(*,input) 0.50
 set unit_fraction(*,output) 0.50
@@ -79,14 +98,16 @@ set unit_fraction(*,output) 0.50
 set register_inputs {class_threshold fw_cfg tenant}
 set register_fraction 0.20
 
-# Take 50 ps off the delay of every unit port, measured or default. The unit netlists that the
-# budgets come from have no port buffers and ideal clocks, while a unit layout puts a buffer on
-# every port (about 30 ps at WC) and clocks its flops some 20 ps apart from the reference
-# register. Both belong to the layout of a unit alone, not to the path in the whole node.
+# Take 50 ps off the delay of every unit port, measured or default. Both layouts of a path between
+# two units take the setup uncertainty out of their checks, and the two allowances give one of
+# them back. The port buffers of a unit layout alone and the offset of its clock tree from the
+# reference register come out of the launch allowance of the budgets and the margin of their
+# factor.
 set unit_allowance 50
 
 # Read the measured budgets of the unit ports, written by budget.tcl
 set unit_budgets {}
+set unit_held {}
 set budget_file [file join [file dirname $::env(SDC_FILE)] budget $::env(DESIGN_NICKNAME).sdc]
 if {[file exists $budget_file]} {
   source $budget_file
@@ -187,6 +208,26 @@ dict for {key ports} [sort_ports $data_inputs $input_budgets input] {
   set_input_delay -min $min_delay -clock $clock_name {*}$reference $ports
 }
 
+# Hold the inputs that another layout unit drives for the hold margin and the hold uncertainty.
+# The hold check of that unit keeps its output for both after the edge, so a path between two
+# units pays the uncertainty once. An input from logic that no unit layout holds keeps the hold
+# margin alone.
+set held_names {}
+foreach range $unit_held {
+  if {[regexp {^(.*)\[([0-9]+):([0-9]+)\]$} $range -> bus first last]} {
+    for {set index $first} {$index <= $last} {incr index} {
+      lappend held_names "$bus\[$index\]"
+    }
+  } else {
+    lappend held_names $range
+  }
+}
+set held_inputs [get_ports -quiet $held_names]
+if {[llength $held_inputs] > 0} {
+  set_input_delay -min [expr {$hold_margin + $hold_uncertainty}] -clock clk_noc \
+    {*}[reference_args clk_noc] $held_inputs
+}
+
 # Apply the output budgets
 dict for {key ports} [sort_ports [all_outputs] $output_budgets output] {
   lassign $key clock_name kind value
@@ -197,7 +238,7 @@ dict for {key ports} [sort_ports [all_outputs] $output_budgets output] {
 }
 puts "constraint: [dict get $unit_counts measured] unit ports with measured budgets,\
   [dict get $unit_counts default] with the default fractions ([lsort [dict keys $unit_defaults]]),\
-  each less $unit_allowance ps"
+  each less $unit_allowance ps, [llength $held_inputs] held by another unit"
 
 # A bypassed flit crosses the router inputs on its way to a later link, so the flit-to-flit path
 # takes a feedthrough budget of 10 percent of the cycle instead of a full cycle less both link
@@ -220,5 +261,5 @@ if {[llength $raw_resets] > 0} {
 
 # Take the skew and jitter of the clock budget out of every check. Hold sees the skew alone,
 # because its launch and capture edges are the same edge.
-set_clock_uncertainty -setup 100 [all_clocks]
-set_clock_uncertainty -hold 50 [all_clocks]
+set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
+set_clock_uncertainty -hold $hold_uncertainty [all_clocks]
