@@ -805,7 +805,8 @@ they are.
      - -96, +48
 
 The injection change removes the node paths. With it the compute node meets
-timing by 133 ps, set by the output budget of ``node_rtr_credit``.
+timing by 133 ps without the clock uncertainty and by 33 ps with it, set by
+the output budget of ``node_rtr_credit``.
 
 Reset release and clock crossing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -862,826 +863,6 @@ budget. A reset path runs from the node's stage flop to an asynchronous pin on
 the tile side of a crossing (Clock crossing paths). The skew of every pointer
 bus is at most 63 ps, taken over both transitions of every bit on the netlist
 without wires.
-
-Four-link traversal and setup paths of a row of routers, from the
-       router and node results already in ``build/syn``
-
-The timing report of each block is ``build/syn/logs/<block>_timing.log``, and
-the report after sizing is ``build/syn/logs/<block>_sized.log``. Each lists the
-worst setup path of every clock, the worst path between flops, the worst
-endpoints, the worst hold path, the worst recovery and removal paths, the
-clock crossing paths with the skew of every pointer bus, and the uncertainty
-that the slacks are taken against. You can point a run at other results with
-``SYN_WORK``, for example ``make size-node_host SYN_WORK=<folder>``.
-
-Flow settings
--------------
-
-The blocks are synthesized hierarchically with every module kept
-(``SYNTH_HIERARCHICAL``), so the cell report gives a count per unit and ABC
-maps one unit at a time.
-
-Arrays of more than 4,096 bits are placed in RAM macros. The flow refuses an
-inferred array above ``SYNTH_MEMORY_MAX_BITS``, and the configuration keeps
-the flow's default of 4,096 bits. A RAM sits behind ``wp_ram_1r1w`` (one read
-and one write port) or ``wp_ram_1p`` (one port). In synthesis
-``syn/asap7/wp_ram_1r1w.sv`` and ``syn/asap7/wp_ram_1p.sv`` take the place of
-the behavioural models and tile the array onto the platform macros, as
-described in RAM wrappers below. ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``
-list every macro that the wrappers can choose, and a block holds only those
-that its shapes select. Every node passes the check at the default limit.
-
-The router input buffers are register arrays (``wp_reg_array``) of four
-entries per VC, 20 arrays per router. An entry holds a flit without its VC
-field, its plan and its injection time (290 bits). ASAP7 has no flop with an
-enable, so the enable of the behavioural model would be built as a hold
-multiplexer in front of every bit. In synthesis ``syn/asap7/wp_reg_array.sv``
-takes the place of the model and clocks every entry through its own
-integrated clock gate (``ICGx1_ASAP7_75t_R``), which gives 80 gates and 23,200
-gated flops per router. The platform lists its clock gates in
-``DONT_USE_CELLS``. This keeps Yosys and the resizer from choosing or resizing
-them, but an instance written in the RTL stays in the netlist. The Liberty file
-gives the enable of the gate a setup and a hold check against the rising
-clock, so OpenSTA reports each enable as a clock-gating check endpoint of
-``clk_noc`` and times it like the data input of a flop. The flops behind a
-gate are clocked by ``clk_noc``. Each gate drives 290 clock pins (about
-130 fF), far more than its own limit of 46 fF, which is left to clock tree
-synthesis because the clock is ideal before layout. Because every module is
-kept, an array stores every bit it is given, so the input unit leaves out the
-bits that it never reads.
-
-RAM wrappers
-------------
-
-Each ASAP7 wrapper picks, for its depth and width, the macro that covers the
-array in the least macro area. It banks the array in depth, slices it in
-width and pads the last slice where the width does not divide the macro's.
-Only the bank that an access addresses is enabled, and the bank of a read is
-registered to select the read data one cycle later.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Wrapper
-     - Macros it can choose
-   * - ``wp_ram_1r1w``
-     - ``fakeregfile_32x46``, ``fakeregfile_64x64``, ``fakeregfile_128x64``
-   * - ``wp_ram_1p``
-     - ``fakeram7_64x21``, ``_64x25``, ``_64x28``, ``_64x256``, ``_128x64``,
-       ``_256x32``, ``_256x34``, ``_256x256``, ``_2048x39``
-
-The behavioural models and the macros agree on the read timing. Read data is
-valid only in the cycle after a read enable, and ``wp_ram_1r1w`` returns no
-valid data for a row that is written in the same cycle. The models return
-unknown data in every other cycle, so a design that relies on held data fails
-its tests. A macro has no reset, so no array may be relied on before it has
-been written.
-
-``make test-ram`` checks both wrappers against a reference memory of the
-testbench at ten shapes, among them both target buffer shapes, the reorder
-buffer, banks in a count that is not a power of two and padding in depth and
-width. It runs once on the behavioural models and once on the ASAP7 wrappers
-over simulation models of the macros in ``dv/ram``, which follow the same read
-rules.
-
-Arrays of a node
-----------------
-
-The table lists every array of a node of more than 1,000 bits. Accesses are
-per network cycle, and a read counts every port that can select a different
-entry in the same cycle. Entries marked flops are below the size limit or
-need more reads per cycle than a macro has ports. The macros of the RAM rows
-are those that the ASAP7 wrapper selects for the shape, and every node kind
-has been synthesized with them.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Array
-     - Unit
-     - Shape (bits)
-     - Accesses per cycle
-     - Maps to
-   * - Reorder buffer data
-     - ``wp_ni_init``
-     - 256 x 256 (65,536)
-     - 1 write, 1 read
-     - 8 ``fakeregfile_128x64``
-   * - Response assembly data, HBM node
-     - ``wp_ni_targ_rdata``
-     - 128 x 256 (32,768)
-     - 1 write, 1 read shared by both class sequencers
-     - 4 ``fakeregfile_128x64``
-   * - Response assembly data, other nodes
-     - ``wp_ni_targ_rdata``
-     - 32 x 256 (8,192)
-     - 1 write, 1 read
-     - 6 ``fakeregfile_32x46`` (20 bits of padding)
-   * - Read chunk requests
-     - ``wp_ni_rob_rd_chunk``
-     - 64 x 81 (5,184)
-     - 1 write, 1 read shared by the two chunk walks
-     - 4 ``fakeregfile_32x46`` (11 bits of padding)
-   * - Reorder slot descriptors
-     - ``wp_ni_rob_slots``
-     - 64 x 64 (4,096)
-     - 2 writes (allocation, link), 1 read
-     - flops
-   * - Reorder slot codes
-     - ``wp_ni_rob_slots``
-     - 64 x 64 (4,096)
-     - 1 write, 1 read
-     - flops
-   * - Target read table
-     - ``wp_ni_targ_table``
-     - 64 x 54 plus links, HBM node (3,456); 16 x 54 elsewhere (864)
-     - 1 write, 3 reads (beat match, two sequencers), ID compare on every entry
-     - flops
-   * - Write buffer pending queue
-     - ``wp_ni_init_wbuf``
-     - 32 x 86 (2,752)
-     - 1 write, 1 read
-     - flops
-   * - W and R clock-crossing FIFOs, per port
-     - ``wp_async_fifo``
-     - 8 x 289, 8 x 273 (2,312, 2,184)
-     - 1 write on the tile clock, 1 read on the other clock
-     - flops
-   * - Target write slots, per class
-     - ``wp_ni_targ_intake``
-     - 2 x 1,024 data, 2 x 128 strobes, 2 x 107 request (2,518)
-     - 1 write (flit), 1 read (W beat)
-     - flops
-   * - Write buffer data
-     - ``wp_ni_init_wbuf``
-     - 8 x 256 (2,048)
-     - 1 write (flit), 1 read (flit)
-     - 6 ``fakeregfile_32x46`` (20 bits of padding)
-   * - Response codes, HBM node
-     - ``wp_ni_targ_rdata``
-     - 32 x 64 (2,048); 8 x 64 elsewhere (512)
-     - 1 write, 2 reads (head flit of each class)
-     - clock-gated register array
-   * - Target write table
-     - ``wp_ni_targ_table``
-     - 32 x 54 plus links, HBM node (1,728); 16 x 54 elsewhere (864)
-     - 1 write, 2 reads, ID compare on every entry
-     - flops
-   * - R queue of the initiator
-     - ``wp_ni_rob_rpath``
-     - 4 x 284 (1,136)
-     - 1 write, 1 read
-     - flops
-   * - Eject FIFOs, one per VC
-     - ``wp_node_eject``
-     - 4 x 260 (1,040)
-     - 1 write, 1 read
-     - flops
-
-The macros of a node add up as follows. The 6x6 mesh holds 24 compute nodes,
-eight HBM nodes, one host node and three peripheral nodes.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Node
-     - ``fakeregfile_128x64``
-     - ``fakeregfile_32x46``
-   * - Compute, host or peripheral
-     - 8 (reorder buffer data)
-     - 16 (4 read chunk requests, 6 write buffer data, 6 response assembly
-       data)
-   * - HBM
-     - 4 (response assembly data)
-     - none
-   * - 6x6 mesh
-     - 256
-     - 448
-
-The read table of the initiator is split into several arrays of 64 entries
-(ID, class, time, head slot, successor), each of at most 1,024 bits. The
-router input buffers are outside the nodes and are described below.
-
-Sized timing
-------------
-
-The first timing is taken on the netlist exactly as synthesized, with the
-drive strengths that ABC chose. ``syn/size.tcl`` then loads the same netlist
-into OpenROAD and runs the stock ``repair_design`` and ``repair_timing -setup``
-commands of the flow before it repeats the same reports. The repair works as
-follows:
-
-* ``repair_design`` fixes the slew, capacitance and fanout limits of the
-  Liberty files.
-* ``repair_timing`` works only on endpoints with negative setup slack, with a
-  margin of zero. It upsizes gates, swaps pins, clones drivers and removes
-  buffers. Buffer insertion needs cell locations and mostly fails without them
-  (``RSZ-0075`` in the log). The last-gasp pass is skipped.
-* The repair stops after 2,000 iterations. The router reached its final worst
-  slack within about 550 and spent the rest on other endpoints.
-
-A block that already meets timing is left as it is, so its sized figures
-equal the synthesized ones apart from the few slew fixes.
-
-The sized figures model the gates only. The netlist is not floorplanned or
-placed, so there are no wires inside a block and every net is loaded by its
-pins alone (OpenROAD warns that it has no parasitics, and the ASAP7 Liberty
-files define no wire load model). The clocks are ideal, with no tree, skew or
-latency, and hold is not repaired. Sized slack is therefore optimistic on any
-path with long nets. A path that fails after sizing has to be fixed in the
-RTL, and a path that passes by less than the wire delay of its nets can fail
-after placement.
-
-Constraints
------------
-
-The network clock is 2,222 ps and every tile clock 3,333 ps. Every block SDC
-sets a clock uncertainty of 100 ps for setup and 50 ps for hold, the skew and
-jitter of the Router design page (Timing budget), so every slack that the
-reports give is taken against it. The two clocks are asynchronous and meet
-only in the clock crossing, and the release of the network reset is timed as
-recovery and removal (Clock crossing paths and Reset release below).
-
-Every router, node and the register block releases its flops from a reset
-stage of its own on ``clk_noc``. The stage is the instance ``u_rst_stage`` of
-``wp_rst_stage``, whose single flop ``u_rst_stage.stage_q`` is cleared by the
-block's ``rst_noc_n`` input and releases one cycle after it. Its output net is
-``rst_router_n`` in ``wp_router``, ``rst_node_n`` in ``wp_node`` and
-``rst_regs_n`` in ``wp_regs``. It drives the reset pins of the block's flops,
-apart from the flops of a node that the synchronizers of its clock crossings
-release. Those synchronizers, and the flops that carry the tile reset to the
-interfaces in the minimum build (``u_tile_live_sync``), are themselves reset by
-the stage. The synchronizer
-of ``wp_noc`` (``u_rst_sync``, net ``rst_noc_sync_n``) drives only the stage
-flops, so the recovery and removal of every network flop can be timed inside
-its block from ``u_rst_stage.stage_q``.
-
-A signal that crosses a block boundary gets a maximum output delay at its
-source and a maximum input delay at its sink that add up to one cycle plus a
-wire allowance. The wire allowance is 5 percent of the network cycle
-(111 ps) for a link to a neighbour and 10 percent (222 ps) for a register
-block signal that crosses the die. Hints may travel the hop limit of links and
-get four link allowances. Flits on the mesh links and setup requests arrive
-at a time that depends on the distance they have come, as described below the
-table. Every port also has a minimum delay of 20 ps, so a source must hold its
-output for 20 ps after the edge and a sink can rely on that.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Signals
-     - Source must drive by
-     - Sink sees it at
-   * - Flits on a mesh link (``rtr_link_flit``)
-     - 25% (555 ps)
-     - 736, 1,037, 1,338 or 1,639 ps from distance 1, 2, 3 or 4
-   * - Flits between router and node (``node_rtr_flit``, the router's local
-       port)
-     - 30% (667 ps)
-     - 35% (778 ps)
-   * - Credits and landing tokens toward a router
-     - 10% (222 ps)
-     - 17% (378 ps)
-   * - Credits toward a node
-     - 10% (222 ps)
-     - 15% (333 ps)
-   * - Setup requests (``rtr_link_ssr``)
-     - 25% (556 ps)
-     - 488, 716, 944 or 1,172 ps from distance 1, 2, 3 or 4
-   * - Latency hints
-     - 15% (333 ps)
-     - 35% (778 ps)
-   * - Register block settings
-     - 10% (222 ps)
-     - 20% (444 ps)
-   * - Status toward the register block
-     - 50% (1,111 ps)
-     - 60% (1,333 ps)
-   * - Tile AXI ports, toward the block (tile clock)
-     - 40% of 3,333 ps
-     - 40% of 3,333 ps
-   * - Tile AXI ports, toward the tile (tile clock)
-     - 60% of 3,333 ps
-     - 60% of 3,333 ps
-   * - APB requests toward the register block
-     - 40%
-     - 40%
-   * - APB responses and ``irq_error``
-     - 60%
-     - 60%
-   * - Network reset (``rst_noc_n`` of every block)
-     - 10% (222 ps)
-     - 20% (444 ps)
-
-The arrivals by distance are the estimates of the Router design page
-(Timing) plus 50 ps. A flit leaves its launch router at about 505 ps, and each
-link adds 181 ps of wire and each router it passes 120 ps. A setup request
-leaves its register at about 260 ps, and each link adds 178 ps of wire and
-each repeater 50 ps. These inputs therefore do not add up with the output
-budgets of the same ports. The output budget of the setup requests stays at
-25 percent while qualification still drives them, and the paths over more
-than one link are checked as a whole by ``make synth-bypass`` below. The
-router SDC gives each distance of a mesh flit input its own virtual clock, so
-that the capture of a flit from each distance is timed on its own. It loads
-each mesh flit output with 74 fF, one node pitch of M6 wire and the pins of
-the next router at the pitch of 384 um that the estimates assume, and gives
-each mesh flit input the slew at the far end of that wire (398 ps).
-
-A flit that bypasses a router enters on one link and leaves on another in the
-same cycle. The router SDC gives this path a feedthrough budget of 170 ps
-(the 120 ps estimate plus the 50 ps margin) with ``set_max_delay`` from the
-virtual clocks of distances 1 to 3 to the mesh flit outputs, in place of the
-two link budgets, which leave no time for it. A flit from distance 4 has
-reached the hop limit and always stops, so its paths to the mesh flit outputs
-are false paths. The node number and the router coordinates are tied off at
-the top level and are constrained as arriving at the clock edge.
-
-Clock crossing paths
-~~~~~~~~~~~~~~~~~~~~
-
-Three kinds of path cross between the network clock and a tile clock, all of
-them inside ``wp_async_fifo`` (Clock crossing and reset handshake):
-
-* a Gray pointer flop into the first flop of its ``wp_sync`` synchronizer,
-* a phase flop of one half into the first synchronizer flop of the other half,
-* the FIFO storage, written on the push clock, through the read multiplexer to
-  the flops and ports of the pop side.
-
-The node SDC and the layout SDC bound every path between the two clocks with
-``set_max_delay -ignore_clock_latency`` of 2,222 ps, one period of the faster
-clock, in both directions, and set a false path for hold between them. A
-pointer path that meets this bound keeps the skew of its bus below a cycle of
-either clock, so the synchronizer never sees two steps of the pointer at once.
-It also lets a pointer cleared one cycle before its half enters SETTLE reach
-the other side before the phase that follows it. A storage entry is read at
-least two cycles of the pop clock after its pointer step was launched, so one
-period of the faster clock leaves it a margin of at least a cycle. The tile reset
-is raw and a false path from its port. The network reset reaches the tile half
-of a crossing from the node's reset stage on ``clk_noc``, through the tile
-reset of the crossing (``tile_side_rst_n``, the tile reset and the stage
-output). That reset asserts the tile half at once, and its release reaches the tile
-flops only through the crossing's own reset synchronizer, so its paths to their
-asynchronous pins need no recovery check. They stay under the same bound and
-are reported as a fourth kind.
-
-``syn/checks.tcl`` reports these paths with OpenSTA after every timing of a
-block and a layout. It sorts the endpoints of the paths between the clocks by
-the pin and the synchronizer they end in (an asynchronous set or reset pin
-for a reset, ``u_*_ptr_sync`` for a pointer, ``u_peer_sync`` for a phase, any
-other for a storage read) and prints the count and the worst
-slack of each kind in each direction. For every pointer bus it takes the
-latest arrival of any bit on its slowest path and the earliest arrival of any
-bit on its fastest path, and prints their difference as the skew of the bus
-with its bound of 2,222 ps. ``make pnr`` fails a block on a negative crossing
-slack or a skew at or above the bound.
-
-Reset release
-~~~~~~~~~~~~~
-
-The reset port of the router, every node and the register block
-(``rst_noc_n``) is driven by one flop on the network clock in the top level.
-The blocks do not depend on whether that flop is the synchronizer of
-``wp_noc`` or a stage of the reset distribution between it and the block. The
-port therefore has an input delay of 20 percent of the cycle, 10 percent for
-that flop and 10 percent for the wire across the die, like the register block
-settings, and a minimum delay of 20 ps. ``syn/sta.tcl``, ``syn/size.tcl`` and
-the layout timing switch recovery and removal checks on, so the release is
-timed on every flop that the reset clears, from the port or from a reset flop
-inside the block. Only the raw reset inputs of the clock crossing (and the
-tile reset of a node) are false paths, because they enter reset synchronizers.
-
-Before placement the reset net is neither buffered nor loaded by wires, and
-the input port drives it as an ideal source. The recovery figures of a
-synthesized block therefore leave out the reset tree. Removal is a hold check
-on the reset pin and, like hold, is meaningful only once the clock and reset
-trees are built. Both are measured on every routed block
-(Layout, Constraints).
-
-Results
--------
-
-The figures below are for the default build at the slow corner. Worst slack
-is the worst setup slack of any path of the clock, including the I/O budgets.
-The router and node rows were measured with the clock uncertainty, the
-crossing bounds and the reset timing of the constraints above, so their slack
-is taken against 100 ps of setup uncertainty, the node rows on the RTL of
-commit 45ee2e9 with the port fence and the reset stage. The register block row
-was measured before those constraints, without uncertainty.
-The flop-to-flop column is the worst path that starts and ends at flops inside
-the block. Each slack cell gives the figure as synthesized and after sizing,
-and the last column gives the targets that measured them. Cells include the
-RAM macros of each node (Arrays of a node), and area includes theirs. Every
-node row was measured with the arrays above the flow's memory limit in RAM
-macros. Before the move a compute or host node had 387,654 cells, an HBM node
-438,207 and a peripheral node 359,460.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Block
-     - Instances
-     - Cells
-     - Area (um2)
-     - ``clk_noc`` worst slack (ps)
-     - ``clk_noc`` flop to flop (ps)
-     - ``tile_clk`` worst slack (ps)
-     - Measured by
-   * - Router
-     - 36
-     - 102,735
-     - 17,419
-     - -620, -458
-     - -620, -458
-     -
-     - ``synth-router``, ``size-router``
-   * - Compute node
-     - 24
-     - 296,179
-     - 43,875
-     - +33, +33
-     - +322, +322
-     - +1,444, +1,444
-     - ``synth-node_compute``, ``size-node_compute``
-   * - HBM node
-     - 8
-     - 159,457
-     - 23,773
-     - +33, +33
-     - +589, +589
-     - +1,444, +1,444
-     - ``synth-node_hbm``, ``size-node_hbm``
-   * - PCIe host node
-     - 1
-     - 296,179
-     - 43,875
-     - +33, +33
-     - +322, +322
-     - +1,444, +1,444
-     - ``synth-node_host``, ``size-node_host``
-   * - Peripheral node
-     - 3
-     - 266,717
-     - 39,833
-     - +33, +33
-     - +322, +322
-     - +1,397, +1,397
-     - ``synth-node_periph``, ``size-node_periph``
-   * - Register block
-     - 1
-     - 97,130
-     - 13,898
-     - +108, not sized
-     - not reported
-     -
-     - ``synth-regs``
-
-The worst path of every node runs from the flop that drives
-``node_rtr_credit`` to that port, with the credit budget of 10 percent. As
-synthesized, the reset stage of a node drives every network flop through one
-unbuffered net, so recovery misses by up to 5,497 ps and the bounded crossing
-paths by up to 4,640 ps (``make synth-node_periph``). After sizing the reset
-net is buffered, recovery is met by +67 to +685 ps and every crossing path by
-+129 ps or more. Removal at the stage flop itself misses by 58.2 ps with the
-ideal clock of the netlist (Reset release).
-
-The router row is the router with the multi-hop bypass at a hop limit of four,
-its coordinates as inputs, allocation one cycle ahead of setup, the
-injection-time tier of local allocation, the pair-ordered allocation of the
-Router design page (Timing), clock-gated input buffers and the link drivers.
-Sized with the link drivers, it keeps -458 ps on the same path (-520 ps and
--358 ps without the uncertainty). Before them it
-had 100,647 cells, 16,871 um2 and the same slack as synthesized and sized. The
-gates take an
-input unit from 24,051 cells to 13,612 (four arrays of 1,165 cells, 1,160 of
-them flops, and 8,952 cells of multiplexers and control) with the same 4,640
-flops. Measured on the allocation before it was pair-ordered, they took the
-router from 153,532 cells and 21,551 um2 to 101,799 cells and 17,094 um2.
-
-The worst path starts at the grant register, goes through the candidate check,
-the offered flit, the pair order and both arbitration stages of allocation, and
-ends at the rotation keep register. The clock gates are not on it. Every clock
-gate enable meets its setup check by 139 ps at the slow corner, with ideal
-clocks and the uncertainty. The worst enable follows the valid and VC bits of
-a flit from distance 4, which arrive at 1,639 ps (1,191 ps of slack with the
-earlier flit budget of 778 ps). ``make synth-router`` reports these checks under "clock gate enable
-checks", and its worst slack covers them. Before allocation was pair-ordered
-the router missed by 1,578 ps as synthesized and 1,033 ps after sizing, with the
-16-bit time compare of the injection-time tier after the input picks.
-
-Before the injection-time tier the router had 124,829 cells, 18,274 um2 and
--871 ps (-465 ps sized) on this path. Before allocation moved ahead it had
-114,636 cells and -979 ps (-775 ps sized) at its setup-request outputs, and
--447 ps (-243 ps sized) between flops. The move removed the port paths, and the
-allocation stage, now a full cycle from flops to flops, is the worst path.
-
-The table gives the router's cells per unit with its submodules, from the
-hierarchical report of ``make synth-router`` (``synth_stat.txt``), before and
-after the link drivers.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Without link drivers
-     - With link drivers
-   * - Input units of the four mesh ports (``wp_router_input`` with four
-       register arrays each)
-     - 55,070
-     - 55,070
-   * - Input unit of the local port
-     - 14,023
-     - 14,023
-   * - Allocator with its arbiters (``wp_router_alloc``)
-     - 19,729
-     - 19,729
-   * - Crossbar and bypass multiplexers (``wp_router_xbar``)
-     - 4,639
-     - 5,683 (1,044 of them link buffers)
-   * - Write buffers of the mesh inputs (``wp_link_buf``)
-     -
-     - 1,044
-   * - Setup (``wp_router_setup``)
-     - 3,557
-     - 3,557
-   * - Bypass control (``wp_router_bypass``)
-     - 2,746
-     - 2,746
-   * - Credits and landing tokens (``wp_router_credit``)
-     - 882
-     - 882
-   * - Router top level
-     - 1
-     - 1
-   * - Router
-     - 100,647
-     - 102,735
-
-The input units hold about two thirds of the router. Each holds 4,660 cells in
-its register arrays, and the 8,900 to 9,400 cells beside them are the slot
-read selects, the selects of the front and following flit, the write steering
-of every VC and the read multiplexer of the head registers. No cell of the crossbar or of the link wiring could be removed. The
-crossbar selects only the inputs that XY routing can send to each output, and
-every output bit is read by the next router or the node.
-
-``make synth-router`` also reports the worst path of every group of router
-link ports against the router constraints. The table compares the netlist
-with the link drivers to the netlist before them, timed with the same
-constraints.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Link path (budget)
-     - Without link drivers (ps)
-     - With link drivers (ps)
-   * - Flit launch into 74 fF, grant register to a mesh flit output (leaves by
-       555 ps)
-     - -202
-     - -42
-   * - Flit feedthrough, mesh flit input to output (170 ps)
-     - -164
-     - -1
-   * - Flit capture from distance 4 (arrives at 1,639 ps)
-     - +215
-     - +183
-   * - Setup request output (leaves by 556 ps)
-     - -354
-     - -354
-   * - Credit or token input (arrives at 378 ps) to a setup request output
-     - -338
-     - -338
-   * - Setup request input to a flop (arrives at 488 to 1,172 ps)
-     - +421
-     - +421
-   * - Hint output (leaves by 333 ps)
-     - +3
-     - +3
-   * - Credit and token outputs (leave by 222 ps)
-     - +86
-     - +86
-
-Both columns were measured before the clock uncertainty, which takes 100 ps
-from every row. With it and after sizing, the flit launch misses by 96 ps, the
-feedthrough by 101 ps, the setup request output and its path from an incoming
-token by 339 ps, the hint output by 91 ps and the credit and token outputs by
-18 ps, and the capture from distance 4 meets with 83 ps (``make size-router``).
-
-The link buffer takes the feedthrough from 334 ps to 171 ps. It is measured
-with the slew of 398 ps at the end of the link wire on the multiplexer input,
-and the multiplexer and buffer need 1 ps more than the budget. The write
-buffer adds 32 ps to the capture. The setup request output and its path from
-the returns miss by the same amount as before, because qualification still
-drives the request. Both move to flops with the setup register of the
-pipeline plan.
-
-The node rows were measured after the change to the initiator's injection
-described below. The compute node was measured with credits leaving the node
-by 10 percent of the cycle, the budget that the router now needs. The HBM,
-host and peripheral rows were measured with the earlier 15 percent, and at 10
-percent their worst path, the flop that drives ``node_rtr_credit``, has 111 ps
-less, as the compute row shows.
-The HBM node has no initiator interface, so the change does not touch it. The
-register block row was synthesized with the regulator registers, and its
-sized timing was not run.
-
-Before the change the nodes with an initiator failed on two paths that meet
-in the class injector of the initiator interface. The first starts at the
-router's credit input (``rtr_node_credit``), goes through the credit check and
-grant of the node's injection arbiter, the slot and candidate choice of the
-class injector, the firewall check and the spend of the regulator, and ends at
-the regulator's ``urgency_q``. At the compute node it missed by 316 ps as
-synthesized and 99 ps after sizing, and its branch into ``chunks_left_q`` of
-the write table missed by 217 ps. The second starts at the write buffer's
-``drain_sel_q`` and reaches the same register through the write chunk at the
-buffer head and the firewall (-96 ps as synthesized, +48 ps after sizing).
-
-The class injector now checks the read and the write candidate each with its
-own firewall instance, so neither the grant nor the choice between the
-candidates lies in front of a firewall. The choice is made without the output
-slot, and the grant only qualifies it. The write table forms both next chunk
-counts ahead and lets a dropped chunk select between them. The behaviour at
-the interface ports does not change, and each class injector has one more
-firewall of about 3,600 cells. With the change the host and peripheral nodes meet timing. The worst path of
-the host node is the flop that drives ``node_rtr_credit``, whose slack is set
-by the output budget, and at both nodes every endpoint of the two former paths
-has more than 300 ps of slack as synthesized.
-
-Most of a node was flop storage with its hold multiplexers. In the host node
-the response assembly buffers of the target interface took 68,790 cells, the
-reorder buffer slot logic 43,592, the read chunk unit 40,244, the four 256-bit
-clock crossing FIFOs 48,810 and the four eject FIFOs 21,712. At an HBM node
-the response assembly buffers were four times as large (32 x 1,024 bits),
-which made it the largest node. With the buffers in four register files the
-HBM node shrinks from 438,207 cells and 55,128 um2 to 156,284 cells and
-23,243 um2. The table gives the cells per unit with its submodules, both
-measured by ``make synth-node_hbm``, the first on the design before the move
-with ``SYNTH_MEMORY_MAX_BITS`` raised and the second at the default limit.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Buffers in flops
-     - Buffers in RAM
-   * - Response read path and buffers (``wp_ni_targ_rdata``)
-     - 303,720
-     - 17,042 (4 macros)
-   * - Response sequencers (``wp_ni_targ_inject``, both classes)
-     - 11,572
-     - 16,250
-   * - Request intake (``wp_ni_targ_intake``, both classes)
-     - 31,073
-     - 31,238
-   * - Read and write tracking tables
-     - 34,019
-     - 33,923
-   * - Rest of the target interface
-     - 4,467
-     - 4,481
-   * - Clock crossing
-     - 28,995
-     - 28,995
-   * - Eject FIFOs and injection arbiter
-     - 23,659
-     - 23,653
-   * - Node top level
-     - 702
-     - 702
-   * - HBM node
-     - 438,207
-     - 156,284
-
-The sequencers grow by their fetch registers and two-flit output queues. The
-clock-gated codes array takes 2,081 cells of the read path.
-
-The compute node shrinks from 387,654 cells to 289,414, both measured by
-``make synth-node_compute``, the first on the design before any array moved
-with ``SYNTH_MEMORY_MAX_BITS`` raised. The table gives its largest units with
-their submodules. The host node has the same units and figures.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Arrays in flops
-     - Arrays in RAM
-   * - Response assembly buffers (``wp_ni_targ_rdata``)
-     - 69,100
-     - 8,569 (6 macros)
-   * - Read chunk requests (``wp_ni_rob_rd_chunk``)
-     - 40,244
-     - 2,600 (4 macros)
-   * - Write buffer (``wp_ni_init_wbuf``)
-     - 13,291
-     - 6,909 (6 macros)
-   * - Write injection (``wp_ni_init_inject``)
-     - 6,606
-     - 3,479
-   * - Read table (``wp_ni_rob_rd_table``)
-     - 15,583
-     - 17,457
-   * - Reorder slots (``wp_ni_rob_slots``)
-     - 43,592
-     - 43,138
-   * - Request intake of the target (``wp_ni_targ_intake``)
-     - 26,716
-     - 26,764
-   * - Eject FIFOs
-     - 21,712
-     - 21,712
-   * - Clock crossing W and R FIFOs, both ports
-     - 48,810
-     - 48,810
-   * - Compute node
-     - 387,654
-     - 289,414
-
-The largest units left are the reorder slot logic, whose descriptors need two
-writes a cycle, and the clock crossing FIFOs, whose eight entries stay below
-the flow's memory limit.
-
-The following paths fail and must be fixed in the RTL. The constraints stay as
-they are.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Block
-     - Path
-     - Slack, synthesized and sized (ps)
-   * - Router
-     - Grant register, candidate check, offered flit, pair order, input and
-       output arbitration of allocation, rotation keep register
-     - -520, -358
-   * - Compute node, before the injection change
-     - ``rtr_node_credit`` input, injection arbiter grant, class injector
-       choice, firewall, regulator spend, ``urgency_q``
-     - -316, -99
-   * - Compute node, before the injection change
-     - The same path into ``chunks_left_q`` of the write table
-     - -217, -68
-   * - Compute node, before the injection change
-     - Write buffer ``drain_sel_q``, write chunk, firewall, regulator spend,
-       ``urgency_q``
-     - -96, +48
-
-The injection change removes the node paths. With it the compute node meets
-timing by 133 ps, set by the output budget of ``node_rtr_credit``.
-
-Reset release and clock crossing
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The table gives the reset and crossing figures of the router and the
-peripheral node, which holds a narrow initiator crossing, a narrow target
-crossing and the width converter. Slack is in ps at the slow corner, as
-synthesized and after sizing. The skew is that of the worst pointer bus, with
-its bound of 2,222 ps.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Check
-     - Router
-     - Peripheral node
-   * - Recovery
-     - +1,685, +1,685
-     - +610, +950
-   * - Removal
-     - -73, -73
-     - -73, -73
-   * - Pointer paths, tile clock to network clock (count, slack)
-     - none
-     - 34, +2,076
-   * - Pointer paths, network clock to tile clock
-     - none
-     - 34, +2,076
-   * - Phase paths, each way
-     - none
-     - 20, +2,034
-   * - Storage reads, tile clock to network clock
-     - none
-     - 2,258, +908
-   * - Storage reads, network clock to tile clock
-     - none
-     - 316, +657
-   * - Pointer skew, worst bus
-     - none
-     - 63
-   * - Measured by
-     - ``synth-router``, ``size-router``
-     - ``synth-node_periph``, ``size-node_periph``
-
-Every removal figure is the input port straight into a reset pin of an
-unbuffered net, with its minimum delay of 20 ps against a removal time of
-43 ps and the hold uncertainty of 50 ps, and it stands until the reset tree
-is built (Reset release). The router port drives 1,864 reset pins as an ideal
-source, so its recovery figure holds only the input delay. In the peripheral
-node the worst recovery path passes one AND gate that drives 686 reset pins of
-the width converter and takes 800 ps before sizing. A storage read into the
-network clock ends at a flop of the target interface, and one into the tile
-clock at a tile port with its output budget. The skew of every pointer bus is
-60 to 63 ps, taken over both transitions of every bit on the netlist without
-wires.
 
 Four-link traversal and setup paths
 -----------------------------------
