@@ -1416,11 +1416,13 @@ Results
 
 The figures are from the routed database with extracted parasitics and
 propagated clocks. Slack is given in ps as the worst setup and hold slack of
-``clk_noc`` at the WC and BC corners, against the setup uncertainty of 100 ps
-and the hold uncertainty of 50 ps. Recovery and removal are the worst slack of
-both corners. The blocks below ran with the constraints and budget fragments
-of this tree on the RTL of commit 2811e01, on 2 cores (``PNR_CORES=2``) of a
-machine shared with other jobs at a load average of 13 to 19 on 8 cores.
+``clk_noc`` (of the tile clock for ``port_fence``) at the WC and BC corners,
+against the setup uncertainty of 100 ps and the hold uncertainty of 50 ps.
+Recovery and removal are the worst slack of both corners. The blocks below ran
+with the constraints, flow settings and budget fragments of this tree on the
+RTL of commit 45ee2e9, on 2 cores each (``PNR_CORES=2``) of a machine shared
+with up to four other layouts, builds and tests at a load average of 9 to 13
+on 8 cores. Every block routed with no DRC violation and no unrouted net.
 
 .. list-table::
    :header-rows: 1
@@ -1431,95 +1433,144 @@ machine shared with other jobs at a load average of 13 to 19 on 8 cores.
      - Setup WC, BC
      - Hold WC, BC
      - Recovery, removal
-     - DRC, unrouted nets
      - Run time, peak memory
      - Measured by
    * - ``router_credit``
-     - 882, 2,046
-     - 223.0, 35.8%
-     - -131.3, -84.3
-     - +4.7, -21.6
-     - +1,310.0, +9.5
-     - 0, 0
-     - 12.1 min, 1.8 GB
+     - 882, 1,739
+     - 191.2, 30.7%
+     - -28.8, -17.8
+     - -33.8, -41.6
+     - +1,332.3, +49.1
+     - 5.6 min, 1.3 GB
      - ``pnr-router_credit``
-   * - ``node_inject``
-     - 1,935, 4,800
-     - 485.9, 70.7%
-     - +83.1, +252.6
-     - +71.4, +16.7
-     - +1,464.5, +27.8
-     - 0, 0
-     - 12.4 min, 4.8 GB
-     - ``pnr-node_inject``
+   * - ``ini_rd_chunk``
+     - 11,122, 14,945 and 4 macros
+     - 2,267.3, 58.7%
+     - -52.2, -2.9
+     - +29.3, -15.9
+     - +1,428.3, +22.1
+     - 40.3 min, 4.2 GB
+     - ``pnr-ini_rd_chunk``
    * - ``ini_qos``
-     - 2,874, 2,978
-     - 338.6, 51.2%
-     - -72.0, +0.8
-     - +32.8, -13.5
-     - +1,492.3, -2.3
-     - 0, 0
-     - 7.3 min, 2.6 GB
+     - 2,874, 3,069
+     - 345.8, 52.3%
+     - +16.0, +91.7
+     - +44.8, -14.3
+     - +1,442.5, +15.3
+     - 10.3 min, 1.7 GB
      - ``pnr-ini_qos``
+   * - ``ini_rpath``
+     - 6,843, 9,387
+     - 1,160.1, 62.0%
+     - -40.3, +37.5
+     - +28.0, +0.3
+     - +1,458.7, +28.8
+     - 16.5 min, 3.8 GB
+     - ``pnr-ini_rpath``
    * - ``tgt_issue``
-     - 1,097, 2,267
-     - 257.7, 88.2%
-     - -44.8, +16.8
-     - -50.0, -50.0
-     - +1,570.2, +1.2
-     - 0, 0
-     - 9.0 min, 1.3 GB
+     - 1,081, 1,598
+     - 194.8, 64.2%
+     - -0.6, +21.2
+     - +0.9, -24.8
+     - +1,509.4, +28.9
+     - 28.7 min, 3.1 GB
      - ``pnr-tgt_issue``
    * - ``tgt_wgen``
-     - 2,515, 3,708
-     - 447.3, 66.3%
-     - -39.2, +36.6
-     - +38.1, -11.8
-     - +1,517.5, +8.1
-     - 0, 0
-     - 9.3 min, 1.7 GB
+     - 2,467, 3,300
+     - 401.8, 60.7%
+     - +1.4, +70.7
+     - +36.7, -4.4
+     - +1,500.1, +18.7
+     - 9.9 min, 1.7 GB
      - ``pnr-tgt_wgen``
+   * - ``tgt_wr_table``
+     - 11,248, 15,862
+     - 2,100.2, 62.0%
+     - -8.7, +92.9
+     - +16.5, -7.9
+     - +1,165.2, +20.0
+     - 50.6 min, 4.7 GB
+     - ``pnr-tgt_wr_table``
+   * - ``node_inject``
+     - 1,935, 2,842
+     - 342.7, 49.9%
+     - +124.5, +289.1
+     - +51.0, +16.6
+     - +1,463.9, +27.8
+     - 11.7 min, 2.6 GB
+     - ``pnr-node_inject``
+   * - ``dwc``
+     - 7,687, 11,314
+     - 1,285.3, 63.9%
+     - -34.9, +6.9
+     - -50.0, -50.0
+     - +1,115.5, +28.1
+     - 32.7 min, 6.4 GB
+     - ``pnr-dwc``
+   * - ``port_fence``
+     - 1,951, 6,220
+     - 543.9, 35.4%
+     - +44.9, +171.5
+     - +80.0, +14.2
+     - +2,353.6, +28.9
+     - 28.0 min, 3.9 GB
+     - ``pnr-port_fence``
 
-Every block routes with no DRC violation and no unrouted net, and every block
-but ``ini_qos`` meets recovery and removal once its reset tree is built. In
-``router_credit`` the flow put hold buffers on the reset input to meet removal
-with the hold uncertainty. ``node_inject`` meets every check at both corners,
-and the other blocks miss:
+``node_inject`` and ``port_fence`` meet every check at both corners. The other
+blocks miss by up to 52.2 ps of setup and 50.0 ps of hold:
 
-* ``router_credit`` misses setup on the path from ``link_rtr_credit`` through
-  one OR3 to ``credit_alloc_avail_setup``. The input budget of 15 percent and
-  the measured output delay of 1,870 ps leave this path 69 ps after the
-  allowance, less than the setup uncertainty alone. The same path misses hold
-  at the BC corner, because a hold buffer on it would fail setup further.
-* ``ini_qos`` misses setup at the WC corner and hold at the BC corner on the
-  urgency flops that drive ``reg_ni_urgency``, and removal by 2.3 ps at the BC
-  corner from ``rst_noc_n`` to a wait counter flop (``g_bucket[1].wait_q``).
-* ``tgt_issue`` misses setup on the flops that drive ``ni_tile_ar``, which its
-  fragment gives 2,080 ps of output delay (2,030 ps after the allowance). It misses hold by exactly the hold
-  uncertainty on a wire that passes the unit from ``buf_alloc_index`` to
-  ``rd_alloc_info``. That net connects two ports with no cell, so the hold
-  repair of the unit cannot delay it. In a layout of the whole node it is part
-  of a longer path.
-* ``tgt_wgen`` misses setup on the flops that drive ``ni_tile_w`` (output
-  delay 2,070 ps, 2,020 ps after the allowance) and hold by 11.8 ps at the BC corner on the same outputs.
+* ``router_credit`` misses setup at the WC corner on a token flop
+  (``credit_alloc_token_q``) and at the BC corner from ``alloc_input_grant_q``
+  to ``rtr_link_credit``, and hold from ``link_rtr_credit`` through one gate to
+  ``credit_alloc_avail_setup``. Its budgets come from the router netlist, which
+  misses timing.
+* ``ini_rd_chunk`` misses setup from ``req[7]`` to ``req_ready``, a path
+  through the unit between two measured budgets, and hold at the BC corner on
+  a flop that drives ``chunk``.
+* ``ini_rpath`` misses setup from ``state_filled`` to ``ram_read``, also a
+  path through the unit.
+* ``tgt_issue`` misses setup by 0.6 ps on a flop that drives ``ni_tile_ar``,
+  and hold at the BC corner from ``tile_live`` through one gate to
+  ``ni_tile_ar_valid``. ``tgt_wgen`` misses hold in the same way on
+  ``ni_tile_w_valid``. In ``tgt_issue`` the hold repair after clock tree
+  synthesis stopped with that output at -38 ps.
+* ``ini_qos`` misses hold at the BC corner on the urgency flops that drive
+  ``reg_ni_urgency``, and ``tgt_wr_table`` misses setup and hold by under 9 ps
+  on flops that drive its outputs.
+* ``dwc`` misses setup on a flop that drives ``dwc_tile_tgt_req``, and hold by
+  exactly the hold uncertainty on the initiator channels, which pass the unit
+  from ``tile_dwc_ini_req`` to ``dwc_ni_ini_req`` as wires with no cell to
+  delay.
 
-The run of ``router_credit`` was stopped after its detailed route had
-finished and was completed from the routed database with the same flow steps,
-timing script and report. ``make gate-router_credit``,
-``make gate-node_inject``, ``make gate-ini_qos`` and ``make gate-tgt_issue``
-pass on these netlists.
-``make gate-tgt_wgen`` fails, because ``ni_tile_w``, the W channel bundle that
-carries the write data, is checked as a control output and stays unknown
-after reset.
+Recovery and removal are met in every block. The ``cdc`` block, the register
+block and the blocks not listed have not been laid out with these settings.
+The layout of ``regs`` was stopped for memory in its detailed route after 45
+minutes at 11 GB, beside other layouts, and its global route started again
+with the hold margin of 20 ps stopped for congestion (``GRT-0232``). The
+layout of ``cdc`` was stopped for memory in its detailed route beside it.
 
-None of these blocks contains a clock crossing, so the crossing and skew lines
-of their reports are empty. The crossing checks ran on the ``cdc`` netlist of
-the layout flow before placement (every pointer and phase path above +2,000 ps,
-storage reads +196 ps at WC, pointer skew at most 17 ps), and ``cdc`` has not
-been laid out.
+``make gate-node_inject``, ``make gate-port_fence``, ``make gate-ini_qos``,
+``make gate-router_credit``, ``make gate-tgt_wgen``,
+``make gate-tgt_wr_table`` and ``make gate-ini_rd_chunk`` pass on these
+netlists. ``make gate-tgt_issue`` fails, because two of its outputs
+(``wr_alloc_bulk`` and ``job[21]``) are one net without port buffers, and the
+netlist that the flow writes drives the net from the port that has no driver
+(``assign wr_alloc_bulk = job[21]``), so the simulated net stays unknown.
+``make gate-dwc`` fails because ``dwc_tile_tgt_req`` is one bus that holds the
+write data with the valids, which the bench checks as a control output.
 
 Earlier runs
 ~~~~~~~~~~~~
+
+The first layouts with the uncertainty, the crossing bounds and the reset
+timing ran on the RTL of commit 2811e01, with budgets in proportion to the
+arrival alone, a port buffer on every unit port, a minimum input delay of
+20 ps on every unit port and a hold repair to zero. ``node_inject`` met every
+check (+83.1 ps setup at WC, +16.7 ps hold at BC). ``router_credit`` missed
+setup by 131.3 ps, ``ini_qos`` by 72.0 ps, ``tgt_issue`` by 44.8 ps and
+``tgt_wgen`` by 39.2 ps at WC, mostly on flops that drive an output port, and
+``tgt_issue`` missed hold by 50.0 ps on a wire from one port to another. Each
+routed with no DRC violation.
 
 The runs below were taken before the clock uncertainty, the crossing bounds
 and the reset input delay were in the constraints, and before the node
