@@ -1075,3 +1075,84 @@ coverage, formal, mutants, synthesis and layout were not run for it.
        converter. Target fence states the outcome.
      - none
      - Specification states it.
+
+Eleventh review
+---------------
+
+The change to the budgets of the unit ports and the layout constraints
+(synthesis document, Constraints and Budgets of the unit ports) was reviewed
+before its layouts ran. The review had the requirements, the Layout section of
+the synthesis document as it stood before the change, and the changed budget
+script and constraint files. It worked through a path between two units, a
+path through a unit, a path from a port with a fixed fraction, and netlists
+whose worst slack is below the launch allowance or negative. It found that
+setup is not relaxed on any of them: a chain of units pays the setup
+uncertainty once, whatever the split.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 25 18 15
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - L1
+     - The 70 ps minimum input delay went to every unit input, also to inputs
+       driven by logic of a unit top that no layout checks (``now`` of
+       ``tgt_inject``, ``issue_hold`` of ``tgt_issue``), so no layout paid
+       the hold uncertainty on those paths.
+     - high
+     - The budget script marks the inputs whose driver lies in another layout
+       unit (``unit_held``), and only those take 70 ps. Every other input
+       keeps 20 ps.
+     - ``make pnr-budgets``, the constraint line of each layout log
+     - Fixed. The fragments list the held inputs, and ``tgt_issue`` keeps
+       20 ps on ``tile_live``, ``answer_mode`` and ``issue_hold``.
+   * - L2
+     - A receiving unit keeps at least its netlist delay only while the worst
+       slack of the netlist is at least the launch allowance, not while it is
+       positive.
+     - medium
+     - The script and the document state the condition, and the script
+       warns for a netlist below it.
+     - ``make pnr-budgets``
+     - Fixed. The router netlist prints the warning.
+   * - L3
+     - The count of ports short of their delay changed meaning with the
+       allowance and counts rows of instances, not ports.
+     - low
+     - Reworded as rows of instances.
+     - ``make pnr-budgets``
+     - Fixed.
+   * - L4
+     - The comments of the budget script and the constraints gave the launch
+       allowance and the 50 ps allowance two accounts of the setup
+       uncertainty.
+     - low
+     - One account: the two 50 ps allowances give back the uncertainty that
+       both layouts of a path take, and the launch allowance pays for the
+       load, buffer and clock tree of a launching flop.
+     - none (comments)
+     - Fixed.
+   * - L5
+     - The port fence rows claimed the node's tile budget on the network
+       clock, and the minimum build's direct path from the fence to the
+       target units is covered by neither side.
+     - medium
+     - The fence is laid out on the tile clock of the default build with the
+       node's tile budget, and the document states that the minimum build is
+       not laid out.
+     - ``make pnr-port_fence``
+     - Fixed for the default build. The minimum build is listed as not run.
+   * - L6
+     - The synthesis document still gave the earlier formula, factors and
+       minimum delays, and the measurement changed the RTL and the formula at
+       once, so their effects cannot be told apart.
+     - low
+     - The document gives the new formula and factors and says that the
+       effects were not measured apart.
+     - none (document)
+     - Fixed.
