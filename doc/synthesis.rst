@@ -1547,7 +1547,9 @@ block and the blocks not listed have not been laid out with these settings.
 The layout of ``regs`` was stopped for memory in its detailed route after 45
 minutes at 11 GB, beside other layouts, and its global route started again
 with the hold margin of 20 ps stopped for congestion (``GRT-0232``). The
-layout of ``cdc`` was stopped for memory in its detailed route beside it.
+layout of ``cdc`` was stopped for memory in its detailed route beside it, and
+a second run was stopped in its detailed route at 8.6 GB to leave memory to a
+run of ``.ci/run``.
 
 ``make gate-node_inject``, ``make gate-port_fence``, ``make gate-ini_qos``,
 ``make gate-router_credit``, ``make gate-tgt_wgen``,
