@@ -1467,6 +1467,14 @@ on 8 cores. Every block routed with no DRC violation and no unrouted net.
      - +1,458.7, +28.8
      - 16.5 min, 3.8 GB
      - ``pnr-ini_rpath``
+   * - ``ini_inject``
+     - 8,692, 8,678
+     - 1,003.5, 50.4%
+     - -5.8, +12.0
+     - -22.7, -37.0
+     - +1,532.0, +18.1
+     - 23.3 min, 2.9 GB
+     - ``pnr-ini_inject``
    * - ``tgt_issue``
      - 1,081, 1,598
      - 194.8, 64.2%
@@ -1528,7 +1536,9 @@ blocks miss by up to 52.2 ps of setup and 50.0 ps of hold:
   through the unit between two measured budgets, and hold at the BC corner on
   a flop that drives ``chunk``.
 * ``ini_rpath`` misses setup from ``state_filled`` to ``ram_read``, also a
-  path through the unit.
+  path through the unit. ``ini_inject`` misses setup by 5.8 ps on a flop that
+  drives ``out_flit``, and hold at both corners from ``wr_valid`` to
+  ``wr_data_read``, a path through the unit.
 * ``tgt_issue`` misses setup by 0.6 ps on a flop that drives ``ni_tile_ar``,
   and hold at the BC corner from ``tile_live`` through one gate to
   ``ni_tile_ar_valid``. ``tgt_wgen`` misses hold in the same way on
