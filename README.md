@@ -173,6 +173,7 @@ These work and are tested in `make test`:
 | Whole 6x6 mesh, sum of the blocks | | 13,275,980 cells (17.8 million before node storage moved into RAM macros), with the register block count of its earlier run | | `make synth-router`, `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph`, `make synth-regs` |
 | RTL line and branch coverage of every test of both builds except the 6x6 harness and mesh runs, with the exclusions of `cov/exclusions.tsv` | 90% | 99.7% lines (95.2% without exclusions), 99.6% branch arms (95.2% without), 38 of 38 cover points, on commit 2aba078 | | `make coverage` |
 | Per-landing `.ci/run` on 6 cores, clean clone | about 30 minutes | 27 minutes (1,639 s, 8,263 s of processor time) on commit 2aba078, beside a layout run on the other two cores | | `.ci/run` under `taskset -c 2-7` |
+| Per-landing `.ci/run` on 8 cores, clean clone | | 26 minutes (1,564 s, 6,482 s of processor time) on commit 868c120, beside one to three layouts: 284 passed, 0 failed, the 4 listed known failures, coverage 95.1% of lines and 95.2% of branch arms without exclusions | | `.ci/run` |
 | Per-landing `.ci/run` on 2 cores, clean clone | under 90 minutes | 62 minutes (3,706 s, 7,222 s of processor time) on commit 2aba078, and 58 minutes (3,481 s, 6,626 s) on commit 2811e01 | | `.ci/run` under `taskset -c 6,7` |
 
 Both two-core runs used a clean clone and an empty HOME, while the other six
