@@ -1563,11 +1563,14 @@ run of ``.ci/run``.
 
 ``make gate-node_inject``, ``make gate-port_fence``, ``make gate-ini_qos``,
 ``make gate-router_credit``, ``make gate-tgt_wgen``,
-``make gate-tgt_wr_table`` and ``make gate-ini_rd_chunk`` pass on these
-netlists. ``make gate-tgt_issue`` fails, because two of its outputs
-(``wr_alloc_bulk`` and ``job[21]``) are one net without port buffers, and the
-netlist that the flow writes drives the net from the port that has no driver
-(``assign wr_alloc_bulk = job[21]``), so the simulated net stays unknown.
+``make gate-tgt_wr_table``, ``make gate-ini_rd_chunk`` and
+``make gate-ini_inject`` pass on these netlists. ``make gate-tgt_issue``
+fails, because two of its outputs (``wr_alloc_bulk`` and ``job[21]``) are one
+net without port buffers, and the netlist that the flow writes drives the net
+from the port that has no driver (``assign wr_alloc_bulk = job[21]``), so the
+simulated net stays unknown. ``make gate-ini_rpath`` fails with the same kind
+of assignment (``ram_addr`` from ``codes_slot``) and unknown ``r``,
+``r_class``, ``r_time`` and ``ram_addr``, which was not traced further.
 ``make gate-dwc`` fails because ``dwc_tile_tgt_req`` is one bus that holds the
 write data with the valids, which the bench checks as a control output.
 
