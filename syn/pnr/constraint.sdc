@@ -114,16 +114,25 @@ if {[file exists $budget_file]} {
 } else {
   puts "constraint: no measured budgets for $::env(DESIGN_NICKNAME)"
 }
-set measured_budgets [dict create]
-foreach {direction delay ranges} $unit_budgets {
+# Expand the bit ranges of a fragment (name[first:last]) into port bits
+proc expand_ranges {ranges} {
+  set names {}
   foreach range $ranges {
     if {[regexp {^(.*)\[([0-9]+):([0-9]+)\]$} $range -> bus first last]} {
       for {set index $first} {$index <= $last} {incr index} {
-        dict set measured_budgets $direction "$bus\[$index\]" $delay
+        lappend names "$bus\[$index\]"
       }
     } else {
-      dict set measured_budgets $direction $range $delay
+      lappend names $range
     }
+  }
+  return $names
+}
+
+set measured_budgets [dict create]
+foreach {direction delay ranges} $unit_budgets {
+  foreach port_name [expand_ranges $ranges] {
+    dict set measured_budgets $direction $port_name $delay
   }
 }
 
@@ -212,17 +221,7 @@ dict for {key ports} [sort_ports $data_inputs $input_budgets input] {
 # The hold check of that unit keeps its output for both after the edge, so a path between two
 # units pays the uncertainty once. An input from logic that no unit layout holds keeps the hold
 # margin alone.
-set held_names {}
-foreach range $unit_held {
-  if {[regexp {^(.*)\[([0-9]+):([0-9]+)\]$} $range -> bus first last]} {
-    for {set index $first} {$index <= $last} {incr index} {
-      lappend held_names "$bus\[$index\]"
-    }
-  } else {
-    lappend held_names $range
-  }
-}
-set held_inputs [get_ports -quiet $held_names]
+set held_inputs [get_ports -quiet [expand_ranges $unit_held]]
 if {[llength $held_inputs] > 0} {
   set_input_delay -min [expr {$hold_margin + $hold_uncertainty}] -clock clk_noc \
     {*}[reference_args clk_noc] $held_inputs
