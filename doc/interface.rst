@@ -287,8 +287,8 @@ With clock crossing that point is the network side of the crossing, and
 without it the target interface's own port. At a peripheral node it is the
 64-bit side of the width converter in both builds, so every 64-bit beat counts.
 The interface has work at the subordinate in a cycle in which an AXI valid is
-high at that point or an AR or AW that the interface has issued still waits for
-its last R beat or its B.
+high at that point or an AR or AW that the interface issues or has issued still
+waits for its last R beat or its B.
 
 * No progress. The count runs in every cycle in which the interface has work at
   the subordinate and the subordinate accepts no address or data beat and
@@ -569,7 +569,8 @@ Neither needs to run while a reset is asserted.
      - The node's clock-crossing FIFOs are emptied. The initiator interface
        drops every request that has not taken a table entry, every write with
        incomplete W data and its write buffer, marks its live transactions as
-       orphaned and discards their responses when they arrive. The target
+       orphaned and discards their responses when they arrive. The flush
+       logs no error for what it drops. The target
        interface answers every transaction outstanding at the tile, and every new
        request until the release of its reset is synchronized, with SLVERR.
        Each chunk is answered on its own, so a write whose chunks arrive on
@@ -577,7 +578,7 @@ Neither needs to run while a reset is asserted.
        SLVERR. The node's ports accept new transfers once the flush is done and
        the release is synchronized. The flush first sends every request packet
        that has begun to enter the mesh, however long the mesh holds it.
-       Without clock crossing the ports open two cycles after the release if no
+       Without clock crossing the ports open four cycles after the release if no
        packet was entering the mesh. With clock crossing they open once the
        release is synchronized, and transfers accepted before the flush is done
        wait in the crossing.
