@@ -84,6 +84,7 @@ module wp_ni_targ
   logic [NUM_CLASSES-1:0] intake_ready;
   logic [NUM_CLASSES-1:0] cmd_valid;
   req_t [NUM_CLASSES-1:0] cmd_req;
+  logic [NUM_CLASSES-1:0] cmd_answer;
   logic [NUM_CLASSES-1:0] cmd_pop;
   logic [NUM_CLASSES-1:0] slot_valid;
   req_t [NUM_CLASSES-1:0] slot_req;
@@ -212,6 +213,7 @@ module wp_ni_targ
         .ni_node_req_ready (intake_ready[tclass]),
         .cmd_valid         (cmd_valid[tclass]),
         .cmd_req           (cmd_req[tclass]),
+        .cmd_answer        (cmd_answer[tclass]),
         .cmd_pop           (cmd_pop[tclass]),
         .slot_valid        (slot_valid[tclass]),
         .slot_req          (slot_req[tclass]),
@@ -237,6 +239,7 @@ module wp_ni_targ
       .issue_hold      (issue_hold),
       .cmd_valid       (cmd_valid),
       .cmd_req         (cmd_req),
+      .cmd_answer      (cmd_answer),
       .cmd_pop         (cmd_pop),
       .slot_valid      (slot_valid),
       .slot_req        (slot_req),

@@ -1,4 +1,4 @@
-// Target command queue in urgency order
+// Target command queue: reads issued in urgency order, answers in arrival order
 
 module wp_ni_targ_cmd_queue
   import wp_pkg::*;
@@ -16,13 +16,15 @@ module wp_ni_targ_cmd_queue
     output logic push_ready,
     input  req_t push_req,
 
-    // Request served next
+    // Request served next, and whether it must be answered
     output logic pop_valid,
     output req_t pop_req,
+    output logic pop_answer,
     input  logic pop_ready
 );
 
   logic [DEPTH-1:0] valid_q;
+  logic [DEPTH-1:0] answer_q;
   logic [DEPTH-1:0][DEPTH-1:0] older_q;
   logic [DEPTH-1:0][DEPTH-1:0] blocker_q;
   req_t req_q[DEPTH];
@@ -30,14 +32,14 @@ module wp_ni_targ_cmd_queue
   logic [IDX_W-1:0] free_index;
   logic [DEPTH-1:0] push_onehot;
   logic [DEPTH-1:0] pop_onehot;
-  logic [DEPTH-1:0] is_read;
-  logic [DEPTH-1:0] is_write;
+  logic [DEPTH-1:0] to_issue;
   logic [DEPTH-1:0] eligible;
   logic [DEPTH-1:0] oldest;
   logic [DEPTH-1:0] pick;
   logic [DEPTH-1:0] serve;
   logic [DEPTH-1:0] same_id;
   logic serve_oldest;
+  logic push_answer;
   logic push;
   logic pop;
 
@@ -55,14 +57,16 @@ module wp_ni_targ_cmd_queue
 
   assign push = push_valid && push_ready;
 
-  // Classify entries: a read waits for every older read of its AXI ID
+  // A write carries no data, and a request taken in answer mode must be answered even after the
+  // mode ends, so both are marked to answer at push
+  assign push_answer = push_req.rsp.write || answer_mode;
+
+  // Classify entries: a read to issue waits for every older read to issue of its AXI ID
   always_comb begin
     for (int unsigned entry = 0; entry < DEPTH; entry++) begin
-      is_read[entry] = valid_q[entry] && !req_q[entry].rsp.write;
-      is_write[entry] = valid_q[entry] && req_q[entry].rsp.write;
-      eligible[entry] = is_read[entry] && (blocker_q[entry] == '0);
-      same_id[entry] = is_read[entry] && !push_req.rsp.write &&
-          (req_q[entry].ax.id == push_req.ax.id);
+      to_issue[entry] = valid_q[entry] && !answer_q[entry];
+      eligible[entry] = to_issue[entry] && (blocker_q[entry] == '0);
+      same_id[entry] = to_issue[entry] && !push_answer && (req_q[entry].ax.id == push_req.ax.id);
       push_onehot[entry] = push && (free_index == IDX_W'(entry));
     end
   end
@@ -87,9 +91,10 @@ module wp_ni_targ_cmd_queue
   end
 
   // Answer in arrival order, issue reads by urgency
-  assign serve_oldest = answer_mode || ((oldest & is_write) != '0);
+  assign serve_oldest = answer_mode || ((oldest & answer_q) != '0);
   assign serve = serve_oldest ? oldest : pick;
   assign pop_valid = (valid_q != '0);
+  assign pop_answer = (serve & answer_q) != '0;
   assign pop = pop_valid && pop_ready;
   assign pop_onehot = serve & {DEPTH{pop}};
 
@@ -127,7 +132,10 @@ module wp_ni_targ_cmd_queue
 
   always_ff @(posedge clk_noc) begin
     for (int unsigned entry = 0; entry < DEPTH; entry++) begin
-      if (push_onehot[entry]) req_q[entry] <= push_req;
+      if (push_onehot[entry]) begin
+        req_q[entry] <= push_req;
+        answer_q[entry] <= push_answer;
+      end
     end
   end
 

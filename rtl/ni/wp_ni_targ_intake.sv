@@ -16,9 +16,10 @@ module wp_ni_targ_intake
     input  flit_t node_ni_req_flit,
     output logic  ni_node_req_ready,
 
-    // Command queue: reads, and writes answered without data
+    // Command queue: reads and writes answered without data, and whether its head is answered
     output logic cmd_valid,
     output req_t cmd_req,
+    output logic cmd_answer,
     input  logic cmd_pop,
 
     // Oldest complete write waiting for issue
@@ -134,6 +135,7 @@ module wp_ni_targ_intake
       .push_req   (head_req),
       .pop_valid  (cmd_valid),
       .pop_req    (cmd_req),
+      .pop_answer (cmd_answer),
       .pop_ready  (cmd_pop)
   );
 

@@ -16,6 +16,7 @@ module wp_ni_targ_issue
     // Command queues
     input  logic [NUM_CLASSES-1:0] cmd_valid,
     input  req_t [NUM_CLASSES-1:0] cmd_req,
+    input  logic [NUM_CLASSES-1:0] cmd_answer,
     output logic [NUM_CLASSES-1:0] cmd_pop,
 
     // Complete writes
@@ -81,17 +82,18 @@ module wp_ni_targ_issue
   assign ar_free = !ar_valid_q || tile_ni_ar_ready;
   assign aw_free = !aw_valid_q || tile_ni_aw_ready;
 
-  // Classify queue heads: answer directly, or issue with resources held
+  // Classify queue heads: answer directly, or issue with resources held. A command queue head
+  // marked to answer is never issued.
   always_comb begin
     for (int unsigned tclass = 0; tclass < NUM_CLASSES; tclass++) begin
-      rd_answer[tclass] = cmd_valid[tclass] && (cmd_req[tclass].rsp.write || answer_mode) &&
+      rd_answer[tclass] = cmd_valid[tclass] && (cmd_answer[tclass] || answer_mode) &&
           ans_ready[tclass];
       wr_answer[tclass] = slot_valid[tclass] && answer_mode && ans_ready[tclass] &&
           !rd_answer[tclass];
     end
-    rd_can_issue[0] = cmd_valid[0] && !cmd_req[0].rsp.write && !answer_mode && !issue_hold &&
+    rd_can_issue[0] = cmd_valid[0] && !cmd_answer[0] && !answer_mode && !issue_hold &&
         ar_free && rd_ready_lat && buf_ready_lat;
-    rd_can_issue[1] = cmd_valid[1] && !cmd_req[1].rsp.write && !answer_mode && !issue_hold &&
+    rd_can_issue[1] = cmd_valid[1] && !cmd_answer[1] && !answer_mode && !issue_hold &&
         ar_free && rd_ready_bulk && buf_ready_bulk;
     wr_can_issue[0] = slot_valid[0] && !answer_mode && !issue_hold && aw_free && job_ready &&
         wr_ready_lat;
