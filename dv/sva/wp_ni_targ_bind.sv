@@ -46,6 +46,7 @@ bind wp_ni_targ wp_ni_targ_checker #(
     .wr_alloc_info      (wr_alloc_info),
     .ans_push           (ans_push),
     .ans_info           (ans_info),
+    .slot_release_now   (slot_release_now),
     .buf_read_request         (buf_read_request),
     .buf_read_grant           (buf_read_grant),
     .rsp_fetch_valid    ({g_inject[1].u_inject.fetch_valid_q, g_inject[0].u_inject.fetch_valid_q}),

@@ -46,6 +46,7 @@ module wp_ni_targ_checker
     input ent_info_t wr_alloc_info,
     input logic [NUM_CLASSES-1:0] ans_push,
     input rsp_info_t [NUM_CLASSES-1:0] ans_info,
+    input logic [NUM_CLASSES-1:0] slot_release_now,
     input logic [NUM_CLASSES-1:0] buf_read_request,
     input logic [NUM_CLASSES-1:0] buf_read_grant,
     input logic [NUM_CLASSES-1:0] rsp_fetch_valid,
@@ -323,7 +324,12 @@ module wp_ni_targ_checker
   end
 
   // Requests taken from the streams and not yet issued or answered, with their arrival order.
-  // The chunks of one write burst share a tag, so an issue or an answer takes the oldest match.
+  // An entry is marked when it was taken while the target answers every new request, and such a
+  // request is answered from the command queue, never issued. An issue takes the oldest unmarked
+  // entry of its key, an answer from a write slot the oldest unmarked write, one from the command
+  // queue the oldest marked write, and a read answer the one read of its src and tag (the
+  // initiator's data slot). The chunks of a write burst share a key, and the command queue and
+  // the write slots each let them leave in arrival order, so the oldest match is the request.
   localparam int unsigned SHADOW = 8;
 
   typedef struct packed {
@@ -334,25 +340,26 @@ module wp_ni_targ_checker
   } shadow_t;
 
   logic [NUM_CLASSES-1:0][SHADOW-1:0] shadow_valid_q;
+  logic [NUM_CLASSES-1:0][SHADOW-1:0] shadow_marked_q;
   shadow_t shadow_q[NUM_CLASSES][SHADOW];
   logic [31:0] shadow_seq_q[NUM_CLASSES][SHADOW];
   logic [31:0] arrival_q;
+  logic answer_mode;
   logic [NUM_CLASSES-1:0] shadow_full;
   logic [NUM_CLASSES-1:0] shadow_push;
   shadow_t [NUM_CLASSES-1:0] shadow_new;
   logic [NUM_CLASSES-1:0][SHADOW-1:0] shadow_slot;
-  logic [NUM_CLASSES-1:0][SHADOW-1:0] shadow_issue;
-  logic [NUM_CLASSES-1:0][SHADOW-1:0] shadow_answer;
+  logic [NUM_CLASSES-1:0][SHADOW-1:0] shadow_leave;
   logic [NUM_CLASSES-1:0] issue_unknown;
   logic [NUM_CLASSES-1:0] answer_unknown;
   logic [NUM_CLASSES-1:0] issue_passes_id;
 
+  // The target answers every new request while it is fenced or its tile is in reset
+  assign answer_mode = ni_regs_fenced || !tile_rst_sync_n;
+
   always_comb begin
     for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
       head_t head;
-      logic found;
-      logic [31:0] seq;
-      int chosen;
       head = payload_to_head(node_ni_req_flit[tclass].payload);
       shadow_push[tclass] = req_head_fire[tclass] &&
           (head.mtype == MSG_RD_REQ || head.mtype == MSG_WR_REQ);
@@ -371,59 +378,58 @@ module wp_ni_targ_checker
           shadow_full[tclass] = 1'b0;
         end
       end
-      shadow_issue[tclass] = '0;
-      shadow_answer[tclass] = '0;
+      shadow_leave[tclass] = '0;
       issue_unknown[tclass] = 1'b0;
+      answer_unknown[tclass] = 1'b0;
       issue_passes_id[tclass] = 1'b0;
 
-      // Issued reads, then issued writes
-      for (int unsigned write = 0; write < 2; write++) begin
-        logic issue;
-        ent_info_t info;
-        issue = write ? (wr_alloc_valid && (wr_alloc_bulk == tclass[0])) :
-            (rd_alloc_valid && (rd_alloc_bulk == tclass[0]));
-        info = write ? wr_alloc_info : rd_alloc_info;
+      // An issued read, an issued write and an answer each take the oldest entry of their key
+      // whose mark they allow
+      for (int unsigned way = 0; way < 3; way++) begin
+        logic take;
+        logic answer;
+        logic any_mark;
+        logic want_marked;
+        logic found;
+        logic [31:0] seq;
+        int chosen;
+        rsp_info_t info;
+        shadow_t key;
+        answer = (way == 2);
+        take = answer ? ans_push[tclass] : way[0] ? (wr_alloc_valid && wr_alloc_bulk == tclass[0]) :
+            (rd_alloc_valid && rd_alloc_bulk == tclass[0]);
+        info = answer ? ans_info[tclass] : way[0] ? wr_alloc_info.rsp : rd_alloc_info.rsp;
+        key = '{write: info.write, src: info.src, axi_id: info.axi_id, tag: info.tag};
+        any_mark = answer && !info.write;
+        want_marked = answer && !slot_release_now[tclass];
         found = 1'b0;
         seq = '1;
         chosen = 0;
         for (int slot = 0; slot < SHADOW; slot++) begin
-          if (issue && shadow_valid_q[tclass][slot] && shadow_q[tclass][slot].write == write[0] &&
-              shadow_q[tclass][slot].src == info.rsp.src &&
-              shadow_q[tclass][slot].tag == info.rsp.tag && shadow_seq_q[tclass][slot] < seq) begin
+          if (take && shadow_valid_q[tclass][slot] && shadow_q[tclass][slot] == key &&
+              (any_mark || shadow_marked_q[tclass][slot] == want_marked) &&
+              shadow_seq_q[tclass][slot] < seq) begin
             found = 1'b1;
             seq = shadow_seq_q[tclass][slot];
             chosen = slot;
           end
         end
-        if (issue && !found) issue_unknown[tclass] = 1'b1;
-        if (found) shadow_issue[tclass][chosen] = 1'b1;
+        if (found) shadow_leave[tclass][chosen] = 1'b1;
+        if (take && !found) begin
+          if (answer) answer_unknown[tclass] = 1'b1;
+          else issue_unknown[tclass] = 1'b1;
+        end
+
+        // An issue passes no older unmarked request of its AXI ID
         for (int slot = 0; slot < SHADOW; slot++) begin
-          if (found && shadow_valid_q[tclass][slot] && shadow_q[tclass][slot].write == write[0] &&
-              shadow_q[tclass][slot].src == info.rsp.src &&
-              shadow_q[tclass][slot].axi_id == info.rsp.axi_id &&
-              shadow_seq_q[tclass][slot] < seq) begin
+          if (found && !answer && shadow_valid_q[tclass][slot] &&
+              !shadow_marked_q[tclass][slot] && shadow_q[tclass][slot].write == key.write &&
+              shadow_q[tclass][slot].src == key.src &&
+              shadow_q[tclass][slot].axi_id == key.axi_id && shadow_seq_q[tclass][slot] < seq) begin
             issue_passes_id[tclass] = 1'b1;
           end
         end
       end
-
-      // Answered without the subordinate
-      found = 1'b0;
-      seq = '1;
-      chosen = 0;
-      for (int slot = 0; slot < SHADOW; slot++) begin
-        if (ans_push[tclass] && shadow_valid_q[tclass][slot] &&
-            shadow_q[tclass][slot].write == ans_info[tclass].write &&
-            shadow_q[tclass][slot].src == ans_info[tclass].src &&
-            shadow_q[tclass][slot].tag == ans_info[tclass].tag &&
-            shadow_seq_q[tclass][slot] < seq) begin
-          found = 1'b1;
-          seq = shadow_seq_q[tclass][slot];
-          chosen = slot;
-        end
-      end
-      answer_unknown[tclass] = ans_push[tclass] && !found;
-      if (found) shadow_answer[tclass][chosen] = 1'b1;
     end
   end
 
@@ -435,11 +441,10 @@ module wp_ni_targ_checker
       arrival_q <= arrival_q + 1'b1;
       for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
         for (int slot = 0; slot < SHADOW; slot++) begin
-          if (shadow_issue[tclass][slot] || shadow_answer[tclass][slot]) begin
-            shadow_valid_q[tclass][slot] <= 1'b0;
-          end
+          if (shadow_leave[tclass][slot]) shadow_valid_q[tclass][slot] <= 1'b0;
           if (shadow_push[tclass] && shadow_slot[tclass][slot]) begin
             shadow_valid_q[tclass][slot] <= 1'b1;
+            shadow_marked_q[tclass][slot] <= answer_mode;
             shadow_q[tclass][slot] <= shadow_new[tclass];
             shadow_seq_q[tclass][slot] <= arrival_q;
           end
@@ -448,7 +453,8 @@ module wp_ni_targ_checker
     end
   end
 
-  // Every issued request was taken from its stream, and none passes an older one of its AXI ID
+  // Every issued request was taken from its stream unmarked, and none passes an older unmarked one
+  // of its AXI ID
   for (genvar tclass = 0; tclass < NUM_CLASSES; tclass++) begin : g_order
     assert_shadow_room :
     assert property (@(posedge clk_noc) disable iff (!rst_noc_n)
