@@ -23,7 +23,8 @@ Structure
      - One per class: head decode, command queue, two write slots of four data
        flits and 128 strobes each, and the urgency choice among the slots
    * - ``wp_ni_targ_cmd_queue``
-     - Command queue of four reads, served in urgency order
+     - Command queue of four entries: reads to issue, served in urgency order,
+       and requests to answer, served in arrival order
    * - ``wp_ni_targ_issue``
      - AR and AW selection, table and buffer allocation, AR and AW registers
    * - ``wp_ni_targ_wgen``
@@ -47,6 +48,8 @@ Each class stream feeds its own intake, so a full bulk queue never holds back a
 latency request. A read head is placed in the command queue. A write head and
 its data flits are placed in a write slot, and the write becomes eligible for
 issue only when its tail flit has arrived, so W beats never wait on the mesh.
+A head taken while the target answers every request is placed in the command
+queue marked to answer (Fence and reset).
 
 The AXI ID is ``{src, axi_id}``. The address, length, size, burst, lock, cache
 and protection fields are copied from the head. AxQOS bit 3 is set for the
@@ -59,16 +62,17 @@ and a write only when it holds a write table entry and a place in the W job
 queue. One AR and one AW can be issued per cycle. A latency-class request is
 issued ahead of a bulk one whenever both are ready.
 
-Within a class, reads are chosen from the four entries of the command queue
-and writes from the complete write slots. Only the oldest waiting request of
-each AXI ID ``{src, axi_id}`` takes part, so a request never passes an older
-one with the same ID. Of those, the one with the highest urgency in its head is
-issued, and the oldest among equals. Each queue entry and each slot records at
-arrival which older entries share its ID, and the record is cleared as they
-issue, so the choice needs no ID compare. Each W beat takes its data
-from the data flit of its address (INCR and WRAP) or of its beat number
-(FIXED), and its strobes are the packet's strobes limited to the beat's own
-byte lanes.
+Within a class, reads are chosen from the command queue entries not marked to
+answer and writes from the complete write slots. Only the oldest waiting request
+of each AXI ID ``{src, axi_id}`` takes part, so a request is never issued ahead
+of an older one with the same ID. Of those, the one with the highest urgency in
+its head is issued, and the oldest among equals. A marked entry never reaches
+the subordinate, so no read waits for it. Each unmarked queue entry and each
+slot records at arrival which older ones share its ID, and the record is
+cleared as they leave, so the choice needs no ID compare. Each W beat takes
+its data from the data flit of its address (INCR and WRAP) or of its beat
+number (FIXED), and its strobes are the packet's strobes limited to the beat's
+own byte lanes.
 
 Tracking table
 --------------
@@ -241,6 +245,15 @@ fenced or ``tile_rst_sync_n`` is low:
   a new write are dropped, so the request streams keep draining,
 * no new AR or AW is issued.
 
+A request head taken in this state is placed in the command queue marked to
+answer, a write without its data flits. The mark stays when the fence is
+cleared or the release is synchronized, so such a request is always answered
+and never issued. A marked entry is served only when it is the oldest of its
+queue, so the entries behind it wait while the answer queue is full. A request
+queued before the state began, a read in the command queue or a write in a
+slot, is answered if its turn comes while the state lasts and issued
+otherwise.
+
 No new AR or AW is issued either while the port fence handshake (Port fence)
 is under way, which lasts beyond the clear.
 
@@ -408,10 +421,20 @@ flits are contiguous on the correct VC of each stream, and that the fence wait
 count of a waiting head rises, falls and holds as the handshakes on
 ``node_ni_count_port`` require, and that both counts are zero after a cycle
 with a stall limit of 0. These fence checks read the ID chain state and the
-counts of the bound instance by hierarchical name. The checker keeps its own list of the requests taken from
-each stream and checks that every issued request is on it and that none is
-issued ahead of an older one with the same AXI ID. The fence must need a non-zero stall limit,
-hold until cleared and drop on a clear.
+counts of the bound instance by hierarchical name. The checker keeps its own
+list of the requests taken from each stream, each marked if the target was
+fenced or its tile in reset when it was taken. It checks that every issued
+request is on the list unmarked, that every answer is on it, and that no
+request is issued ahead of an older unmarked one with the same AXI ID. An
+issue takes the oldest unmarked entry with its write bit, ``src``, ``axi_id``
+and ``tag``, an answer from a write slot the oldest unmarked write and an
+answer from the command queue the oldest marked write. ``slot_release_now`` of
+the bound instance tells the two answers apart. A read answer takes the one
+read with its ``src`` and ``tag``, the initiator's data slot. The chunks of a
+write burst share their tag, and those of a FIXED burst their address too.
+They leave the command queue and the write slots in arrival order, so each
+takes its own entry. The fence must need a non-zero stall limit, hold until
+cleared and drop on a clear.
 
 The R and B holds are checked as the AR, AW and W holds of the initiator
 checker (initiator network interface document, Checkers). They are off while the
