@@ -126,6 +126,9 @@ module tb_ni_targ;
     bit expect_ex;
     logic [1:0] ex_code;
     longint sent_cycle;
+    bit responded;
+    bit taken_in_reset;
+    bit taken_fenced;
   endclass
 
   // Case settings
@@ -187,8 +190,9 @@ module tb_ni_targ;
   Txn ar_seen[$];
   Txn aw_seen[$];
 
-  // Scoreboard
+  // Scoreboard. Later chunks of a write wait behind the first one live under their shared tag.
   Txn live[int];
+  Txn same_tag[int][$];
   Txn exp_ar[int][$];
   Txn exp_aw[int][$];
   int next_tag[NUM_SRCS];
@@ -198,6 +202,7 @@ module tb_ni_targ;
 
   // Request drivers
   flit_t drv_flits[2][$];
+  Txn drv_heads[2][$];
   bit drv_active[2];
   bit req_fired[2];
   bit r_fired;
@@ -290,6 +295,7 @@ module tb_ni_targ;
 
   // Build the request packet from the packet format
   function automatic void send(Txn t);
+    int key = t.src * 256 + t.tag;
     head_t head;
     flit_t flit;
     int nflits = flits_of(t);
@@ -332,6 +338,7 @@ module tb_ni_targ;
     flit.tail = !t.write;
     flit.payload = head_to_payload(head);
     drv_flits[t.cls].push_back(flit);
+    drv_heads[t.cls].push_back(t);
     if (t.write) begin
       for (int k = 0; k < nflits; k++) begin
         flit.head = 1'b0;
@@ -341,7 +348,11 @@ module tb_ni_targ;
       end
     end
     t.sent_cycle = cycle;
-    live[t.src*256+t.tag] = t;
+    if (t.write && live.exists(key) && live[key].write && live[key].axi_id == t.axi_id) begin
+      same_tag[key].push_back(t);
+    end else begin
+      live[key] = t;
+    end
     if (t.write) exp_aw[t.src*256+t.axi_id].push_back(t);
     else exp_ar[t.src*256+t.axi_id].push_back(t);
   endfunction
@@ -662,6 +673,38 @@ module tb_ni_targ;
     end
   endfunction
 
+  // Pick the chunk of a shared tag that a write response belongs to. The responses of one tag can
+  // leave in any order, so an SLVERR goes to the oldest chunk that may have been answered and any
+  // other code to the oldest chunk whose B carried it.
+  function automatic Txn take_chunk(int key, head_t head);
+    Txn group[$];
+    Txn t;
+    int pick = -1;
+    logic [1:0] code = head.side[1:0];
+    if (!same_tag.exists(key)) begin
+      t = live[key];
+      live.delete(key);
+      return t;
+    end
+    group.push_back(live[key]);
+    foreach (same_tag[key][index]) group.push_back(same_tag[key][index]);
+    foreach (group[index]) begin
+      if (pick < 0 && code == RESP_SLVERR && group[index].may_answer &&
+          !group[index].must_complete) begin
+        pick = index;
+      end
+    end
+    foreach (group[index]) begin
+      if (pick < 0 && group[index].b_done && group[index].bresp == code) pick = index;
+    end
+    if (pick < 0) pick = 0;
+    t = group[pick];
+    if (pick == 0) live[key] = same_tag[key].pop_front();
+    else same_tag[key].delete(pick - 1);
+    if (same_tag[key].size() == 0) same_tag.delete(key);
+    return t;
+  endfunction
+
   // Check one response packet against the reference
   function automatic void check_response(int cls, flit_t flits[$]);
     head_t head = payload_to_head(flits[0].payload);
@@ -673,8 +716,8 @@ module tb_ni_targ;
       fail($sformatf("response to node %0d tag %0d matches no request", head.dst, head.tag));
       return;
     end
-    t = live[key];
-    live.delete(key);
+    t = take_chunk(key, head);
+    t.responded = 1'b1;
     if (head.src != node_t'(NODE_ID) || head.tclass != traffic_class_e'(t.cls) ||
         head.axi_id != 8'(t.axi_id) || head.mtype != (t.write ? MSG_WR_RSP : MSG_RD_RSP)) begin
       fail($sformatf("response head fields wrong for tag %0d", t.tag));
@@ -898,12 +941,18 @@ module tb_ni_targ;
     fence_model();
     if (rst_noc_n && (!tile_rst_sync_n || fenced)) begin
       foreach (live[key]) live[key].may_answer = 1'b1;
+      foreach (same_tag[key, index]) same_tag[key][index].may_answer = 1'b1;
     end
     if (!tile_rst_sync_n && (axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid)) begin
       fail("AXI valid driven during tile reset");
     end
     for (int cls = 0; cls < 2; cls++) begin
       if (req_valid[cls] && req_ready[cls]) begin
+        if (drv_flits[cls][0].head) begin
+          Txn t = drv_heads[cls].pop_front();
+          t.taken_in_reset = !tile_rst_sync_n;
+          t.taken_fenced = fenced;
+        end
         drv_active[cls] = !drv_flits[cls][0].tail;
         void'(drv_flits[cls].pop_front());
         req_fired[cls] = 1'b1;
