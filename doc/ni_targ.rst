@@ -433,7 +433,9 @@ responses across IDs, in-order responses within an ID and an exclusive monitor.
 Every AR and AW is checked against the request packet, every W beat's data and
 strobes against the write, and every response packet, with its urgency,
 against the data and codes that the subordinate returned, merged by a
-reference written from the packet format. A request whose last R beat or B
+reference written from the packet format. The chunks of one write share a tag
+and their responses can leave in any order, so a response of such a tag is
+matched to a chunk by its code. A request whose last R beat or B
 was taken while the target was neither fenced nor in tile reset must get the
 subordinate's response, never SLVERR. A reference of the fence keeps the wait
 count of each head from the handshakes on ``node_ni_count_port``, with its own
@@ -505,6 +507,21 @@ AW at the 64-bit side one cycle after their handshake) and drives
        cycles after the first last R beat or B is taken. That transaction must
        complete with the subordinate's response and every other one exactly
        once
+   * - ``tile_reset_same_id``
+     - a six-chunk bulk write of one tag and ID {2,5} with the bulk response
+       stream held: two chunks written before a tile reset, two taken during
+       it, two after the release, then a second write of the ID. The two
+       chunks taken in reset are answered with SLVERR and never issued. The
+       others are issued in order while those answers wait, and answered with
+       their B
+   * - ``tile_reset_read_answer``
+     - five bulk reads taken during a tile reset behind a held bulk response
+       stream, still waiting 200 cycles after the release: no AR for any of
+       them, and every one answered at full length with zero data and every
+       word SLVERR. A read sent after the release is served
+   * - ``fence_read_answer``
+     - as ``tile_reset_read_answer``, with the reads taken while fenced and
+       still waiting when the fence is cleared
    * - ``fence_limit_zero``
      - a read held at its stream behind a refused AR for 1,500 cycles at stall
        limit 0, then for 600 more after a limit of 1,000 is written, and three

@@ -768,7 +768,9 @@ target where the table gives one.
        ``stream``, ``isolation``, ``fence_stall``, ``fence_age``,
        ``fence_age_limit``, ``fence_clear``, ``fence_wstall``,
        ``fence_clear_wstall``, ``urgency``, ``fence_late``,
-       ``tile_reset_last``, ``fence_limit_zero``, ``fence_dwc_rate``
+       ``tile_reset_last``, ``fence_limit_zero``, ``fence_dwc_rate``,
+       ``tile_reset_same_id``, ``tile_reset_read_answer``,
+       ``fence_read_answer``
      - Target network interface, Unit testbench
    * - ``test-qos`` (``qos_``)
      - ``rate_zero``, ``rate_max``, ``depth_zero``, ``depth_max``,

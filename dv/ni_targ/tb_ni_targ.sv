@@ -2008,6 +2008,273 @@ module tb_ni_targ;
     if (answered_count != answered_before) fail("requests answered with SLVERR after the resets");
   endtask
 
+  // Make a 128-byte INCR write chunk of one AXI ID that carries a given tag
+  function automatic Txn make_burst_chunk(int src, int axi_id, int tag, logic [39:0] addr);
+    Txn t = make_id_read(src, axi_id, addr);
+    t.write = 1'b1;
+    t.tag = tag;
+    fill_wdata(t);
+    return t;
+  endfunction
+
+  // Complete bulk reads at the subordinate while the bulk response stream is held, so their
+  // responses fill the output queue of the bulk sequencer and every later bulk answer waits
+  task automatic park_bulk_reads(string name, int src, int count, logic [39:0] base);
+    Txn parked[$];
+    int waited = 0;
+    bit done = 1'b0;
+    for (int index = 0; index < count; index++) begin
+      Txn t = make_id_read(src, 2 * index + 1, base + 40'(index * 128));
+      send(t);
+      parked.push_back(t);
+    end
+    while (!done && waited < 2000) begin
+      done = 1'b1;
+      foreach (parked[index]) begin
+        if (parked[index].rdata.size() <= parked[index].len) done = 1'b0;
+      end
+      step();
+      waited++;
+    end
+    run_cycles(10);
+    if (!done) fail($sformatf("%s: parked bulk reads not complete at the subordinate", name));
+    if (!rsp_valid[1]) fail($sformatf("%s: no bulk response waiting at the held stream", name));
+    $display("%s: %0d bulk reads complete at the subordinate, bulk response stream held", name,
+             count);
+  endtask
+
+  // Hold the current reset or fence until every queued bulk flit is taken, for at least 8 cycles
+  task automatic take_bulk_flits(int limit);
+    int waited = 0;
+    while ((drv_flits[1].size() != 0 || waited < 8) && waited < limit) begin
+      step();
+      waited++;
+    end
+  endtask
+
+  // Write chunks of one tag and ID on both sides of a tile reset, then a second write of the ID
+  task automatic case_tile_reset_same_id();
+    string name = "tile_reset_same_id";
+    int src = 2;
+    int axi_id = 5;
+    logic [39:0] base = 40'h00_0b00_0000;
+    Txn chunks[$];
+    Txn second;
+    Txn expected[$];
+    Txn seen[$];
+    int waited = 0;
+    bit issued;
+    err_pct = 0;
+    req_valid_pct = 100;
+    rsp_ready_pct = '{80, 0};
+    aw_seen.delete();
+    record_order = 1'b1;
+
+    // Build one six-chunk bulk write
+    chunks.push_back(make_id_read(src, axi_id, base));
+    chunks[0].write = 1'b1;
+    fill_wdata(chunks[0]);
+    for (int index = 1; index < 6; index++) begin
+      chunks.push_back(make_burst_chunk(src, axi_id, chunks[0].tag, base + 40'(index * 128)));
+    end
+
+    // Write the first two chunks at the subordinate
+    send(chunks[0]);
+    send(chunks[1]);
+    while (!(chunks[0].b_done && chunks[1].b_done) && waited < 2000) begin
+      step();
+      waited++;
+    end
+    if (!(chunks[0].b_done && chunks[1].b_done)) fail("chunks 0 and 1 not written");
+    $display("%s: chunks 0 and 1 of tag %0d ID {%0d,%0d} written, B taken by cycle %0d", name,
+             chunks[0].tag, src, axi_id, cycle);
+    park_bulk_reads(name, 0, 2, base + 40'h1000);
+
+    // Fill the answer path during the reset, then send chunks 2 and 3
+    tile_rst_sync_n = 1'b0;
+    sub_reset();
+    $display("%s: tile reset at cycle %0d", name, cycle);
+    send(make_id_read(1, 1, base + 40'h2000));
+    send(chunks[2]);
+    send(chunks[3]);
+    take_bulk_flits(200);
+    for (int index = 2; index < 4; index++) begin
+      if (!chunks[index].taken_in_reset) begin
+        fail($sformatf("chunk %0d not taken during the reset", index));
+      end
+    end
+    tile_rst_sync_n = 1'b1;
+    $display("%s: reset released at cycle %0d with chunks 2 and 3 taken", name, cycle);
+
+    // Send the rest of the burst and a second write of the ID while the answers wait
+    send(chunks[4]);
+    send(chunks[5]);
+    second = make_burst_chunk(src, axi_id, 0, base + 40'h800);
+    retag(second, src);
+    send(second);
+    waited = 0;
+    issued = 1'b0;
+    while (!issued && waited < 1000) begin
+      step();
+      waited++;
+      issued = chunks[4].issued && chunks[5].issued && second.issued;
+    end
+    for (int index = 4; index < 6; index++) begin
+      if (!chunks[index].issued) begin
+        fail($sformatf("chunk %0d not issued while the reset answers were held", index));
+      end
+    end
+    if (!second.issued) fail("second write not issued while the reset answers were held");
+    $display("%s: %0d AWs of the ID seen by cycle %0d, releasing the bulk response stream", name,
+             aw_seen.size(), cycle);
+
+    // Release the responses and check each chunk
+    rsp_ready_pct[1] = 80;
+    drain(5000);
+    record_order = 1'b0;
+    foreach (chunks[index]) begin
+      bit reset_time = (index == 2 || index == 3);
+      if (!chunks[index].responded) fail($sformatf("chunk %0d got no response", index));
+      if (reset_time && chunks[index].issued) begin
+        fail($sformatf("chunk %0d arrived during the reset and was issued", index));
+      end
+      if (reset_time && !chunks[index].answered) begin
+        fail($sformatf("chunk %0d arrived during the reset and got no SLVERR", index));
+      end
+      if (!reset_time && chunks[index].answered) begin
+        fail($sformatf("chunk %0d answered with SLVERR instead of its B", index));
+      end
+      if (!reset_time) expected.push_back(chunks[index]);
+    end
+    if (!second.responded || second.answered) fail("second write not answered with its B");
+    expected.push_back(second);
+    foreach (aw_seen[index]) begin
+      if (aw_seen[index].src == src && aw_seen[index].axi_id == axi_id) begin
+        seen.push_back(aw_seen[index]);
+      end
+    end
+    compare_order("AW of the ID", expected, seen);
+    $display("%s: %0d writes of the ID issued in order, %0d answered with SLVERR", name,
+             seen.size(), answered_count);
+  endtask
+
+  // Reads taken while the target answers everything and still waiting when that ends
+  task automatic check_read_answers(string name, Txn reads[$], Txn fresh, string phase);
+    int answered = 0;
+    run_cycles(200);
+    foreach (reads[index]) begin
+      if (reads[index].issued) begin
+        fail($sformatf("%s: read tag %0d taken %s was issued to the subordinate", name,
+                       reads[index].tag, phase));
+      end
+    end
+    $display("%s: %0d requests still waiting at cycle %0d, releasing the bulk response stream",
+             name, live.size(), cycle);
+    rsp_ready_pct[1] = 80;
+    drain(5000);
+    foreach (reads[index]) begin
+      if (!reads[index].answered) begin
+        fail($sformatf("%s: read tag %0d taken %s not answered with SLVERR", name,
+                       reads[index].tag, phase));
+      end else begin
+        answered++;
+      end
+    end
+    if (!fresh.issued || fresh.answered) begin
+      fail($sformatf("%s: read sent afterwards not served by the subordinate", name));
+    end
+    $display("%s: %0d of %0d reads answered with SLVERR", name, answered, reads.size());
+  endtask
+
+  // Reads that arrive during a tile reset and still wait at the interface after the release
+  task automatic case_tile_reset_read_answer();
+    string name = "tile_reset_read_answer";
+    logic [39:0] base = 40'h00_0c00_0000;
+    Txn reads[$];
+    Txn fresh;
+    err_pct = 0;
+    req_valid_pct = 100;
+    rsp_ready_pct = '{80, 0};
+    park_bulk_reads(name, 0, 2, base);
+
+    // Send five bulk reads of random shape during the reset
+    tile_rst_sync_n = 1'b0;
+    sub_reset();
+    $display("%s: tile reset at cycle %0d", name, cycle);
+    for (int index = 0; index < 5; index++) begin
+      Txn t = make_txn(1'b0, 1, base + 40'h1000, 1 << 12);
+      retag(t, 1);
+      reads.push_back(t);
+      send(t);
+    end
+    take_bulk_flits(200);
+    foreach (reads[index]) begin
+      if (!reads[index].taken_in_reset) begin
+        fail($sformatf("%s: read tag %0d not taken during the reset", name, reads[index].tag));
+      end
+    end
+    tile_rst_sync_n = 1'b1;
+    $display("%s: reset released at cycle %0d", name, cycle);
+
+    // Send one read of another source after the release
+    fresh = make_id_read(3, 7, base + 40'h2000);
+    send(fresh);
+    check_read_answers(name, reads, fresh, "during the reset");
+  endtask
+
+  // Reads that arrive while the target is fenced and still wait there after the clear
+  task automatic case_fence_read_answer();
+    string name = "fence_read_answer";
+    logic [39:0] base = 40'h00_0d00_0000;
+    Txn reads[$];
+    Txn trigger;
+    Txn fresh;
+    int waited = 0;
+    err_pct = 0;
+    req_valid_pct = 100;
+    rsp_ready_pct = '{80, 0};
+    park_bulk_reads(name, 0, 2, base);
+
+    // Fence the target with a latency read behind a stopped subordinate
+    cfg.stall_limit = 20'd100;
+    sub_stop = 1'b1;
+    trigger = make_id_read(3, 6, base + 40'h3000);
+    send(trigger);
+    while (!fenced && waited < 1000) begin
+      step();
+      waited++;
+    end
+    if (!fenced) fail($sformatf("%s: target not fenced", name));
+
+    // Turn the counts off once the fence model has seen the rise
+    step();
+    cfg.stall_limit = '0;
+    $display("%s: fenced at cycle %0d", name, cycle);
+
+    // Send five bulk reads of random shape while fenced
+    for (int index = 0; index < 5; index++) begin
+      Txn t = make_txn(1'b0, 1, base + 40'h1000, 1 << 12);
+      retag(t, 1);
+      reads.push_back(t);
+      send(t);
+    end
+    take_bulk_flits(200);
+    foreach (reads[index]) begin
+      if (!reads[index].taken_fenced) begin
+        fail($sformatf("%s: read tag %0d not taken while fenced", name, reads[index].tag));
+      end
+    end
+
+    // Resume the subordinate, clear the fence and send one read of another source
+    sub_stop = 1'b0;
+    run_cycles(100);
+    pulse_fence_clear();
+    $display("%s: fence cleared at cycle %0d", name, cycle);
+    fresh = make_id_read(2, 7, base + 40'h2000);
+    send(fresh);
+    check_read_answers(name, reads, fresh, "while fenced");
+  endtask
+
   initial begin
     if (!$value$plusargs("case=%s", case_name)) case_name = "random";
     debug = $test$plusargs("debug");
@@ -2034,6 +2301,9 @@ module tb_ni_targ;
       "tile_reset_last": case_tile_reset_last();
       "fence_limit_zero": case_fence_limit_zero();
       "fence_dwc_rate": case_fence_dwc_rate();
+      "tile_reset_same_id": case_tile_reset_same_id();
+      "tile_reset_read_answer": case_tile_reset_read_answer();
+      "fence_read_answer": case_fence_read_answer();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
     $display("%0d responses checked, %0d errors, longest wait at a stream %0d cycles", responses,

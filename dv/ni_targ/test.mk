@@ -6,7 +6,8 @@ BUILD_INDEPENDENT_TARGETS += test-ni_targ
 NI_TARG_DIR := $(BUILD_DIR)/ni_targ
 NI_TARG_CASES := random exclusive fence tile_reset first_cycle stream isolation fence_stall \
   fence_age fence_age_limit fence_clear fence_wstall fence_clear_wstall \
-  urgency fence_late tile_reset_last fence_limit_zero fence_dwc_rate
+  urgency fence_late tile_reset_last fence_limit_zero fence_dwc_rate tile_reset_same_id \
+  tile_reset_read_answer fence_read_answer
 NI_TARG_SRCS := rtl/wp_pkg.sv rtl/wp_axi_pkg.sv rtl/common/wp_fifo.sv rtl/common/wp_rr_arbiter.sv \
   rtl/common/wp_reg_array.sv rtl/common/wp_ram_1r1w.sv \
   -f rtl/ni/ni_targ.f dv/sva/wp_ni_targ_checker.sv dv/sva/wp_ni_targ_bind.sv \
