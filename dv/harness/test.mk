@@ -21,8 +21,9 @@ HARNESS_CASES_2X2 := target_stall_no_fence target_stall_full_rate random_traffic
   registers outstanding_limits regulator_modes regulator_reset regulator_same_id_order \
   drain_status fence_port_discard fence_periph_wide_traffic fence_limit_from_zero \
   fence_clear_race
-HARNESS_CASES_6X6 := figure_hotspot figure_hotspot_no_escalation figure_hotspot_oversubscribed slow_target \
-  figure_uniform figure_aggressor figure_aggressor_regulated same_id_reverse_hbm
+HARNESS_CASES_6X6 := figure_hotspot figure_hotspot_no_escalation figure_hotspot_oversubscribed \
+  figure_hotspot_near_port slow_target figure_uniform figure_aggressor figure_aggressor_regulated \
+  same_id_reverse_hbm
 # The minimum build has no regulators, so the cases that configure them do not apply. The
 # stopped-target case runs 2^20 cycles on the fence counters of the target interface, which is
 # the same logic in both builds, so it runs on the default build only.

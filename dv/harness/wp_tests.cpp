@@ -1297,13 +1297,17 @@ struct HotspotMix {
   uint32_t latency_min;  // tile cycles
   uint32_t latency_max;
   double manager_ready;
+  uint64_t warmup;  // network cycles
 };
 
 // Rates 22:15:8 that sum to 22.5 bytes per cycle, just above the port
-const HotspotMix kHotspotMix = {{22, 15, 8}, 256, 32, 24, 2, 10, 0.9};
+const HotspotMix kHotspotMix = {{22, 15, 8}, 256, 32, 24, 2, 10, 0.9, 500};
 
 // Rates 9:18:27 that sum to 1.27 times the port, with every initiator always ready
-const HotspotMix kHotspotOversubscribed = {{9, 18, 27}, 1024, 32, 16, 8, 8, 1.0};
+const HotspotMix kHotspotOversubscribed = {{9, 18, 27}, 1024, 32, 16, 8, 8, 1.0, 500};
+
+// Rates 7:15:22 that sum to 22 bytes per cycle, under the load of the oversubscribed mix
+const HotspotMix kHotspotNearPort = {{7, 15, 22}, 1024, 32, 16, 8, 8, 1.0, 1000};
 
 double hotspot(Harness& h, uint64_t cycles, const HotspotMix& mix, const char* label) {
   bring_up(h, false);
@@ -1349,7 +1353,9 @@ double hotspot(Harness& h, uint64_t cycles, const HotspotMix& mix, const char* l
   std::printf("%s: %zu reads of 128 bytes queued or outstanding per initiator, answered in %u to %u tile cycles\n",
               label, mix.outstanding, mix.latency_min, mix.latency_max);
 
-  h.run(500);
+  // Warm up, then count bytes
+  std::printf("%s: %llu cycles of warm-up\n", label, static_cast<unsigned long long>(mix.warmup));
+  h.run(mix.warmup);
   uint64_t from = h.noc_cycle;
   for (uint64_t done = 0; done < cycles; done += 2000) {
     h.run(std::min<uint64_t>(2000, cycles - done));
@@ -1408,6 +1414,14 @@ void test_figure_hotspot_oversubscribed(Harness& h) {
               "(target at most 10%%)\n", 100.0 * worst);
   h.check(worst <= 0.10,
           "with rates above the port's data rate an initiator's hotspot share is more than 10% from its configured share");
+}
+
+void test_figure_hotspot_near_port(Harness& h) {
+  double worst = hotspot(h, std::min<uint64_t>(h.opt.cycles, 20000), kHotspotNearPort, "figure_hotspot_near_port");
+  std::printf("FIGURE hotspot_share_error_near_port: %.1f%% worst deviation from the configured share "
+              "(target at most 10%%)\n", 100.0 * worst);
+  h.check(worst <= 0.10,
+          "with rates just above the port's data rate an initiator's hotspot share is more than 10% from its configured share");
 }
 
 // Terms of the slow-target bound, in network cycles beyond B's unloaded worst
@@ -2606,6 +2620,7 @@ const Case kCases[] = {
     {"figure_hotspot", test_figure_hotspot},
     {"figure_hotspot_no_escalation", test_figure_hotspot_no_escalation},
     {"figure_hotspot_oversubscribed", test_figure_hotspot_oversubscribed},
+    {"figure_hotspot_near_port", test_figure_hotspot_near_port},
     {"figure_aggressor_regulated", test_figure_aggressor_regulated},
     {"slow_target", test_slow_target},
     {"drain_status", test_drain_status},
