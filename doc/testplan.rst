@@ -25,10 +25,11 @@ Most cases run on the 2x2 mesh and take a few seconds each. Only the target
 figures, the slow target and the two-port order case need the 6x6 mesh, and
 the figure runs are kept to the cycles their targets need. The 6x6 cases
 that configure regulators (``figure_hotspot``,
-``figure_hotspot_no_escalation``, ``figure_hotspot_oversubscribed`` and
-``figure_aggressor_regulated``) do not run in the minimum build. The 2x2
-regulator cases run there on a build without regulators. Building the 6x6
-harness takes 13 to 19 minutes at two compile jobs on a loaded machine.
+``figure_hotspot_no_escalation``, ``figure_hotspot_oversubscribed``,
+``figure_hotspot_near_port`` and ``figure_aggressor_regulated``) do not run in
+the minimum build. The 2x2 regulator cases run there on a build without
+regulators. Building the 6x6 harness takes 13 to 19 minutes at two compile
+jobs on a loaded machine.
 Wall times of the 6x6 cases at seed 1 on the default build, two cases at a
 time, on the committed RTL with regulators and bypass but without the intake
 condition of the fence:
@@ -48,6 +49,9 @@ condition of the fence:
    * - ``figure_hotspot_oversubscribed``
      - 20,000 measured, about 23,000 in all
      - 93 s
+   * - ``figure_hotspot_near_port``
+     - 20,000 measured, about 24,000 in all
+     - 93 s
    * - ``figure_aggressor``
      - about 27,000, most of it the drain of the aggressors' tables
      - 189 s
@@ -66,7 +70,8 @@ condition of the fence:
 
 ``figure_hotspot_oversubscribed`` was timed on a later tree, beside
 ``figure_hotspot`` on a loaded machine. Run alone there, it took 104 s of wall
-time and 89 s of processor time.
+time and 89 s of processor time. ``figure_hotspot_near_port`` was timed on a
+later tree again, three cases at a time.
 
 ``make harness`` builds the default 6x6 binary as ``build/wp_harness``. You can
 then run synthetic traffic or the aggressor scenario by hand:
@@ -466,6 +471,16 @@ Cases
        only. It fails at about 33%, because the RATE 9 initiators receive their
        whole rate and the shortfall falls on the others.
      - Hotspot share with the port oversubscribed
+   * - ``figure_hotspot_near_port``
+     - 6x6
+     - ``figure_hotspot_oversubscribed`` with bulk RATE 7, 15 and 22 (DEPTH
+       1,024), so the rates sum to 352 bytes per 16 cycles, 22 bytes per cycle
+       or 1.03 times the port's data rate. Bytes are counted after 1,000 cycles
+       of warm-up. The same 10% target applies over 20,000 cycles. Default
+       build only. It fails at about 15% at seed 1, because the RATE 7
+       initiators receive their whole rate and one RATE 22 initiator receives
+       about 83% of its rate.
+     - Hotspot share with the port just oversubscribed
    * - ``slow_target``
      - 6x6
      - Tenant A at node (1,2) streams 128-byte bulk writes, up to 32 in
@@ -517,6 +532,9 @@ Target figures
      - at most 10% from every configured share
    * - ``hotspot_share_error_oversubscribed``
      - ``figure_hotspot_oversubscribed``
+     - at most 10% from every configured share
+   * - ``hotspot_share_error_near_port``
+     - ``figure_hotspot_near_port``
      - at most 10% from every configured share
    * - ``slow_target_b_latency_max``
      - ``slow_target``
