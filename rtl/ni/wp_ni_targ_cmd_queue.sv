@@ -109,12 +109,14 @@ module wp_ni_targ_cmd_queue
   always_ff @(posedge clk_noc or negedge rst_noc_n) begin
     if (!rst_noc_n) begin
       valid_q   <= '0;
+      answer_q  <= '0;
       older_q   <= '0;
       blocker_q <= '0;
     end else begin
       for (int unsigned entry = 0; entry < DEPTH; entry++) begin
         if (push_onehot[entry]) begin
           valid_q[entry]   <= 1'b1;
+          answer_q[entry]  <= push_answer;
           blocker_q[entry] <= same_id & ~pop_onehot;
           for (int unsigned other = 0; other < DEPTH; other++) begin
             older_q[entry][other] <= 1'b0;
@@ -132,10 +134,7 @@ module wp_ni_targ_cmd_queue
 
   always_ff @(posedge clk_noc) begin
     for (int unsigned entry = 0; entry < DEPTH; entry++) begin
-      if (push_onehot[entry]) begin
-        req_q[entry] <= push_req;
-        answer_q[entry] <= push_answer;
-      end
+      if (push_onehot[entry]) req_q[entry] <= push_req;
     end
   end
 

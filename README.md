@@ -236,7 +236,7 @@ Each line is a failing test, a missed target or a feature not built yet.
 - An aged head loses no output VC claim to passing packets (router document, Lost claims). The limit of four claims that it can lose to the heads of other inputs of its own router is tested in the router and mesh cases at every hop limit, not proved. The claim tasks of `make formal` run BMC with abc bmc3 on the claim property alone. On the 1x4 row at hop limits 1 and 3 and on the 2x2 mesh at hop limit 3 they pass frames 0 to 15 of the 48 they need, and frame 16 had no answer after 5 to 22 minutes. `claim_mesh2x2_hop1` has not run (formal document, Not proved).
 - The Murphi bypass model injects at most four flits per run and follows the planned pipeline with the output VC check registered with the candidate, as in its second build, which is not in the RTL (`make model-bypass`, 106,815 states, run by hand with its options because generation took 26 minutes on the loaded machine); the router as built is modelled by `make model-bypass-qualify-at-setup`. It models the order of offered flits only at the input stage of allocation, as a free choice among known orders with the unknown-order rule kept, and counts no cycles, so the head-of-line bound itself rests on `hol_pending_candidate` and the random runs (models document). Its reset run is cut down to two packets of three flits. The planted faults B1, B1c, B2, B5, B7, B8, B9, B13, B18 and B19 were not rerun on it. `make model-bypass` passed in 150 s with no other model job running and reached its five-minute limit once beside two other model runs. The registered front bit of the allocator is compared with the allocator's own front check only by a simulation run outside the testbench (design review, sixth review).
 - The slow-target limit (the other tenant's unloaded worst plus 4 x stall limit + 256 cycles) does not follow from the specification. The bound that does, which `slow_target` prints, is the unloaded worst plus 176,484 cycles, because the intake count of the target fence falls in every cycle in which the subordinate moves, and a waiting head of the other tenant can lose up to T(c) + 6 claims at the shared router before it is aged (test plan, Slow-target bound). The specification has no rule that limits the moving cycles of one wait. The case measures 683 cycles against the limit of 1,558 on commit 2aba078 and checks the limit (`make test`, test-top).
-- The hotspot share misses its target once the bulk rates exceed the HBM port's data rate, unless the buckets come close to enforcing the shares themselves, because nothing divides the port's capacity by RATE once the rates exceed it. With RATE 7, 15 and 22 at DEPTH 1,024, summing to 1.03 times the port, the worst deviation from the configured share is 14.6% against 10% at seed 1 (`make test`, test-top, `figure_hotspot_near_port`, listed in `dv/known_failures.txt`), and 13.6% and 11.6% at seeds 2 and 3 (`make test SEED=2` and `SEED=3`, the case run alone). The RATE 7 initiators receive 98% to 101% of their rate, and most of the shortfall falls on one RATE 22 initiator (node 13), which receives 83% to 86% of its rate. With RATE 9, 18 and 27 at DEPTH 1,024, summing to 1.27 times the port, the deviation is 32.5% (`make test`, test-top, `figure_hotspot_oversubscribed`, listed in `dv/known_failures.txt`). There the RATE 9 initiators receive their whole rate (0.556 bytes per cycle against 0.5625), and the RATE 18 and RATE 27 initiators receive 87% and 67% of their rates. These figures were measured on commit c239959. Copies of `figure_hotspot_near_port` edited by hand, which no make target runs, gave 1.1% to 2.0% at DEPTH 256 (four runs on the HBM ports at nodes 6 and 17), where every initiator receives 95% to 98% of its rate. At DEPTH 1,024 they gave 16.5% with the port at node 17, and 8.8% and 12.1% (seeds 1 and 2) with the port at node 24. RATE 9, 18 and 27 at DEPTH 256 gave 31.9%. The mix of `figure_hotspot`, RATE 22, 15 and 8 at DEPTH 256 summing to 1.05 times the port, passes at 5.8%.
+- The hotspot share misses its target once the bulk rates exceed the HBM port's data rate, unless the buckets come close to enforcing the shares themselves, because nothing divides the port's capacity by RATE once the rates exceed it. With RATE 7, 15 and 22 at DEPTH 1,024, summing to 1.03 times the port, the worst deviation from the configured share is 14.6% against 10% at seed 1 (`make test`, test-top, `figure_hotspot_near_port`, listed in `dv/known_failures.txt`), and 13.6% and 11.6% at seeds 2 and 3 (`make test SEED=2` and `SEED=3`, the case run alone). The RATE 7 initiators receive 98% to 101% of their rate, and most of the shortfall falls on one RATE 22 initiator (node 13), which receives 83% to 86% of its rate. With RATE 9, 18 and 27 at DEPTH 1,024, summing to 1.27 times the port, the deviation is 32.5% (`make test`, test-top, `figure_hotspot_oversubscribed`, listed in `dv/known_failures.txt`). There the RATE 9 initiators receive their whole rate (0.556 bytes per cycle against 0.5625), and the RATE 18 and RATE 27 initiators receive 87% and 67% of their rates. These figures were measured on commit c239959. The mix of `figure_hotspot`, RATE 22, 15 and 8 at DEPTH 256 summing to 1.05 times the port, passes at 5.8%.
 - Zero-load latency misses its target in the default build, at 9 cycles against 8 from the write into the source router to the write at the destination router (`make test-mesh`, `zero_load_6x6`, listed in `dv/known_failures.txt`). The flit from the node is allocated in the cycle after its write and takes part in setup one cycle later, and every later stop takes two cycles. The minimum build takes 20 cycles, its target.
 - `router_order_changed` (`make test-router`) fails on the router as built in both builds (8 of 24 trials at hop limits 4 and 3, 12 of 12 at hop limit 1), and is listed in `dv/known_failures.txt`. The mutant rows leave the listed failures out of their verdict, so that the router rows are still decided by the other cases. It checks the rule of the planned pipeline that a VC whose offered packet changed ranks after every VC of known order, where the router as built compares injection times in allocation and does not offer a candidate again in the cycle after it was not sent. It passes on both builds of the planned pipeline.
 - `pipe_withheld_head_pass` on the 1x6 row at hop limit 3 fails at seed 5 (`make test-mesh SEED=5`) on both builds of the planned pipeline, because its stimulus never forms the scenario it checks. No router check fires, seed 1 passes, and seed 5 was not run on the router as built.
