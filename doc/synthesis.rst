@@ -1347,6 +1347,22 @@ and needed 135 ps of clock-to-output and buffer delay plus the uncertainty of
      - +133.1
      - +689.0
      - 1.384
+   * - ``wp_node_hbm``, current RTL
+     - 159,478
+     - +133.1
+     - +552.0
+     - 1.271
+
+The first four rows are the netlists of commit 45ee2e9, and every fragment
+except those of ``tgt_intake`` and ``tgt_issue`` comes from them. The command
+queue of the target interface later gained the answer mark and the port
+``cmd_answer`` between those two units, so their fragments were measured again
+on the last row, a netlist of the HBM node synthesized as ``make
+synth-node_hbm`` synthesizes it (``make pnr-budgets BUDGET_DESIGNS=node_hbm``,
+with only those two fragments kept). Its worst path through a unit port runs
+from ``answer_mode`` through the command queue to ``rd_alloc_info``. Where
+these two units face the other target units, the two sides of a port take
+budgets of different factors, and no layout has timed such a path whole.
 
 A few rules complete the budgets:
 

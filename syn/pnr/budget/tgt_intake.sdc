@@ -4,48 +4,45 @@
 # of wp_node_hbm. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_hbm: worst slack through a unit port 689.0 ps
-# Budgets are 100 ps plus the arrival times 1.384
+# wp_node_hbm: worst slack through a unit port 552.0 ps
+# Budgets are 100 ps plus the arrival times 1.271
 # Budgets of g_targ.u_ni_targ/g_intake[1].u_intake in wp_node_hbm, which of 2 instances leaves the unit
-# least time (1523.3 ps per port)
-# Worst slack through a port of this unit: 689.0 ps
+# least time (1488.4 ps per port)
+# Worst slack through a port of this unit: 552.0 ps
 set unit_budgets {
-  input 240 { node_ni_req_flit[257:259] }
-  input 250 { node_ni_req_flit[0:5] node_ni_req_flit[12:13] node_ni_req_flit[17:19]
-    node_ni_req_flit[36:40] node_ni_req_flit[80] node_ni_req_flit[82] node_ni_req_flit[84:88]
-    node_ni_req_flit[100:119] node_ni_req_flit[248:256] }
-  input 260 { node_ni_req_flit[6:11] node_ni_req_flit[14:16] node_ni_req_flit[20:35]
-    node_ni_req_flit[41:79] node_ni_req_flit[81] node_ni_req_flit[83] node_ni_req_flit[89:99]
-    node_ni_req_flit[120:247] }
-  input 360 { node_ni_req_valid }
-  input 550 { wgen_release_index }
-  input 600 { wgen_slot }
-  input 680 { flush_issued }
-  input 730 { answer_mode }
-  input 890 { slot_release_now }
-  input 930 { wgen_release_valid }
-  input 1050 { cmd_pop }
-  input 1060 { slot_issue }
-  input 1150 { wgen_flit[0] }
-  input 1200 { wgen_flit[1] }
-  output 600 { wgen_data[0:246] wgen_data[255] wgen_strb[0:31] }
-  output 650 { wgen_data[247:254] }
-  output 1150 { cmd_req[79:96] }
-  output 1160 { cmd_req[77:78] cmd_req[97:105] }
-  output 1170 { cmd_req[66:76] }
-  output 1180 { cmd_req[7:65] }
-  output 1190 { cmd_req[0:6] }
-  output 1240 { ni_node_req_ready }
-  output 1450 { slot_req[100:105] }
-  output 1460 { slot_req[92:99] }
-  output 1490 { slot_req[73:78] }
-  output 1500 { slot_req[65:72] slot_req[80:91] }
-  output 1560 { slot_req[12:31] slot_req[79] slot_req[106] }
-  output 1570 { slot_req[0:11] slot_req[32:64] }
-  output 1580 { slot_index }
-  output 1720 { cmd_req[106] }
-  output 1730 { cmd_valid }
-  output 1840 { slot_valid }
+  input 230 { node_ni_req_flit[12:13] node_ni_req_flit[257:259] }
+  input 240 { node_ni_req_flit[0:11] node_ni_req_flit[14] node_ni_req_flit[17:19]
+    node_ni_req_flit[28:40] node_ni_req_flit[76] node_ni_req_flit[78] node_ni_req_flit[80]
+    node_ni_req_flit[82] node_ni_req_flit[84:88] node_ni_req_flit[100:256] }
+  input 250 { node_ni_req_flit[15:16] node_ni_req_flit[20:27] node_ni_req_flit[41:75]
+    node_ni_req_flit[77] node_ni_req_flit[79] node_ni_req_flit[81] node_ni_req_flit[83]
+    node_ni_req_flit[89:99] }
+  input 340 { node_ni_req_valid }
+  input 510 { wgen_release_index }
+  input 560 { wgen_slot }
+  input 630 { flush_issued }
+  input 660 { answer_mode }
+  input 760 { slot_release_now }
+  input 860 { wgen_release_valid }
+  input 930 { cmd_pop slot_issue }
+  input 1060 { wgen_flit[0] }
+  input 1110 { wgen_flit[1] }
+  output 730 { wgen_data[0:246] wgen_data[255] wgen_strb[0:31] }
+  output 770 { wgen_data[247:254] }
+  output 1040 { cmd_req[87:96] }
+  output 1060 { cmd_req[86] cmd_req[97:105] }
+  output 1070 { cmd_req[12:31] cmd_req[79:85] }
+  output 1080 { cmd_req[7:11] cmd_req[32:78] }
+  output 1090 { cmd_req[0:6] cmd_req[106] }
+  output 1330 { ni_node_req_ready }
+  output 1510 { slot_req[92:105] }
+  output 1540 { slot_req[73:78] }
+  output 1550 { slot_req[65:72] slot_req[80:91] }
+  output 1610 { slot_req[12:31] slot_req[79] slot_req[106] }
+  output 1620 { slot_index slot_req[0:11] slot_req[32:64] }
+  output 1790 { cmd_answer }
+  output 1810 { cmd_valid }
+  output 1860 { slot_valid }
 }
 # Inputs driven by a flop or gate of another layout unit
 set unit_held { cmd_pop node_ni_req_flit[0:259] slot_issue slot_release_now wgen_flit[0:1]

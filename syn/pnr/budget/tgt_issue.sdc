@@ -4,65 +4,67 @@
 # of wp_node_hbm. Do not edit.
 # Each row gives the input or output delay in ps of clk_noc and the port bits it applies to
 # (name[first:last] for a range).
-# wp_node_hbm: worst slack through a unit port 689.0 ps
-# Budgets are 100 ps plus the arrival times 1.384
+# wp_node_hbm: worst slack through a unit port 552.0 ps
+# Budgets are 100 ps plus the arrival times 1.271
 # Budgets of g_targ.u_ni_targ/u_issue in wp_node_hbm, which of 1 instances leaves the unit
-# least time (1090.2 ps per port)
-# Worst slack through a port of this unit: 689.0 ps
+# least time (1073.5 ps per port)
+# Worst slack through a port of this unit: 552.0 ps
 set unit_budgets {
-  input 310 { issue_hold }
-  input 370 { ans_ready[0:1] }
-  input 400 { slot_valid[0:1] }
-  input 430 { job_ready }
-  input 500 { cmd_valid[0:1] }
-  input 510 { cmd_req[106] cmd_req[213] }
-  input 530 { buf_alloc_index[3] }
-  input 550 { buf_ready_lat }
-  input 570 { buf_ready_bulk tile_ni_ar_ready tile_ni_aw_ready }
-  input 600 { buf_alloc_index[4] tile_live }
-  input 650 { buf_alloc_index[2] wr_ready_bulk wr_ready_lat }
-  input 660 { rd_ready_lat slot_index[0:1] slot_req[0:11] slot_req[32:64] slot_req[107:118]
-    slot_req[139:171] }
-  input 670 { rd_ready_bulk slot_req[12:31] slot_req[79] slot_req[106] slot_req[119:138]
+  input 290 { issue_hold }
+  input 350 { ans_ready[0:1] }
+  input 370 { slot_valid[1] }
+  input 380 { slot_valid[0] }
+  input 400 { job_ready }
+  input 410 { cmd_valid[0] }
+  input 420 { cmd_valid[1] }
+  input 440 { cmd_answer[1] }
+  input 450 { cmd_answer[0] }
+  input 490 { buf_alloc_index[3] }
+  input 520 { buf_ready_lat }
+  input 530 { buf_ready_bulk tile_ni_ar_ready }
+  input 540 { tile_ni_aw_ready }
+  input 560 { buf_alloc_index[4] tile_live }
+  input 610 { buf_alloc_index[2] slot_index[0:1] wr_ready_bulk wr_ready_lat }
+  input 620 { rd_ready_bulk rd_ready_lat slot_req[0:64] slot_req[79] slot_req[106:171]
     slot_req[186] slot_req[213] }
-  input 730 { answer_mode }
-  input 740 { slot_req[65:78] slot_req[80:91] slot_req[172:185] slot_req[187:198] }
-  input 780 { slot_req[92:105] slot_req[199:212] }
-  input 820 { buf_alloc_index[0] }
-  input 830 { buf_alloc_index[1] }
-  input 1040 { cmd_req[0:6] cmd_req[107:113] }
-  input 1050 { cmd_req[7:11] cmd_req[32:65] cmd_req[114:118] cmd_req[139:172] }
-  input 1060 { cmd_req[12:31] cmd_req[66:75] cmd_req[119:138] cmd_req[173:182] }
-  input 1070 { cmd_req[76] cmd_req[97:105] cmd_req[183] cmd_req[204:212] }
-  input 1080 { cmd_req[77:96] cmd_req[184:203] }
-  output 1010 { rd_alloc_info[39] }
-  output 1020 { rd_alloc_info[27:37] rd_alloc_info[40:43] }
-  output 1030 { rd_alloc_info[9:19] rd_alloc_info[26] rd_alloc_info[38] rd_alloc_info[44:52] }
-  output 1050 { rd_alloc_info[0:8] }
-  output 1060 { ans_info[0:17] ans_info[28:45] rd_alloc_info[53] }
-  output 1070 { ans_info[18:26] ans_info[46:54] wr_alloc_valid }
-  output 1090 { job[0:19] wr_alloc_info[26:38] wr_alloc_info[44:53] }
-  output 1100 { rd_alloc_valid wr_alloc_info[39:43] }
-  output 1120 { cmd_pop[0] job[21] }
-  output 1130 { job[20] job_push }
-  output 1140 { rd_alloc_bulk }
-  output 1150 { buf_alloc_valid }
-  output 1160 { slot_issue[0] }
-  output 1170 { slot_issue[1] }
-  output 1180 { cmd_pop[1] wr_alloc_bulk }
-  output 1190 { ans_push[0:1] }
-  output 1270 { ans_info[27] }
-  output 1280 { ans_info[55] }
-  output 1340 { slot_release_now[0:1] }
-  output 1360 { rd_alloc_info[21] }
-  output 1370 { rd_alloc_info[20] }
-  output 1530 { rd_alloc_info[22] }
-  output 1560 { ni_tile_ar_valid ni_tile_aw_valid }
-  output 1590 { rd_alloc_info[24] }
-  output 1660 { rd_alloc_info[23] }
-  output 1980 { ni_tile_ar[0:78] ni_tile_aw[0:78] }
+  input 660 { answer_mode }
+  input 680 { slot_req[65:72] slot_req[80:91] slot_req[172:179] slot_req[187:198] }
+  input 690 { slot_req[73:78] slot_req[180:185] }
+  input 720 { slot_req[92:105] slot_req[199:212] }
+  input 770 { buf_alloc_index[0:1] }
+  input 1140 { cmd_req[0:6] cmd_req[107:113] }
+  input 1150 { cmd_req[106] cmd_req[213] }
+  input 1160 { cmd_req[7:85] cmd_req[114:192] }
+  input 1170 { cmd_req[86] cmd_req[97:105] cmd_req[193] cmd_req[204:212] }
+  input 1190 { cmd_req[87:96] cmd_req[194:203] }
+  output 930 { rd_alloc_info[39:43] }
+  output 940 { rd_alloc_info[34:38] }
+  output 950 { rd_alloc_info[44:52] }
+  output 960 { ans_info[8:17] ans_info[36:45] rd_alloc_info[0:19] rd_alloc_info[26:33] }
+  output 970 { ans_info[47:49] ans_info[53] }
+  output 980 { ans_info[7] ans_info[18:26] ans_info[35] ans_info[46] ans_info[50:52] ans_info[54]
+    rd_alloc_info[53] }
+  output 990 { ans_info[0:6] ans_info[28:34] }
+  output 1000 { ans_info[27] ans_info[55] }
+  output 1240 { wr_alloc_info[34:38] }
+  output 1250 { job[0:19] wr_alloc_info[26:33] wr_alloc_info[39:43] wr_alloc_info[53] }
+  output 1260 { wr_alloc_info[44:52] }
+  output 1280 { job[20] }
+  output 1290 { rd_alloc_valid wr_alloc_valid }
+  output 1300 { cmd_pop[1] job[21] slot_issue[0:1] }
+  output 1310 { ans_push[1] }
+  output 1330 { buf_alloc_valid job_push }
+  output 1350 { cmd_pop[0] rd_alloc_bulk wr_alloc_bulk }
+  output 1370 { ans_push[0] }
+  output 1430 { rd_alloc_info[20:21] }
+  output 1470 { slot_release_now[0:1] }
+  output 1580 { rd_alloc_info[22] }
+  output 1610 { ni_tile_ar_valid ni_tile_aw_valid }
+  output 1630 { rd_alloc_info[24] }
+  output 1700 { rd_alloc_info[23] }
+  output 1990 { ni_tile_ar[0:78] ni_tile_aw[0:78] }
 }
 # Inputs driven by a flop or gate of another layout unit
-set unit_held { ans_ready[0:1] buf_alloc_index[0:4] buf_ready_bulk buf_ready_lat cmd_req[0:213]
-    cmd_valid[0:1] job_ready rd_ready_bulk rd_ready_lat slot_index[0:1] slot_req[0:213]
-    slot_valid[0:1] wr_ready_bulk wr_ready_lat }
+set unit_held { ans_ready[0:1] buf_alloc_index[0:4] buf_ready_bulk buf_ready_lat cmd_answer[0:1]
+    cmd_req[0:213] cmd_valid[0:1] job_ready rd_ready_bulk rd_ready_lat slot_index[0:1]
+    slot_req[0:213] slot_valid[0:1] wr_ready_bulk wr_ready_lat }
