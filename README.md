@@ -171,9 +171,9 @@ These work and are tested in `make test`:
 | Setup path across three links, synthesized | no negative slack | -474 ps (-563 ps across four) | | `make synth-bypass` |
 | Nodes, synthesized and sized, worst path of each clock with the RAM macros | no negative slack | network clock +33 ps and tile clock +1,444 ps at compute, host and HBM nodes, +33 ps and +1,397 ps at peripheral nodes, with the setup uncertainty of 100 ps (RTL of commit 45ee2e9). Cells: compute and host 296,179 (387,654 before node storage moved into RAM macros), HBM 159,457 (438,207), peripheral 266,717 (359,460) | | `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph` |
 | Whole 6x6 mesh, sum of the blocks | | 13,275,980 cells (17.8 million before node storage moved into RAM macros), with the register block count of its earlier run | | `make synth-router`, `make synth-node_compute`, `make synth-node_hbm`, `make synth-node_host`, `make synth-node_periph`, `make synth-regs` |
-| RTL line and branch coverage of every test of both builds except the 6x6 harness and mesh runs, with the exclusions of `cov/exclusions.tsv` | 90% | 99.7% lines (95.2% without exclusions), 99.6% branch arms (95.2% without), 38 of 38 cover points, on commit 2aba078 | | `make coverage` |
+| RTL line and branch coverage of every test of both builds except the 6x6 harness and mesh runs, with the exclusions of `cov/exclusions.tsv` | 90% | 99.7% lines (95.1% without exclusions), 99.6% branch arms (95.2% without), 38 of 38 cover points, on commit 033d03b | | `make coverage` |
 | Per-landing `.ci/run` on 6 cores, clean clone | about 30 minutes | 27 minutes (1,639 s, 8,263 s of processor time) on commit 2aba078, beside a layout run on the other two cores | | `.ci/run` under `taskset -c 2-7` |
-| Per-landing `.ci/run` on 8 cores, clean clone | | 26 minutes (1,564 s, 6,482 s of processor time) on commit 868c120, beside one to three layouts: 284 passed, 0 failed, the 4 listed known failures, coverage 95.1% of lines and 95.2% of branch arms without exclusions | | `.ci/run` |
+| Per-landing `.ci/run` on 8 cores, clean clone | | 31 minutes (1,865 s, 7,678 s of processor time) on commit 033d03b, beside two or three layouts and a node synthesis: 287 passed, 0 failed, the 5 listed known failures, coverage 95.1% of lines and 95.2% of branch arms without exclusions | | `.ci/run` |
 | Per-landing `.ci/run` on 2 cores, clean clone | under 90 minutes | 62 minutes (3,706 s, 7,222 s of processor time) on commit 2aba078, and 58 minutes (3,481 s, 6,626 s) on commit 2811e01 | | `.ci/run` under `taskset -c 6,7` |
 
 Both two-core runs used a clean clone and an empty HOME, while the other six
