@@ -1435,10 +1435,12 @@ propagated clocks. Slack is given in ps as the worst setup and hold slack of
 ``clk_noc`` (of the tile clock for ``port_fence``) at the WC and BC corners,
 against the setup uncertainty of 100 ps and the hold uncertainty of 50 ps.
 Recovery and removal are the worst slack of both corners. The blocks below ran
-with the constraints, flow settings and budget fragments of this tree on the
-RTL of commit 45ee2e9, on 2 cores each (``PNR_CORES=2``) of a machine shared
-with up to four other layouts, builds and tests at a load average of 9 to 13
-on 8 cores. Every block routed with no DRC violation and no unrouted net.
+with the constraints, flow settings and budget fragments of this tree. Their
+RTL is that of this tree, which for every block but ``tgt_intake`` and
+``tgt_issue`` is the RTL of commit 45ee2e9. The first ten rows ran on 2
+cores each (``PNR_CORES=2``) and the last five on 3, on a machine shared with
+up to four other layouts, builds and tests at a load average of 6 to 14 on 8
+cores. Every block routed with no DRC violation and no unrouted net.
 
 .. list-table::
    :header-rows: 1
@@ -1491,14 +1493,6 @@ on 8 cores. Every block routed with no DRC violation and no unrouted net.
      - +1,532.0, +18.1
      - 23.3 min, 2.9 GB
      - ``pnr-ini_inject``
-   * - ``tgt_issue``
-     - 1,081, 1,598
-     - 194.8, 64.2%
-     - -0.6, +21.2
-     - +0.9, -24.8
-     - +1,509.4, +28.9
-     - 28.7 min, 3.1 GB
-     - ``pnr-tgt_issue``
    * - ``tgt_wgen``
      - 2,467, 3,300
      - 401.8, 60.7%
@@ -1539,9 +1533,49 @@ on 8 cores. Every block routed with no DRC violation and no unrouted net.
      - +2,353.6, +28.9
      - 28.0 min, 3.9 GB
      - ``pnr-port_fence``
+   * - ``tgt_issue``
+     - 1,073, 1,444
+     - 184.9, 59.8%
+     - +7.4, +22.0
+     - -24.0, -37.4
+     - +1,522.1, +23.0
+     - 4.4 min, 2.3 GB
+     - ``pnr-tgt_issue``
+   * - ``tgt_intake``
+     - 15,188, 20,640
+     - 2,610.5, 62.0%
+     - +5.6, +131.4
+     - +26.7, +15.2
+     - +1,449.8, +24.5
+     - 26.5 min, 5.4 GB
+     - ``pnr-tgt_intake``
+   * - ``tgt_inject``
+     - 9,244, 11,536
+     - 1,394.7, 40.9%
+     - -7.9, +93.9
+     - +26.3, -1.8
+     - +1,209.2, +21.9
+     - 50.3 min, 5.0 GB
+     - ``pnr-tgt_inject``
+   * - ``tgt_rdata``
+     - 16,990, 22,041 and 4 macros
+     - 4,170.5, 57.9%
+     - -53.5, -9.9
+     - +33.8, -5.0
+     - +1,348.5, +31.4
+     - 80.5 min, 6.9 GB
+     - ``pnr-tgt_rdata``
+   * - ``tgt_rd_table``
+     - 22,829, 32,368
+     - 4,283.4, 62.2%
+     - -46.6, +89.6
+     - +22.8, -4.9
+     - +911.1, +20.2
+     - 79.7 min, 9.6 GB
+     - ``pnr-tgt_rd_table``
 
-``node_inject`` and ``port_fence`` meet every check at both corners. The other
-blocks miss by up to 52.2 ps of setup and 50.0 ps of hold:
+``node_inject``, ``port_fence`` and ``tgt_intake`` meet every check at both
+corners. The other blocks miss by up to 53.5 ps of setup and 50.0 ps of hold:
 
 * ``router_credit`` misses setup at the WC corner on a token flop
   (``credit_alloc_token_q``) and at the BC corner from ``alloc_input_grant_q``
@@ -1555,11 +1589,16 @@ blocks miss by up to 52.2 ps of setup and 50.0 ps of hold:
   path through the unit. ``ini_inject`` misses setup by 5.8 ps on a flop that
   drives ``out_flit``, and hold at both corners from ``wr_valid`` to
   ``wr_data_read``, a path through the unit.
-* ``tgt_issue`` misses setup by 0.6 ps on a flop that drives ``ni_tile_ar``,
-  and hold at the BC corner from ``tile_live`` through one gate to
-  ``ni_tile_ar_valid``. ``tgt_wgen`` misses hold in the same way on
-  ``ni_tile_w_valid``. In ``tgt_issue`` the hold repair after clock tree
-  synthesis stopped with that output at -38 ps.
+* ``tgt_issue`` meets setup and misses hold at both corners from
+  ``tile_live`` through one gate to ``ni_tile_aw_valid`` (WC) and
+  ``ni_tile_ar_valid`` (BC). ``tgt_wgen`` misses hold in the same way on
+  ``ni_tile_w_valid``, and ``tgt_rdata`` by 5.0 ps from ``tile_live`` to the
+  flop of its R ready.
+* ``tgt_rdata`` misses setup from ``rd_buf`` to ``rd_codes`` and from
+  ``buf_read_request`` to ``buf_read_grant``, and ``tgt_rd_table`` from
+  ``rsp_valid`` to ``rsp_info``, all paths through the unit.
+  ``tgt_inject`` misses setup by 7.9 ps and hold by 1.8 ps, and
+  ``tgt_rd_table`` hold by 4.9 ps, on flops that drive their outputs.
 * ``ini_qos`` misses hold at the BC corner on the urgency flops that drive
   ``reg_ni_urgency``, and ``tgt_wr_table`` misses setup and hold by under 9 ps
   on flops that drive its outputs.
@@ -1579,14 +1618,17 @@ run of ``.ci/run``.
 
 ``make gate-node_inject``, ``make gate-port_fence``, ``make gate-ini_qos``,
 ``make gate-router_credit``, ``make gate-tgt_wgen``,
-``make gate-tgt_wr_table``, ``make gate-ini_rd_chunk`` and
-``make gate-ini_inject`` pass on these netlists. ``make gate-tgt_issue``
-fails, because two of its outputs (``wr_alloc_bulk`` and ``job[21]``) are one
+``make gate-tgt_wr_table``, ``make gate-ini_rd_chunk``,
+``make gate-ini_inject``, ``make gate-tgt_issue``, ``make gate-tgt_intake``,
+``make gate-tgt_inject``, ``make gate-tgt_rdata`` and
+``make gate-tgt_rd_table`` pass on these netlists. ``make gate-ini_rpath``
+fails, because two of its outputs (``ram_addr`` and ``codes_slot``) are one
 net without port buffers, and the netlist that the flow writes drives the net
-from the port that has no driver (``assign wr_alloc_bulk = job[21]``), so the
-simulated net stays unknown. ``make gate-ini_rpath`` fails with the same kind
-of assignment (``ram_addr`` from ``codes_slot``) and unknown ``r``,
-``r_class``, ``r_time`` and ``ram_addr``, which was not traced further.
+from the port that has no driver, so the simulated net stays unknown, with
+unknown ``r``, ``r_class``, ``r_time`` and ``ram_addr``, which was not traced
+further. The earlier netlist of ``tgt_issue`` failed in the same way
+(``assign wr_alloc_bulk = job[21]``), and its layout with the answer mark
+writes no such assignment.
 ``make gate-dwc`` fails because ``dwc_tile_tgt_req`` is one bus that holds the
 write data with the valids, which the bench checks as a control output.
 
