@@ -2186,6 +2186,23 @@ module tb_ni_targ;
     $display("%s: %0d of %0d reads answered with SLVERR", name, answered, reads.size());
   endtask
 
+  // Send five bulk reads of random shape and check that each was taken in the given state
+  task automatic send_held_reads(string name, logic [39:0] base, bit fenced_state, ref Txn reads[$]);
+    string state = fenced_state ? "while fenced" : "during the reset";
+    for (int index = 0; index < 5; index++) begin
+      Txn t = make_txn(1'b0, 1, base + 40'h1000, 1 << 12);
+      retag(t, 1);
+      reads.push_back(t);
+      send(t);
+    end
+    take_bulk_flits(200);
+    foreach (reads[index]) begin
+      if (!(fenced_state ? reads[index].taken_fenced : reads[index].taken_in_reset)) begin
+        fail($sformatf("%s: read tag %0d not taken %s", name, reads[index].tag, state));
+      end
+    end
+  endtask
+
   // Reads that arrive during a tile reset and still wait at the interface after the release
   task automatic case_tile_reset_read_answer();
     string name = "tile_reset_read_answer";
@@ -2197,22 +2214,11 @@ module tb_ni_targ;
     rsp_ready_pct = '{80, 0};
     park_bulk_reads(name, 0, 2, base);
 
-    // Send five bulk reads of random shape during the reset
+    // Send five bulk reads during the reset
     tile_rst_sync_n = 1'b0;
     sub_reset();
     $display("%s: tile reset at cycle %0d", name, cycle);
-    for (int index = 0; index < 5; index++) begin
-      Txn t = make_txn(1'b0, 1, base + 40'h1000, 1 << 12);
-      retag(t, 1);
-      reads.push_back(t);
-      send(t);
-    end
-    take_bulk_flits(200);
-    foreach (reads[index]) begin
-      if (!reads[index].taken_in_reset) begin
-        fail($sformatf("%s: read tag %0d not taken during the reset", name, reads[index].tag));
-      end
-    end
+    send_held_reads(name, base, 1'b0, reads);
     tile_rst_sync_n = 1'b1;
     $display("%s: reset released at cycle %0d", name, cycle);
 
@@ -2251,19 +2257,8 @@ module tb_ni_targ;
     cfg.stall_limit = '0;
     $display("%s: fenced at cycle %0d", name, cycle);
 
-    // Send five bulk reads of random shape while fenced
-    for (int index = 0; index < 5; index++) begin
-      Txn t = make_txn(1'b0, 1, base + 40'h1000, 1 << 12);
-      retag(t, 1);
-      reads.push_back(t);
-      send(t);
-    end
-    take_bulk_flits(200);
-    foreach (reads[index]) begin
-      if (!reads[index].taken_fenced) begin
-        fail($sformatf("%s: read tag %0d not taken while fenced", name, reads[index].tag));
-      end
-    end
+    // Send five bulk reads while fenced
+    send_held_reads(name, base, 1'b1, reads);
 
     // Resume the subordinate, clear the fence and send one read of another source
     sub_stop = 1'b0;
