@@ -1391,37 +1391,36 @@ double hotspot(Harness& h, uint64_t cycles, const HotspotMix& mix, const char* l
   return worst;
 }
 
-void test_figure_hotspot(Harness& h) {
-  double worst = hotspot(h, std::min<uint64_t>(h.opt.cycles, 20000), kHotspotMix, "figure_hotspot");
-  std::printf("FIGURE hotspot_share_error: %.1f%% worst deviation from the configured share (target at most 10%%)\n",
+// Run one hotspot mix for at most 20,000 cycles, print its figure and check the 10% target
+void check_hotspot(Harness& h, const HotspotMix& mix, const char* label, const char* figure, const char* failure) {
+  double worst = hotspot(h, std::min<uint64_t>(h.opt.cycles, 20000), mix, label);
+  std::printf("FIGURE %s: %.1f%% worst deviation from the configured share (target at most 10%%)\n", figure,
               100.0 * worst);
-  h.check(worst <= 0.10, "an initiator's hotspot share is more than 10% from its configured share");
+  h.check(worst <= 0.10, failure);
+}
+
+void test_figure_hotspot(Harness& h) {
+  check_hotspot(h, kHotspotMix, "figure_hotspot", "hotspot_share_error",
+                "an initiator's hotspot share is more than 10% from its configured share");
 }
 
 void test_figure_hotspot_no_escalation(Harness& h) {
   HotspotMix mix = kHotspotMix;
   mix.escalate = 0;
-  double worst = hotspot(h, std::min<uint64_t>(h.opt.cycles, 20000), mix, "figure_hotspot_no_escalation");
-  std::printf("FIGURE hotspot_share_error_no_escalation: %.1f%% worst deviation from the configured share "
-              "(target at most 10%%)\n", 100.0 * worst);
-  h.check(worst <= 0.10, "without escalation an initiator's hotspot share is more than 10% from its configured share");
+  check_hotspot(h, mix, "figure_hotspot_no_escalation", "hotspot_share_error_no_escalation",
+                "without escalation an initiator's hotspot share is more than 10% from its configured share");
 }
 
 void test_figure_hotspot_oversubscribed(Harness& h) {
-  double worst = hotspot(h, std::min<uint64_t>(h.opt.cycles, 20000), kHotspotOversubscribed,
-                         "figure_hotspot_oversubscribed");
-  std::printf("FIGURE hotspot_share_error_oversubscribed: %.1f%% worst deviation from the configured share "
-              "(target at most 10%%)\n", 100.0 * worst);
-  h.check(worst <= 0.10,
-          "with rates above the port's data rate an initiator's hotspot share is more than 10% from its configured share");
+  check_hotspot(h, kHotspotOversubscribed, "figure_hotspot_oversubscribed", "hotspot_share_error_oversubscribed",
+                "with rates above the port's data rate an initiator's hotspot share is more than 10% from its "
+                "configured share");
 }
 
 void test_figure_hotspot_near_port(Harness& h) {
-  double worst = hotspot(h, std::min<uint64_t>(h.opt.cycles, 20000), kHotspotNearPort, "figure_hotspot_near_port");
-  std::printf("FIGURE hotspot_share_error_near_port: %.1f%% worst deviation from the configured share "
-              "(target at most 10%%)\n", 100.0 * worst);
-  h.check(worst <= 0.10,
-          "with rates just above the port's data rate an initiator's hotspot share is more than 10% from its configured share");
+  check_hotspot(h, kHotspotNearPort, "figure_hotspot_near_port", "hotspot_share_error_near_port",
+                "with rates just above the port's data rate an initiator's hotspot share is more than 10% from "
+                "its configured share");
 }
 
 // Terms of the slow-target bound, in network cycles beyond B's unloaded worst
