@@ -105,6 +105,9 @@ The options are:
      - the isolation scenario
    * - ``--test NAME``
      - one named case of the table below
+   * - ``--hbm-port N``
+     - HBM port of the hotspot runs, 0 to 7 in the order of the node numbers
+       (0 by default, node 6)
    * - ``--build-size XxY``
      - refuse to run unless the binary is that mesh size
 

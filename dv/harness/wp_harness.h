@@ -484,6 +484,7 @@ struct Options {
   double rate = 0.30;
   uint64_t cycles = 20000;
   uint64_t seed = 1;
+  int hbm_port = 0;
   int verbose = 0;
 };
 

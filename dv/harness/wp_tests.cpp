@@ -1312,7 +1312,12 @@ const HotspotMix kHotspotNearPort = {{7, 15, 22}, 1024, 32, 16, 8, 8, 1.0, 1000}
 double hotspot(Harness& h, uint64_t cycles, const HotspotMix& mix, const char* label) {
   bring_up(h, false);
   const Topology& topo = h.topo;
-  int hbm = topo.kind_node(kHbm, 0);
+  if (h.opt.hbm_port < 0 || h.opt.hbm_port >= topo.kind_count(kHbm)) {
+    h.check(false, std::string(label) + " names HBM port " + std::to_string(h.opt.hbm_port) + " of " +
+                       std::to_string(topo.kind_count(kHbm)));
+    return 1.0;
+  }
+  int hbm = topo.kind_node(kHbm, h.opt.hbm_port);
   std::vector<int> computes;
   for (int node = 0; node < topo.nodes(); ++node) {
     if (topo.kind[node] == kCompute) computes.push_back(node);
@@ -2649,6 +2654,7 @@ int main(int argc, char** argv) {
     else if (arg == "--scenario") opt.scenario = value();
     else if (arg == "--victim-class") opt.victim_class = value();
     else if (arg == "--build-size") size = value();
+    else if (arg == "--hbm-port") opt.hbm_port = std::atoi(value().c_str());
     else if (arg == "--verbose") opt.verbose = 1;
     else if (arg == "--list") {
       for (const auto& c : wp::kCases) std::printf("%s\n", c.name);
@@ -2656,7 +2662,7 @@ int main(int argc, char** argv) {
     } else if (arg.rfind("+", 0) != 0) {
       std::printf("usage: wp_harness [--test NAME | --pattern uniform|bit-complement|transpose|hotspot "
                   "--rate R --cycles N | --scenario aggressor --victim-class latency] [--seed N] "
-                  "[--build-size XxY] [--list]\n");
+                  "[--hbm-port N] [--build-size XxY] [--list]\n");
       return 2;
     }
   }
