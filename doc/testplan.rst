@@ -448,11 +448,12 @@ Cases
      - Isolation with regulators, a latency-class aggressor held by its bucket
    * - ``figure_hotspot``
      - 6x6
-     - The 24 compute initiators read 128-byte bursts from the HBM port at node
-       6, up to 24 each in flight, with 10% backpressure on AR and R. Tenants
-       1, 2 and 3 take turns in compute order with bulk RATE 22, 15 and 8
-       (DEPTH 256, limit mode, escalation time 32). The rates sum to 360 bytes
-       per 16 cycles, 22.5 bytes per cycle, against a port data rate of 21.3
+     - The 24 compute initiators read 128-byte bursts from HBM port 0 (node
+       6), or the port that ``--hbm-port`` names, up to 24 each in flight, with
+       10% backpressure on AR and R. Tenants 1, 2 and 3 take turns in compute
+       order with bulk RATE 22, 15 and 8 (DEPTH 256, limit mode, escalation
+       time 32). The rates sum to 360 bytes per 16 cycles, 22.5 bytes per
+       cycle, against a port data rate of 21.3
        (one 256-bit beat per tile cycle, and 2 tile cycles per 3 network
        cycles). After 500 cycles of warm-up, the bytes each initiator
        completes in 20,000 cycles must be within 10% of its configured share.
@@ -471,8 +472,8 @@ Cases
        (DEPTH 1,024, limit mode, escalation time 32), so the rates sum to 432
        bytes per 16 cycles, 27 bytes per cycle or 1.27 times the port's data
        rate. The same 10% target applies over 20,000 cycles. Default build
-       only. It fails at about 33%, because the RATE 9 initiators receive their
-       whole rate and the shortfall falls on the others.
+       only. At port 0 it fails at about 33%, because the RATE 9 initiators
+       receive their whole rate and the shortfall falls on the others.
      - Hotspot share with the port oversubscribed
    * - ``figure_hotspot_near_port``
      - 6x6
@@ -480,9 +481,9 @@ Cases
        1,024), so the rates sum to 352 bytes per 16 cycles, 22 bytes per cycle
        or 1.03 times the port's data rate. Bytes are counted after 1,000 cycles
        of warm-up. The same 10% target applies over 20,000 cycles. Default
-       build only. It fails at about 15% at seed 1, because the RATE 7
-       initiators receive their whole rate and one RATE 22 initiator receives
-       about 83% of its rate.
+       build only. At port 0 it fails at about 15% at seed 1, because the
+       RATE 7 initiators receive their whole rate and one RATE 22 initiator
+       receives about 83% of its rate.
      - Hotspot share with the port just oversubscribed
    * - ``slow_target``
      - 6x6

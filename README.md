@@ -163,7 +163,7 @@ These work and are tested in `make test`:
 | Zero load, (0,0) to (5,5), router to router from the write into the source router | 8 cycles (default), 20 (min) | missed: 9 cycles against 8 | 20 cycles | `make test` (test-mesh), or `make test-mesh MESH_VARIANTS=mesh6x6 MESH_CASES_mesh6x6=zero_load_6x6` for the case alone |
 | Uniform random saturation throughput | at least 0.35 flits per node per cycle | 0.352 | 0.381 (the target applies to the default build) | `make test` (test-top), and `make test-top-6x6-min` for the minimum build (last run before the restated target fence) |
 | Isolation, victim 99th percentile above unloaded | at most 16 cycles | 8 cycles, 10 with regulators | 5 cycles | `make test` (test-top), and `make test-top-6x6-min` for the minimum build (last run before the restated target fence) |
-| Hotspot, worst deviation from the configured share | at most 10% | missed: 14.6% with RATE 7, 15 and 22 at DEPTH 1,024 (1.03 times the port) and 32.5% with RATE 9, 18 and 27 (1.27 times). The mix of RATE 22, 15 and 8 at DEPTH 256 (1.05 times), at which the buckets nearly enforce the shares, gives 5.8%, and 5.2% without escalation | no regulators | `make test` (test-top), `figure_hotspot_near_port`, `figure_hotspot_oversubscribed`, `figure_hotspot` and `figure_hotspot_no_escalation` |
+| Hotspot, worst deviation from the configured share | at most 10% | missed. Over the eight HBM ports at seed 1, with RATE given by compute index modulo 3: RATE 22, 15 and 8 at DEPTH 256 (1.05 times the port) 4.7% to 9.7%, and 2.8% to 10.2% without escalation; RATE 7, 15 and 22 at DEPTH 1,024 (1.03 times) 8.8% to 16.5%; RATE 9, 18 and 27 (1.27 times) 26.7% to 35.7%. At port 0 (node 6), the port of `make test`, the four give 5.8%, 5.2%, 14.6% and 32.5% | no regulators | `make test` (test-top) for port 0, and `make test-top HARNESS_SIZES=6x6 SIM_ARGS="--hbm-port N"` for port N, cases `figure_hotspot`, `figure_hotspot_no_escalation`, `figure_hotspot_near_port` and `figure_hotspot_oversubscribed` |
 | Slow target, other tenant's worst latency beside it, stall limit 300 | at most its unloaded worst plus 4 x 300 + 256 cycles (a limit of the figure; the bound that follows from the specification is the unloaded worst plus 176,484) | 683 cycles (102 alone, limit 1,558, derived bound 176,586) | 672 cycles (76 alone, limit 1,532, derived bound 176,450) | `make test` (test-top), and `make test-top-6x6-min` for the minimum build |
 | One VC streaming through a row of routers | 1 flit per cycle | 1.000 | 1.000 | `make test` (test-mesh) |
 | Router, ASAP7 slow corner, 2,222 ps, synthesized and sized without placement | no negative slack | -520 ps synthesized and -358 ps sized, 102,735 cells with clock-gated input buffers and link drivers | -389 ps synthesized and -202 ps sized, 94,659 cells, on the path from the grant register to the credit counters | `make synth-router`, `make size-router`, `make synth-router_min` |
@@ -236,7 +236,7 @@ Each line is a failing test, a missed target or a feature not built yet.
 - An aged head loses no output VC claim to passing packets (router document, Lost claims). The limit of four claims that it can lose to the heads of other inputs of its own router is tested in the router and mesh cases at every hop limit, not proved. The claim tasks of `make formal` run BMC with abc bmc3 on the claim property alone. On the 1x4 row at hop limits 1 and 3 and on the 2x2 mesh at hop limit 3 they pass frames 0 to 15 of the 48 they need, and frame 16 had no answer after 5 to 22 minutes. `claim_mesh2x2_hop1` has not run (formal document, Not proved).
 - The Murphi bypass model injects at most four flits per run and follows the planned pipeline with the output VC check registered with the candidate, as in its second build, which is not in the RTL (`make model-bypass`, 106,815 states, run by hand with its options because generation took 26 minutes on the loaded machine); the router as built is modelled by `make model-bypass-qualify-at-setup`. It models the order of offered flits only at the input stage of allocation, as a free choice among known orders with the unknown-order rule kept, and counts no cycles, so the head-of-line bound itself rests on `hol_pending_candidate` and the random runs (models document). Its reset run is cut down to two packets of three flits. The planted faults B1, B1c, B2, B5, B7, B8, B9, B13, B18 and B19 were not rerun on it. `make model-bypass` passed in 150 s with no other model job running and reached its five-minute limit once beside two other model runs. The registered front bit of the allocator is compared with the allocator's own front check only by a simulation run outside the testbench (design review, sixth review).
 - The slow-target limit (the other tenant's unloaded worst plus 4 x stall limit + 256 cycles) does not follow from the specification. The bound that does, which `slow_target` prints, is the unloaded worst plus 176,484 cycles, because the intake count of the target fence falls in every cycle in which the subordinate moves, and a waiting head of the other tenant can lose up to T(c) + 6 claims at the shared router before it is aged (test plan, Slow-target bound). The specification has no rule that limits the moving cycles of one wait. The case measures 683 cycles against the limit of 1,558 on commit 2aba078 and checks the limit (`make test`, test-top).
-- The hotspot share misses its target once the bulk rates exceed the HBM port's data rate, unless the buckets come close to enforcing the shares themselves, because nothing divides the port's capacity by RATE once the rates exceed it. With RATE 7, 15 and 22 at DEPTH 1,024, summing to 1.03 times the port, the worst deviation from the configured share is 14.6% against 10% at seed 1 (`make test`, test-top, `figure_hotspot_near_port`, listed in `dv/known_failures.txt`), and 13.6% and 11.6% at seeds 2 and 3 (`make test SEED=2` and `SEED=3`, the case run alone). The RATE 7 initiators receive 98% to 101% of their rate, and most of the shortfall falls on one RATE 22 initiator (node 13), which receives 83% to 86% of its rate. With RATE 9, 18 and 27 at DEPTH 1,024, summing to 1.27 times the port, the deviation is 32.5% (`make test`, test-top, `figure_hotspot_oversubscribed`, listed in `dv/known_failures.txt`). There the RATE 9 initiators receive their whole rate (0.556 bytes per cycle against 0.5625), and the RATE 18 and RATE 27 initiators receive 87% and 67% of their rates. These figures were measured on commit c239959. The mix of `figure_hotspot`, RATE 22, 15 and 8 at DEPTH 256 summing to 1.05 times the port, passes at 5.8%.
+- The hotspot share misses its target at bulk rates above the HBM port's data rate, the mix of RATE 22, 15 and 8 at DEPTH 256 included, because nothing divides the port's capacity by RATE once the rates exceed it. Which initiators fall short depends on the HBM port and on which initiators carry which rate, so a figure holds for one port and one assignment. The hotspot cases give RATE by compute index modulo 3, and no other assignment was measured. At seed 1 the 22:15:8 mix stays within 10% at every port with escalation time 32 but not without escalation, where port 5 (node 23) gives 10.2% and the RATE 22 initiator next to it (node 22) receives 90% of its share (`make test-top HARNESS_SIZES=6x6 SIM_ARGS="--hbm-port 5"`, `figure_hotspot_no_escalation`, seed 1). A pass of that mix at one port is therefore no pass of the target, which holds for any port and assignment. At port 0 (node 6), which `make test` runs, `figure_hotspot_near_port` (RATE 7, 15 and 22 at DEPTH 1,024, 14.6%) and `figure_hotspot_oversubscribed` (RATE 9, 18 and 27, 32.5%) fail and are listed in `dv/known_failures.txt`. In the first the RATE 7 initiators receive 98% to 101% of their rate and one RATE 22 initiator (node 13) 83%. In the second the RATE 9 initiators receive 97% to 105% of their rate, and the RATE 18 and RATE 27 initiators 76% to 95% and 55% to 75%. The ranges over the eight ports, measured on commit 9debd0a, are in Measured results.
 - Zero-load latency misses its target in the default build, at 9 cycles against 8 from the write into the source router to the write at the destination router (`make test-mesh`, `zero_load_6x6`, listed in `dv/known_failures.txt`). The flit from the node is allocated in the cycle after its write and takes part in setup one cycle later, and every later stop takes two cycles. The minimum build takes 20 cycles, its target.
 - `router_order_changed` (`make test-router`) fails on the router as built in both builds (8 of 24 trials at hop limits 4 and 3, 12 of 12 at hop limit 1), and is listed in `dv/known_failures.txt`. The mutant rows leave the listed failures out of their verdict, so that the router rows are still decided by the other cases. It checks the rule of the planned pipeline that a VC whose offered packet changed ranks after every VC of known order, where the router as built compares injection times in allocation and does not offer a candidate again in the cycle after it was not sent. It passes on both builds of the planned pipeline.
 - `pipe_withheld_head_pass` on the 1x6 row at hop limit 3 fails at seed 5 (`make test-mesh SEED=5`) on both builds of the planned pipeline, because its stimulus never forms the scenario it checks. No router check fires, seed 1 passes, and seed 5 was not run on the router as built.
