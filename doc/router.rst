@@ -1447,7 +1447,7 @@ isolation figure independent of the order bits.
 **Earlier builds.** The two steps of the previous plan were each built twice
 on the router with the injection-time tier, and neither is in the RTL. The
 figures are from the 6x6 harness at seed 1 (``make test-top
-HARNESS_SIZES=6x6``) and from ``make synth-router``:
+HARNESS_SIZES=6x6``, hotspot at HBM port 0) and from ``make synth-router``:
 
 ================================ ======= ======= ========= ===================
 Build                            Uniform Hotspot Isolation Worst path, ps
@@ -1496,7 +1496,7 @@ unless the minimum build is named.
      - ``make test-top HARNESS_SIZES=6x6``
    * - Hotspot, worst deviation from the configured share
      - at most 10%
-     - 5.7% (6.2% without escalation)
+     - 5.7% at HBM port 0 (6.2% without escalation)
      - ``make test-top HARNESS_SIZES=6x6``
    * - Isolation, 99th percentile over unloaded
      - at most 16 cycles
@@ -1665,7 +1665,7 @@ never from the link.
      - ``make test-top HARNESS_SIZES=6x6``
    * - Hotspot, worst deviation from the configured share
      - at most 10%
-     - 5.7% (6.2% without escalation)
+     - 5.7% at HBM port 0 (6.2% without escalation)
      - ``make test-top HARNESS_SIZES=6x6``
    * - Isolation, 99th percentile over unloaded
      - at most 16 cycles
