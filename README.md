@@ -174,14 +174,14 @@ These work and are tested in `make test`:
 | RTL line and branch coverage of every test of both builds except the 6x6 harness and mesh runs, with the exclusions of `cov/exclusions.tsv` | 90% | 99.7% lines (95.1% without exclusions), 99.6% branch arms (95.2% without), 38 of 38 cover points, on commit 033d03b | | `make coverage` |
 | Per-landing `.ci/run` on 6 cores, clean clone | about 30 minutes | 27 minutes (1,639 s, 8,263 s of processor time) on commit 2aba078, beside a layout run on the other two cores | | `.ci/run` under `taskset -c 2-7` |
 | Per-landing `.ci/run` on 8 cores, clean clone | | 31 minutes (1,865 s, 7,678 s of processor time) on commit 033d03b, beside two or three layouts and a node synthesis: 287 passed, 0 failed, the 5 listed known failures, coverage 95.1% of lines and 95.2% of branch arms without exclusions | | `.ci/run` |
-| Per-landing `.ci/run` on 2 cores, clean clone | under 90 minutes | 62 minutes (3,706 s, 7,222 s of processor time) on commit 2aba078, and 58 minutes (3,481 s, 6,626 s) on commit 2811e01 | | `.ci/run` under `taskset -c 6,7` |
+| Per-landing `.ci/run` on 2 cores, clean clone | under 90 minutes | 65 minutes (3,899 s, 7,296 s of processor time) on commit c020713, beside three layouts, and 62 minutes (3,706 s, 7,222 s) on commit 2aba078 | | `.ci/run` under `taskset -c 6,7` |
 
 Both two-core runs used a clean clone and an empty HOME, while the other six
-cores of the shared 8-core machine ran builds, simulations and layouts at a
-load of 4 to 20. Every step passed in both: lint and elaboration of both
-builds were clean, `make test` passed 284 cases on commit 2aba078 (271 on
-2811e01) with the listed known failures, coverage reached 95.2% of lines and
-branch arms without exclusions with all 38 cover points, and both proofs of
+cores of the shared 8-core machine ran builds, simulations and layouts. Every
+step passed in both: lint and elaboration of both builds were clean, `make
+test` passed 287 cases on commit c020713 (284 on 2aba078) with the listed
+known failures, coverage reached 95.1% of lines and 95.2% of branch arms
+without exclusions on c020713 with all 38 cover points, and both proofs of
 `formal-ci` passed after the tests. Earlier runs on a more heavily loaded
 machine took 104 and 112 minutes (12,021 s and 12,201 s of processor time,
 commits 00d6572 and 88ebf97), and processor time varied by up to a factor of
