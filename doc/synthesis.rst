@@ -1137,7 +1137,7 @@ the unit was not counted.
    * - ``port_fence``
      - ``wp_axi_port_fence`` of a wide subordinate port
      -
-     - CELLS_PF
+     - 2,057 with its two queues
    * - ``regs``
      - ``wp_regs`` of the 3x3 mesh
      -
