@@ -1438,9 +1438,11 @@ Recovery and removal are the worst slack of both corners. The blocks below ran
 with the constraints, flow settings and budget fragments of this tree. Their
 RTL is that of this tree, which for every block but ``tgt_intake`` and
 ``tgt_issue`` is the RTL of commit 45ee2e9. The first ten rows ran on 2
-cores each (``PNR_CORES=2``) and the last five on 3, on a machine shared with
+cores each (``PNR_CORES=2``) and the next five on 3, on a machine shared with
 up to four other layouts, builds and tests at a load average of 6 to 14 on 8
-cores. Every block routed with no DRC violation and no unrouted net.
+cores. The last seven, from ``node_eject``, ran on 4 cores (``node_eject``,
+``ini_stat``, ``rob_ram``) or 3, two at a time beside a run of ``.ci/run`` on
+2 cores. Every block routed with no DRC violation and no unrouted net.
 
 .. list-table::
    :header-rows: 1
@@ -1573,9 +1575,66 @@ cores. Every block routed with no DRC violation and no unrouted net.
      - +911.1, +20.2
      - 79.7 min, 9.6 GB
      - ``pnr-tgt_rd_table``
+   * - ``node_eject``
+     - 19,168, 26,681
+     - 3,549.4, 61.6%
+     - -0.5, +66.0
+     - +27.6, -24.2
+     - +1,389.5, +20.4
+     - 29.9 min, 7.3 GB
+     - ``pnr-node_eject``
+   * - ``ini_stat``
+     - 1,006, 1,349
+     - 173.7, 24.6%
+     - +6.2, +150.5
+     - +69.3, +15.1
+     - +1,480.8, +23.8
+     - 3.1 min, 1.9 GB
+     - ``pnr-ini_stat``
+   * - ``rob_ram``
+     - 586, 2,869 and 8 macros
+     - 2,462.1, 26.9%
+     - -48.7, +24.4
+     - +59.0, +20.9
+     - none, none
+     - 20.0 min, 4.0 GB
+     - ``pnr-rob_ram``
+   * - ``ini_wbuf``
+     - 22,315, 30,046 and 6 macros
+     - 4,296.9, 59.3%
+     - +3.5, +46.9
+     - +10.1, -21.2
+     - +1,076.5, +31.2
+     - 43.5 min, 7.8 GB
+     - ``pnr-ini_wbuf``
+   * - ``ini_rsp``
+     - 1,098, 1,188
+     - 103.1, 55.5%
+     - -321.4, -249.7
+     - +21.8, +17.1
+     - +1,530.1, +20.9
+     - 6.9 min, 2.2 GB
+     - ``pnr-ini_rsp``
+   * - ``ini_rd_table``
+     - 18,310, 23,972
+     - 3,074.9, 59.8%
+     - -62.0, +54.8
+     - +28.3, -15.9
+     - +1,077.5, +24.2
+     - 40.4 min, 6.8 GB
+     - ``pnr-ini_rd_table``
+   * - ``ini_wr_table``
+     - 13,241, 16,285
+     - 2,101.9, 57.3%
+     - -7.1, +81.0
+     - +44.5, -11.1
+     - +1,072.5, +29.8
+     - 23.6 min, 5.0 GB
+     - ``pnr-ini_wr_table``
 
-``node_inject``, ``port_fence`` and ``tgt_intake`` meet every check at both
-corners. The other blocks miss by up to 53.5 ps of setup and 50.0 ps of hold:
+``node_inject``, ``port_fence``, ``tgt_intake`` and ``ini_stat`` meet every
+check at both corners. The other blocks miss by up to 321.4 ps of setup and
+50.0 ps of hold:
 
 * ``router_credit`` misses setup at the WC corner on a token flop
   (``credit_alloc_token_q``) and at the BC corner from ``alloc_input_grant_q``
@@ -1606,9 +1665,24 @@ corners. The other blocks miss by up to 53.5 ps of setup and 50.0 ps of hold:
   exactly the hold uncertainty on the initiator channels, which pass the unit
   from ``tile_dwc_ini_req`` to ``dwc_ni_ini_req`` as wires with no cell to
   delay.
+* ``ini_rsp`` misses setup at both corners from ``rsp_valid`` to
+  ``rsp_ready``, a path through the unit for which its budgets leave 22 ps
+  (an input delay of 260 ps, an output delay of 1,840 ps and the uncertainty
+  of 100 ps).
+* ``ini_rd_table`` misses setup from ``first_filled_valid`` to the
+  ``pick_valid`` flop and hold at the BC corner on the flop that drives
+  ``pick_valid``. ``ini_wbuf`` misses hold at the BC corner from ``halt`` to
+  ``w_ready``, a path through the unit.
+* ``rob_ram`` misses setup at the WC corner from the read data of a macro to
+  ``read_data``.
+* ``node_eject`` misses setup by 0.5 ps on a flop that drives
+  ``node_targ_req_flit`` and hold at the BC corner on the flop that drives
+  ``node_rtr_credit``. ``ini_wr_table`` misses setup and hold by under 12 ps
+  on flops that drive ``err_event`` and ``req``.
 
-Recovery and removal are met in every block. The ``cdc`` block, the register
-block and the blocks not listed have not been laid out with these settings.
+Recovery and removal are met in every block that has them. ``cdc``,
+``regs``, ``ini_slots`` and the router units other than ``router_credit`` have
+not been laid out with these settings.
 The layout of ``regs`` was stopped for memory in its detailed route after 45
 minutes at 11 GB, beside other layouts, and its global route started again
 with the hold margin of 20 ps stopped for congestion (``GRT-0232``). The
@@ -1620,8 +1694,17 @@ run of ``.ci/run``.
 ``make gate-router_credit``, ``make gate-tgt_wgen``,
 ``make gate-tgt_wr_table``, ``make gate-ini_rd_chunk``,
 ``make gate-ini_inject``, ``make gate-tgt_issue``, ``make gate-tgt_intake``,
-``make gate-tgt_inject``, ``make gate-tgt_rdata`` and
-``make gate-tgt_rd_table`` pass on these netlists. ``make gate-ini_rpath``
+``make gate-tgt_inject``, ``make gate-tgt_rdata``,
+``make gate-tgt_rd_table``, ``make gate-node_eject``, ``make gate-ini_stat``,
+``make gate-ini_wbuf``, ``make gate-ini_rsp``, ``make gate-ini_rd_table`` and
+``make gate-ini_wr_table`` pass on these netlists. ``rob_ram`` has no reset
+state and is left out of ``make gate``. The payloads of the two reorder buffer
+tables (``req``, ``err_event``, ``pick_id``, ``pick_class``, ``pick_time``,
+``b``, ``b_class`` and ``b_time``) are taken as data, whose valids are
+checked in their place.
+The benches of the blocks laid out before that list grew were not run again
+with it, and ``err_event`` of ``ini_inject`` was checked as a control output
+in its pass. ``make gate-ini_rpath``
 fails, because two of its outputs (``ram_addr`` and ``codes_slot``) are one
 net without port buffers, and the netlist that the flow writes drives the net
 from the port that has no driver, so the simulated net stays unknown, with
@@ -1826,18 +1909,15 @@ What was not run
 ~~~~~~~~~~~~~~~~
 
 * ``make pnr`` over the whole list. The blocks were laid out one at a time
-  with ``make pnr-<block>``, so the mesh has no layout figures yet, and every
-  block of the second table above is missing.
+  with ``make pnr-<block>``, so the mesh has no layout figures yet.
 * A layout at the 40,000-cell size. No run has shown the memory and run time
   of the largest blocks.
 * KLayout DRC and LVS of the final GDS. The DRC count is that of the
   detailed router.
-* A layout with the clock uncertainty, the crossing bounds and the reset
-  input delay of any block other than ``router_credit``, ``node_inject``,
-  ``ini_qos``, ``tgt_issue`` and ``tgt_wgen``, so ``cdc`` has no routed
-  crossing or pointer skew figures.
-* ``make gate`` on any block other than those five, ``tgt_wr_table`` and
-  ``ini_rd_chunk``, whose netlists are from the earlier runs.
+* A layout with the current constraints of ``cdc``, ``regs``, ``ini_slots``,
+  the router units other than ``router_credit`` and the port fence of the
+  minimum build, so ``cdc`` has no routed crossing or pointer skew figures.
+* ``make gate`` on those blocks, which have no routed netlist.
 * A top-level test on the netlist of the whole top. ``make gate-top`` puts
   only the routers at gate level (Top-level test on a netlist below).
 * Timing between blocks. The budgets of the ports between units add up to the
