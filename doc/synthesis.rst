@@ -1152,7 +1152,7 @@ response codes, so the unit shrinks in proportion and its logic stays the same.
 multiplexers of the full unit, while 32 slots would leave out one level. ``SLOTS`` defaults to
 the 64 slots of the package, and only the layout block sets it. Both counts
 were taken with the flow's ``synth`` target on the block configuration, and
-the block has not been laid out yet.
+its layout at 48 slots is in Results.
 
 The read chunk unit has no size parameter and is laid out whole, although its
 count in the hierarchical synthesis was just above the limit. It was counted
@@ -1440,7 +1440,7 @@ RTL is that of this tree, which for every block but ``tgt_intake`` and
 ``tgt_issue`` is the RTL of commit 45ee2e9. The first ten rows ran on 2
 cores each (``PNR_CORES=2``) and the next five on 3, on a machine shared with
 up to four other layouts, builds and tests at a load average of 6 to 14 on 8
-cores. The last seven, from ``node_eject``, ran on 4 cores (``node_eject``,
+cores. The last eight, from ``node_eject``, ran on 4 cores (``node_eject``,
 ``ini_stat``, ``rob_ram``) or 3, two at a time beside a run of ``.ci/run`` on
 2 cores. Every block routed with no DRC violation and no unrouted net.
 
@@ -1631,6 +1631,14 @@ cores. The last seven, from ``node_eject``, ran on 4 cores (``node_eject``,
      - +1,072.5, +29.8
      - 23.6 min, 5.0 GB
      - ``pnr-ini_wr_table``
+   * - ``ini_slots`` (48 slots)
+     - 33,499, 42,914
+     - 5,324.6, 60.5%
+     - -89.5, +29.7
+     - +21.9, -28.1
+     - +1,215.6, +12.3
+     - 68.1 min, 10.6 GB
+     - ``pnr-ini_slots``
 
 ``node_inject``, ``port_fence``, ``tgt_intake`` and ``ini_stat`` meet every
 check at both corners. The other blocks miss by up to 321.4 ps of setup and
@@ -1679,9 +1687,12 @@ check at both corners. The other blocks miss by up to 321.4 ps of setup and
   ``node_targ_req_flit`` and hold at the BC corner on the flop that drives
   ``node_rtr_credit``. ``ini_wr_table`` misses setup and hold by under 12 ps
   on flops that drive ``err_event`` and ``req``.
+* ``ini_slots`` misses setup at the WC corner from ``local_slot`` to
+  ``first_filled_entry``, a path through the unit, and hold at the BC corner
+  on the flop that drives ``drain_busy``.
 
 Recovery and removal are met in every block that has them. ``cdc``,
-``regs``, ``ini_slots`` and the router units other than ``router_credit`` have
+``regs`` and the router units other than ``router_credit`` have
 not been laid out with these settings.
 The layout of ``regs`` was stopped for memory in its detailed route after 45
 minutes at 11 GB, beside other layouts, and its global route started again
@@ -1696,11 +1707,12 @@ run of ``.ci/run``.
 ``make gate-ini_inject``, ``make gate-tgt_issue``, ``make gate-tgt_intake``,
 ``make gate-tgt_inject``, ``make gate-tgt_rdata``,
 ``make gate-tgt_rd_table``, ``make gate-node_eject``, ``make gate-ini_stat``,
-``make gate-ini_wbuf``, ``make gate-ini_rsp``, ``make gate-ini_rd_table`` and
-``make gate-ini_wr_table`` pass on these netlists. ``rob_ram`` has no reset
+``make gate-ini_wbuf``, ``make gate-ini_rsp``, ``make gate-ini_rd_table``,
+``make gate-ini_wr_table`` and ``make gate-ini_slots`` pass on these netlists. ``rob_ram`` has no reset
 state and is left out of ``make gate``. The payloads of the two reorder buffer
 tables (``req``, ``err_event``, ``pick_id``, ``pick_class``, ``pick_time``,
-``b``, ``b_class`` and ``b_time``) are taken as data, whose valids are
+``b``, ``b_class`` and ``b_time``) and the response code that the slot unit
+reads for a local answer (``state_local_resp``) are taken as data, whose valids are
 checked in their place.
 The benches of the blocks laid out before that list grew were not run again
 with it, and ``err_event`` of ``ini_inject`` was checked as a control output
@@ -1914,8 +1926,8 @@ What was not run
   of the largest blocks.
 * KLayout DRC and LVS of the final GDS. The DRC count is that of the
   detailed router.
-* A layout with the current constraints of ``cdc``, ``regs``, ``ini_slots``,
-  the router units other than ``router_credit`` and the port fence of the
+* A layout with the current constraints of ``cdc``, ``regs``, the router
+  units other than ``router_credit`` and the port fence of the
   minimum build, so ``cdc`` has no routed crossing or pointer skew figures.
 * ``make gate`` on those blocks, which have no routed netlist.
 * A top-level test on the netlist of the whole top. ``make gate-top`` puts

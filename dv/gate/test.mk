@@ -15,7 +15,7 @@ GATE_BENCH_router_credit := dv/gate/tb_gate_credit.sv
 GATE_DATA_PORTS := *info *flit *data *desc *owner *chunk *codes code job ni_tile_ar ni_tile_aw \
   ni_tile_w \
   rsp_id rsp_last *_slot *_entry *_index rd_buf cmd_req slot_req wgen_strb req err_event \
-  pick_id pick_class pick_time b b_class b_time
+  pick_id pick_class pick_time b b_class b_time state_local_resp
 
 .PHONY: gate
 
