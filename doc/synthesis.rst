@@ -1440,9 +1440,10 @@ RTL is that of this tree, which for every block but ``tgt_intake`` and
 ``tgt_issue`` is the RTL of commit 45ee2e9. The first ten rows ran on 2
 cores each (``PNR_CORES=2``) and the next five on 3, on a machine shared with
 up to four other layouts, builds and tests at a load average of 6 to 14 on 8
-cores. The last eight, from ``node_eject``, ran on 4 cores (``node_eject``,
-``ini_stat``, ``rob_ram``) or 3, two at a time beside a run of ``.ci/run`` on
-2 cores. Every block routed with no DRC violation and no unrouted net.
+cores. The last nine, from ``node_eject``, ran on 4 cores (``node_eject``,
+``ini_stat``, ``rob_ram``), 3 or 2 (``cdc``), two or three at a time and
+partly beside a run of ``.ci/run`` on 2 cores. ``cdc`` is timed on both of its
+clocks, and its row gives the worse of the two. Every block routed with no DRC violation and no unrouted net.
 
 .. list-table::
    :header-rows: 1
@@ -1639,9 +1640,21 @@ cores. The last eight, from ``node_eject``, ran on 4 cores (``node_eject``,
      - +1,215.6, +12.3
      - 68.1 min, 10.6 GB
      - ``pnr-ini_slots``
+   * - ``cdc``
+     - 24,752, 35,753
+     - 4,769.4, 62.6%
+     - +11.8, +186.3
+     - +29.2, +15.6
+     - +1,727.9, +23.7
+     - 59.3 min, 8.8 GB
+     - ``pnr-cdc``
 
-``node_inject``, ``port_fence``, ``tgt_intake`` and ``ini_stat`` meet every
-check at both corners. The other blocks miss by up to 321.4 ps of setup and
+``node_inject``, ``port_fence``, ``tgt_intake``, ``ini_stat`` and ``cdc``
+meet every check at both corners. The crossing paths of ``cdc`` meet their
+bounds by at least 170.0 ps (storage reads into the network clock at the WC
+corner), the pointer paths by 2,072.6 ps and the phase paths by 1,968.0 ps,
+and the skew of every Gray-coded pointer bus is at most 36.6 ps against its
+bound of 2,222 ps. Its tile clock meets setup by 571.9 ps and hold by 15.7 ps. The other blocks miss by up to 321.4 ps of setup and
 50.0 ps of hold:
 
 * ``router_credit`` misses setup at the WC corner on a token flop
@@ -1691,15 +1704,12 @@ check at both corners. The other blocks miss by up to 321.4 ps of setup and
   ``first_filled_entry``, a path through the unit, and hold at the BC corner
   on the flop that drives ``drain_busy``.
 
-Recovery and removal are met in every block that has them. ``cdc``,
-``regs`` and the router units other than ``router_credit`` have
+Recovery and removal are met in every block that has them. ``regs`` and the
+router units other than ``router_credit`` have
 not been laid out with these settings.
 The layout of ``regs`` was stopped for memory in its detailed route after 45
 minutes at 11 GB, beside other layouts, and its global route started again
-with the hold margin of 20 ps stopped for congestion (``GRT-0232``). The
-layout of ``cdc`` was stopped for memory in its detailed route beside it, and
-a second run was stopped in its detailed route at 8.6 GB to leave memory to a
-run of ``.ci/run``.
+with the hold margin of 20 ps stopped for congestion (``GRT-0232``).
 
 ``make gate-node_inject``, ``make gate-port_fence``, ``make gate-ini_qos``,
 ``make gate-router_credit``, ``make gate-tgt_wgen``,
@@ -1724,6 +1734,11 @@ unknown ``r``, ``r_class``, ``r_time`` and ``ram_addr``, which was not traced
 further. The earlier netlist of ``tgt_issue`` failed in the same way
 (``assign wr_alloc_bulk = job[21]``), and its layout with the answer mark
 writes no such assignment.
+``make gate-cdc`` fails because ``mgr_rsp`` and ``sub_req`` are packed AXI
+buses that hold the payloads with the valids, which the bench checks whole,
+and because ``mgr_empty`` is unknown in reset and for the first five checked
+cycles after it. It becomes known once the reset handshake of the FIFOs has
+cleared their pointers, which the reset does not clear.
 ``make gate-dwc`` fails because ``dwc_tile_tgt_req`` is one bus that holds the
 write data with the valids, which the bench checks as a control output.
 
@@ -1926,9 +1941,8 @@ What was not run
   of the largest blocks.
 * KLayout DRC and LVS of the final GDS. The DRC count is that of the
   detailed router.
-* A layout with the current constraints of ``cdc``, ``regs``, the router
-  units other than ``router_credit`` and the port fence of the
-  minimum build, so ``cdc`` has no routed crossing or pointer skew figures.
+* A layout with the current constraints of ``regs``, the router units other
+  than ``router_credit`` and the port fence of the minimum build.
 * ``make gate`` on those blocks, which have no routed netlist.
 * A top-level test on the netlist of the whole top. ``make gate-top`` puts
   only the routers at gate level (Top-level test on a netlist below).

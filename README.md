@@ -32,8 +32,8 @@ This tree is not a release. Every feature listed below is in the RTL and
 tested at the top level, and no known issue is a data corruption, a hang or a
 missing feature, but two release conditions do not hold. The router misses
 the 450 MHz network clock as synthesized (`make synth-router`), and of the
-`make pnr` blocks only `node_inject`, `port_fence`, `tgt_intake` and `ini_stat` have
-passed layout with the current constraints. Both, and every other missed
+`make pnr` blocks only `node_inject`, `port_fence`, `tgt_intake`, `ini_stat` and `cdc`
+have passed layout with the current constraints. Both, and every other missed
 target, are listed under known issues with their best figures. `make pnr`
 lays the 3x3 mesh out unit by unit, with the slot unit of the reorder buffer
 at 48 of its 64 slots.
@@ -229,7 +229,7 @@ Each line is a failing test, a missed target or a feature not built yet.
 - The router misses the 450 MHz network clock by 620 ps as synthesized and 458 ps after gate sizing without placement, against the setup uncertainty of 100 ps of every block constraint file (`make synth-router`, `make size-router`), and the router of the minimum build by 489 ps and 307 ps (`make synth-router_min`). The worst path runs from the grant register through the candidate check, the offered flit, both arbitration stages and the rotation keep logic. After sizing, the setup-request outputs miss by 339 ps on the path from an incoming token, the flit feedthrough by 101 ps and the flit launch by 96 ps (`make size-router`). The other figures of this item were measured without clock uncertainty: the setup path across three links misses by 474 ps as synthesized (`make synth-bypass`). The link drivers took the four-link traversal from -568 ps to +246 ps (`make synth-bypass`, unsized). A pipeline that allocates from registered offers with order bits per pair of input VCs and masked tiers, and qualifies setup requests from flops, is planned and reviewed (router document, Pipeline for the network clock, and design review, ninth review, six findings all fixed in the plan). It was built twice, and neither build is in the RTL. The first met zero load (8 and 20 cycles), one VC streaming (1.000) and isolation (10 cycles), gave a hotspot deviation of 5.7% at HBM port 0 and passed every router, mesh and 2x2 harness case, but gave a uniform saturation of 0.348 and timing worse than the router as built (-877 ps synthesized and -620 ps sized, 117,276 cells). The second forms the allocation requests for both values of the late bits, registers the output VC check with the candidate, ranks by urgency in the order bits and keeps no injection time in the buffer entries. It is the best timing reached: -196 ps synthesized and -161 ps sized (allocation -86 ps and -57 ps, the setup request output -161 ps), -131 ps synthesized for the minimum build's router, and -136 ps and -166 ps on the setup path across three and four links (`make synth-router`, `make synth-router_min`, `make synth-bypass`), at 122,931 cells. It passed every router case in both builds and 47 of 51 default-build mesh cases on an earlier commit of it (the other four passed when rerun alone after a time-out on the loaded machine), but its minimum-build mesh cases and 2x2 harness cases were not run on its last commit. On the 6x6 harness it gave a uniform saturation of 0.348 like the first build, a hotspot deviation of 5.7% at HBM port 0 and an isolation of 10 cycles (`make test-top HARNESS_SIZES=6x6`, seed 1; router document, Second build). After sizing, its allocation still reaches the input arbiter about 390 ps after the budget, because of the buffer trees of the late selects, and the setup request gates every field with the qualified bit. The Murphi bypass model checks the planned pipeline with the registered output VC check of the second build (`make model-bypass`) beside the router as built (`make model-bypass-qualify-at-setup`).
 - Uniform random saturation meets its target with little margin, at 0.352 flits per node per cycle for seed 1 on commit 2aba078 (`make test`, test-top), 0.355 on the tree before the port fence and the block reset stages. It was 0.347 before node storage moved into RAM wrappers, which changed the timing of both interfaces. The router did not change, and how the interface timing raised the figure has not been analysed. The breakdown that `figure_uniform` prints places the remaining losses in the routers: node injection waits for a router credit in 37% of node cycles, while an interface holds back ejection in 0.4%. The east and west links carry 0.37 to 0.39 flits per cycle against 0.42 on north and south, and in 3 to 4% of their setup cycles they stay idle while an eligible flit for them waits at an input without a candidate (no candidate at all 1.7%, bulk flits kept out by a latency hint 0.8%, a candidate without credit or token 0.8%, a candidate behind an unqualified one 0.4%). Offering nothing behind a candidate without its resource gave 0.345 in a scratch build.
 - The router is 102,735 cells against an estimate of about 60,000, 2,088 of them link buffers (`make synth-router`). Clock-gating every input buffer entry in synthesis took it from 153,532. Most of the rest is the read multiplexers of the input units and the arbiters.
-- Of the `make pnr` blocks only `node_inject`, `port_fence`, `tgt_intake` and `ini_stat` pass layout against the constraints as they stand, which set 100 ps of setup and 50 ps of hold uncertainty on every clock, bound the clock crossing paths and time the release of the reset (synthesis document, Layout, Results). Twenty-three blocks ran on the RTL of this tree with the committed budgets, each with every net routed and no DRC violation. `tgt_intake` and `tgt_issue`, which the answer mark of the target command queue changed, were laid out with fragments measured again on the HBM node, and the other blocks have the RTL and budgets of commit 45ee2e9. `node_inject` (+124.5 ps setup at WC, +16.6 ps hold at BC), `port_fence` (+44.9 ps and +14.2 ps, on the tile clock), `tgt_intake` (+5.6 ps and +15.2 ps) and `ini_stat` (+6.2 ps and +15.1 ps) meet every check. The others miss at WC or BC: `ini_rsp` by 321.4 ps of setup from `rsp_valid` to `rsp_ready`, a path through the unit for which its budgets leave 22 ps; `ini_rd_table` by 62.0 ps of setup into the `pick_valid` flop and 15.9 ps of hold on its output; `rob_ram` by 48.7 ps of setup from the read data of a macro to `read_data`; `ini_wbuf` by 21.2 ps of hold from `halt` to `w_ready`; `ini_slots` (48 slots) by 89.5 ps of setup from `local_slot` to `first_filled_entry`, a path through the unit, and 28.1 ps of hold; `node_eject` by 0.5 ps of setup and 24.2 ps of hold, and `ini_wr_table` by 7.1 ps and 11.1 ps, on flops that drive their outputs; `router_credit` by 28.8 ps of setup and 41.6 ps of hold, with budgets from a router that misses timing; `ini_rd_chunk` by 52.2 ps of setup on a path through the unit and 15.9 ps of hold; `ini_rpath` by 40.3 ps of setup on a path through the unit; `ini_inject` by 5.8 ps of setup and 37.0 ps of hold on a path through the unit; `dwc` by 34.9 ps of setup and by 50.0 ps of hold on initiator channels that pass the unit as wires; `tgt_issue` by 37.4 ps of hold with setup met, `tgt_wgen` by 4.4 ps of hold and `tgt_rdata` by 5.0 ps of hold, from `tile_live` through one gate to a valid output or a ready flop; `tgt_rdata` by 53.5 ps and `tgt_rd_table` by 46.6 ps of setup on paths through the unit, and `tgt_rd_table` by 4.9 ps of hold; `tgt_inject` by 7.9 ps of setup and 1.8 ps of hold on flops that drive its outputs; `ini_qos` by 14.3 ps of hold on its urgency outputs; `tgt_wr_table` by 8.7 ps of setup and 7.9 ps of hold (`make pnr-<block>` of each). `cdc` and `regs` were stopped for memory in detailed route beside other layouts (a second run of `cdc` was stopped in detailed route to leave memory to `.ci/run`), and a second global route of `regs`, with the 20 ps hold margin, stopped for congestion, so neither has a layout of its current RTL. The router units other than `router_credit` have no routed figures with these settings, so the mesh has no layout figures and no tile-clock check after layout. The minimum build's port fence, on the network clock, is not laid out. `make gate-<block>` passes on twenty of the new netlists; `make gate-ini_rpath` fails because the written netlist drives outputs that share a net from the port without a driver (`ram_addr` from `codes_slot`), and `make gate-dwc` fails because its bench checks the bus that carries the write data with the valids as a control output. The budgets of the unit ports, the unbuffered unit ports and the 20 ps hold repair margin are described in the synthesis document (Layout). Block timing of `make synth` is taken on synthesized netlists, sized without placement.
+- Of the `make pnr` blocks only `node_inject`, `port_fence`, `tgt_intake`, `ini_stat` and `cdc` pass layout against the constraints as they stand, which set 100 ps of setup and 50 ps of hold uncertainty on every clock, bound the clock crossing paths and time the release of the reset (synthesis document, Layout, Results). Twenty-four blocks ran on the RTL of this tree with the committed budgets, each with every net routed and no DRC violation. `tgt_intake` and `tgt_issue`, which the answer mark of the target command queue changed, were laid out with fragments measured again on the HBM node, and the other blocks have the RTL and budgets of commit 45ee2e9. `node_inject` (+124.5 ps setup at WC, +16.6 ps hold at BC), `port_fence` (+44.9 ps and +14.2 ps, on the tile clock), `tgt_intake` (+5.6 ps and +15.2 ps), `ini_stat` (+6.2 ps and +15.1 ps) and `cdc` (+11.8 ps and +15.6 ps, with every crossing path within its bound by at least 170.0 ps) meet every check. The others miss at WC or BC: `ini_rsp` by 321.4 ps of setup from `rsp_valid` to `rsp_ready`, a path through the unit for which its budgets leave 22 ps; `ini_rd_table` by 62.0 ps of setup into the `pick_valid` flop and 15.9 ps of hold on its output; `rob_ram` by 48.7 ps of setup from the read data of a macro to `read_data`; `ini_wbuf` by 21.2 ps of hold from `halt` to `w_ready`; `ini_slots` (48 slots) by 89.5 ps of setup from `local_slot` to `first_filled_entry`, a path through the unit, and 28.1 ps of hold; `node_eject` by 0.5 ps of setup and 24.2 ps of hold, and `ini_wr_table` by 7.1 ps and 11.1 ps, on flops that drive their outputs; `router_credit` by 28.8 ps of setup and 41.6 ps of hold, with budgets from a router that misses timing; `ini_rd_chunk` by 52.2 ps of setup on a path through the unit and 15.9 ps of hold; `ini_rpath` by 40.3 ps of setup on a path through the unit; `ini_inject` by 5.8 ps of setup and 37.0 ps of hold on a path through the unit; `dwc` by 34.9 ps of setup and by 50.0 ps of hold on initiator channels that pass the unit as wires; `tgt_issue` by 37.4 ps of hold with setup met, `tgt_wgen` by 4.4 ps of hold and `tgt_rdata` by 5.0 ps of hold, from `tile_live` through one gate to a valid output or a ready flop; `tgt_rdata` by 53.5 ps and `tgt_rd_table` by 46.6 ps of setup on paths through the unit, and `tgt_rd_table` by 4.9 ps of hold; `tgt_inject` by 7.9 ps of setup and 1.8 ps of hold on flops that drive its outputs; `ini_qos` by 14.3 ps of hold on its urgency outputs; `tgt_wr_table` by 8.7 ps of setup and 7.9 ps of hold (`make pnr-<block>` of each). `regs` was stopped for memory in detailed route beside other layouts, and its second global route, with the 20 ps hold margin, stopped for congestion, so it has no layout of its current RTL. The router units other than `router_credit` have no routed figures with these settings, so the mesh has no layout figures. The minimum build's port fence, on the network clock, is not laid out. `make gate-<block>` passes on twenty of the new netlists; `make gate-ini_rpath` fails because the written netlist drives outputs that share a net from the port without a driver (`ram_addr` from `codes_slot`), `make gate-dwc` fails because its bench checks the bus that carries the write data with the valids as a control output, and `make gate-cdc` fails for the same reason on its AXI buses and because `mgr_empty` stays unknown for five cycles after reset, until the reset handshake of the FIFOs clears their pointers. The budgets of the unit ports, the unbuffered unit ports and the 20 ps hold repair margin are described in the synthesis document (Layout). Block timing of `make synth` is taken on synthesized netlists, sized without placement.
 - Only the routers have run a top-level test at gate level. `make gate-top` passes `random_traffic` (seed 1, 1,156 transactions) on the 2x2 minimum build with the synthesized router (80,228 cells with its link drivers) in all four positions and the nodes and register block in RTL, and seeds 2 and 3 pass too. The netlist is synthesized, not laid out, and its flops and clock gates run on Verilator models of the three sequential cells (`make gate-cells`), because with the PDK models Verilator 5.052 lets a flop take the new value of the flop in front of it at the same edge. The whole 2x2 top could not be synthesized here, because the machine ran out of memory and the kernel stopped Yosys after 12 minutes at 3 GB (synthesis document, Top-level test on a netlist).
 - Formal (`make formal`): no flit at a full buffer, exactly-once delivery (counted per VC) and the order of a watched packet are proved by k-induction on the 1x4 row and the 2x2 mesh at hop limits 1 and 3, bypass agreement on both at hop limit 3, and the head-of-line bound at hop limit 1. At hop limit 3 `buffer_row1x4_hop3`, `delivery_row1x4_hop3`, `bypass_row1x4_hop3`, `bypass_mesh2x2_hop3`, `order_row1x4_hop3` and `order_mesh2x2_hop3` are proved on the router as it stands, and the other proved rows ran on earlier routers that differ from it only in logic proved equivalent or left out at their hop limit (formal document, Results). The head-of-line bound at hop limit 3 is not proved, and the claim and bounded head-of-line checks stop far short of their depth.
 - With a hop limit above 1 the head-of-line bound (T(c) + 43 lost cycles, router document) is argued and checked in simulation (`hol_pending_candidate` of `make formal-ci` and the random runs), not proved. The hol tasks at hop limit 3 now carry invariants for allocation one cycle ahead and a ranking of an aged VC against the rotation pointer (formal document, Not proved), and their induction step still fails on the router as it stands: `hol_row1x4_hop3` fails the ranking in 1,842 s, and `hol_mesh2x2_hop3` gave no verdict within its limit of 3,600 s with an earlier form of the ranking. The last counterexample is a weakness of the allocator, shown from an induction state and not from reset: an aged VC that is eligible only through a landing token returning in the setup cycle is left out of the rotation, because allocation reads the registered token, and the rotation pointer moves past it. The ranking also has no term for a cycle in which a head of another input claims the aged head's output VC, so it would not cover a router with five inputs. The bounded form `holbmc_row1x4_hop3` (abc bmc3, required depth 49) passes frames 0 to 14, and frame 15 had no answer after 16 minutes. On the 2x2 mesh it passes frames 0 to 13. Before allocation applied only the effects of candidates at the front of their VC, that directed case broke the bound.
