@@ -1437,13 +1437,14 @@ against the setup uncertainty of 100 ps and the hold uncertainty of 50 ps.
 Recovery and removal are the worst slack of both corners. The blocks below ran
 with the constraints, flow settings and budget fragments of this tree. Their
 RTL is that of this tree, which for every block but ``tgt_intake`` and
-``tgt_issue`` is the RTL of commit 45ee2e9. The first ten rows ran on 2
-cores each (``PNR_CORES=2``) and the next five on 3, on a machine shared with
-up to four other layouts, builds and tests at a load average of 6 to 14 on 8
-cores. The last nine, from ``node_eject``, ran on 4 cores (``node_eject``,
-``ini_stat``, ``rob_ram``), 3 or 2 (``cdc``), two or three at a time and
-partly beside a run of ``.ci/run`` on 2 cores. ``cdc`` is timed on both of its
-clocks, and its row gives the worse of the two. Every block routed with no DRC violation and no unrouted net.
+``tgt_issue`` is the RTL of commit 45ee2e9. The first ten rows ran on 2 cores
+each (``PNR_CORES=2``) and the next five on 3, on a machine shared with up to
+four other layouts, builds and tests at a load average of 6 to 14 on 8 cores.
+The last nine, from ``node_eject``, ran on 4 cores (``node_eject``,
+``ini_stat``, ``rob_ram``), 3 or 2 (``cdc``), two or three at a time and partly
+beside a run of ``.ci/run`` on 2 cores. ``cdc`` is timed on both of its clocks,
+and its row gives the worse of the two. Every block routed with no DRC
+violation and no unrouted net.
 
 .. list-table::
    :header-rows: 1
@@ -1649,13 +1650,13 @@ clocks, and its row gives the worse of the two. Every block routed with no DRC v
      - 59.3 min, 8.8 GB
      - ``pnr-cdc``
 
-``node_inject``, ``port_fence``, ``tgt_intake``, ``ini_stat`` and ``cdc``
-meet every check at both corners. The crossing paths of ``cdc`` meet their
-bounds by at least 170.0 ps (storage reads into the network clock at the WC
-corner), the pointer paths by 2,072.6 ps and the phase paths by 1,968.0 ps,
-and the skew of every Gray-coded pointer bus is at most 36.6 ps against its
-bound of 2,222 ps. Its tile clock meets setup by 571.9 ps and hold by 15.7 ps. The other blocks miss by up to 321.4 ps of setup and
-50.0 ps of hold:
+``node_inject``, ``port_fence``, ``tgt_intake``, ``ini_stat`` and ``cdc`` meet
+every check at both corners. The crossing paths of ``cdc`` meet their bounds by
+at least 170.0 ps (storage reads into the network clock at the WC corner), the
+pointer paths by 2,072.6 ps and the phase paths by 1,968.0 ps, and the skew of
+every Gray-coded pointer bus is at most 36.6 ps against its bound of 2,222 ps.
+Its tile clock meets setup by 571.9 ps and hold by 15.7 ps. The other blocks
+miss by up to 321.4 ps of setup and 50.0 ps of hold:
 
 * ``router_credit`` misses setup at the WC corner on a token flop
   (``credit_alloc_token_q``) and at the BC corner from ``alloc_input_grant_q``
@@ -1715,32 +1716,30 @@ with the hold margin of 20 ps stopped for congestion (``GRT-0232``).
 ``make gate-router_credit``, ``make gate-tgt_wgen``,
 ``make gate-tgt_wr_table``, ``make gate-ini_rd_chunk``,
 ``make gate-ini_inject``, ``make gate-tgt_issue``, ``make gate-tgt_intake``,
-``make gate-tgt_inject``, ``make gate-tgt_rdata``,
-``make gate-tgt_rd_table``, ``make gate-node_eject``, ``make gate-ini_stat``,
-``make gate-ini_wbuf``, ``make gate-ini_rsp``, ``make gate-ini_rd_table``,
-``make gate-ini_wr_table`` and ``make gate-ini_slots`` pass on these netlists. ``rob_ram`` has no reset
+``make gate-tgt_inject``, ``make gate-tgt_rdata``, ``make gate-tgt_rd_table``,
+``make gate-node_eject``, ``make gate-ini_stat``, ``make gate-ini_wbuf``,
+``make gate-ini_rsp``, ``make gate-ini_rd_table``, ``make gate-ini_wr_table``
+and ``make gate-ini_slots`` pass on these netlists. ``rob_ram`` has no reset
 state and is left out of ``make gate``. The payloads of the two reorder buffer
 tables (``req``, ``err_event``, ``pick_id``, ``pick_class``, ``pick_time``,
 ``b``, ``b_class`` and ``b_time``) and the response code that the slot unit
-reads for a local answer (``state_local_resp``) are taken as data, whose valids are
-checked in their place.
-The benches of the blocks laid out before that list grew were not run again
-with it, and ``err_event`` of ``ini_inject`` was checked as a control output
-in its pass. ``make gate-ini_rpath``
-fails, because two of its outputs (``ram_addr`` and ``codes_slot``) are one
-net without port buffers, and the netlist that the flow writes drives the net
-from the port that has no driver, so the simulated net stays unknown, with
-unknown ``r``, ``r_class``, ``r_time`` and ``ram_addr``, which was not traced
-further. The earlier netlist of ``tgt_issue`` failed in the same way
-(``assign wr_alloc_bulk = job[21]``), and its layout with the answer mark
-writes no such assignment.
+reads for a local answer (``state_local_resp``) are taken as data, whose valids
+are checked in their place. The benches of the blocks laid out before that list
+grew were not run again with it, and ``err_event`` of ``ini_inject`` was
+checked as a control output in its pass. ``make gate-ini_rpath`` fails, because
+two of its outputs (``ram_addr`` and ``codes_slot``) are one net without port
+buffers, and the netlist that the flow writes drives the net from the port that
+has no driver, so the simulated net stays unknown, with unknown ``r``,
+``r_class``, ``r_time`` and ``ram_addr``, which was not traced further. The
+earlier netlist of ``tgt_issue`` failed in the same way (``assign wr_alloc_bulk
+= job[21]``), and its layout with the answer mark writes no such assignment.
 ``make gate-cdc`` fails because ``mgr_rsp`` and ``sub_req`` are packed AXI
-buses that hold the payloads with the valids, which the bench checks whole,
-and because ``mgr_empty`` is unknown in reset and for the first five checked
-cycles after it. It becomes known once the reset handshake of the FIFOs has
-cleared their pointers, which the reset does not clear.
-``make gate-dwc`` fails because ``dwc_tile_tgt_req`` is one bus that holds the
-write data with the valids, which the bench checks as a control output.
+buses that hold the payloads with the valids, which the bench checks whole, and
+because ``mgr_empty`` is unknown in reset and for the first five checked cycles
+after it. It becomes known once the reset handshake of the FIFOs has cleared
+their pointers, which the reset does not clear. ``make gate-dwc`` fails because
+``dwc_tile_tgt_req`` is one bus that holds the write data with the valids,
+which the bench checks as a control output.
 
 Earlier runs
 ~~~~~~~~~~~~
